@@ -1,0 +1,618 @@
+Zapateado-QRD interface specification
+=====================================
+
+Zapateado-QRD turns readout measurements into calibrated log-likelihood ratios
+(LLRs), fast hard decisions and soft detector frames for a belief-propagation
+decoder. This note specifies what is seen at the ports and registers of the IQ
+build (``zq_iq_top``), fully enough to write a reference model and tests from.
+The ADC build shares the core and is described at the end, where it differs.
+
+Every accepted point becomes exactly one record. A record is tagged, classified
+by a fully pipelined lane at one record per clock, leaves a hard decision on the
+feedback port at a fixed latency, and is then written into a round buffer that
+emits detector frames in round order. Nothing after the input stream stalls.
+
+Conventions
+-----------
+
+* One clock, ``clk_i``, 600 MHz. One asynchronous active-low reset, ``rst_ni``,
+  released synchronously inside the block.
+* Numbers are two's complement unless marked unsigned. ``sN`` is an N-bit
+  signed field, ``uN`` an N-bit unsigned field.
+* Round numbers are 16 bits and are compared with serial-number arithmetic:
+  ``diff(a, b)`` is ``a - b`` taken modulo 2^16 and read as ``s16``. Round
+  ``a`` is after ``b`` when ``diff(a, b) > 0``.
+* "Cycle t" counts rising edges of ``clk_i``. A point is accepted in the cycle
+  in which ``tvalid`` and ``tready`` are both high.
+
+Configuration
+-------------
+
+Both builds are instances of one core with one configuration struct,
+``zq_pkg::zq_cfg_t``. Its values for the two builds:
+
+============================  =========  =========
+field                         IQ build   ADC build
+============================  =========  =========
+channels                      256        32
+lanes                         1          4
+open rounds (tagger)          16         16
+held rounds (tagger)          32         32
+round slots (assembler)       128        128
+maximum DEPTH                 16         16
+frame output FIFO (beats)     128        128
+============================  =========  =========
+
+A channel is a digitizer channel (IQ build) or a tone (ADC build). Each enabled
+channel carries exactly one qubit.
+
+Top-level ports
+---------------
+
+Ports are grouped into request and response structs from ``zq_pkg``. The
+struct types are type parameters of ``zq_iq_top`` with these defaults.
+
+=====================  =========  ====================  ==========================================
+port                   direction  type                  contents
+=====================  =========  ====================  ==========================================
+``clk_i``              in         logic                 clock
+``rst_ni``             in         logic                 asynchronous reset, active low
+``s_axil_req_i``       in         ``zq_axil_req_t``     AXI4-Lite requests (see below)
+``s_axil_rsp_o``       out        ``zq_axil_rsp_t``     AXI4-Lite responses
+``s_axis_iq_req_i``    in         ``zq_axis_req_t``     input points: ``tvalid``, ``tdata[63:0]``, ``tlast`` (ignored)
+``s_axis_iq_rsp_o``    out        ``zq_axis_rsp_t``     ``tready``
+``m_axis_det_req_o``   out        ``zq_axis_req_t``     detector frames: ``tvalid``, ``tdata[63:0]``, ``tlast``
+``m_axis_det_rsp_i``   in         ``zq_axis_rsp_t``     ``tready`` from the decoder
+``fb_o``               out        ``zq_feedback_t``     feedback port, valid only
+=====================  =========  ====================  ==========================================
+
+``zq_axil_req_t`` holds ``aw_valid``, ``aw_addr[15:0]``, ``aw_prot[2:0]``,
+``w_valid``, ``w_data[31:0]``, ``w_strb[3:0]``, ``b_ready``, ``ar_valid``,
+``ar_addr[15:0]``, ``ar_prot[2:0]`` and ``r_ready``. ``zq_axil_rsp_t`` holds
+``aw_ready``, ``w_ready``, ``b_valid``, ``b_resp[1:0]``, ``ar_ready``,
+``r_valid``, ``r_data[31:0]`` and ``r_resp[1:0]``. The protection fields are
+ignored. Responses are OKAY (0) or SLVERR (2).
+
+Input points
+------------
+
+Each beat of ``s_axis_iq`` carries one integrated IQ point.
+
+=========  ===========  ==============================================
+bits       field        meaning
+=========  ===========  ==============================================
+[15:0]     I            s16, digitizer units
+[31:16]    Q            s16, digitizer units
+[39:32]    channel      digitizer channel, 0 to 255
+[55:40]    round        round number
+[56]       final        1 for a final round (data qubits are measured)
+[58:57]    prepared     prepared state label 0, 1 or 2; 3 means none
+[63:59]    reserved     ignored
+=========  ===========  ==============================================
+
+``tready`` is low while the block is in reset, in the first cycles after reset
+release until the logic behind the port has left reset, and while
+``CTRL.ENABLE`` is 0. Otherwise it is high: the block accepts one point per
+clock, sustained, and never withholds ``tready`` for its own bookkeeping. After
+the write that clears ``CTRL.ENABLE`` has been answered, no further point is
+accepted.
+
+Records and statuses
+--------------------
+
+The shot tagger turns every accepted point into one record. It looks up the
+channel map, assigns a 32-bit shot tag (the number of points accepted since
+the last reset or ``CTRL.RESTART``, starting at 0) and a 64-bit timestamp (the
+cycle count since reset release at the acceptance cycle), and gives the record
+one status.
+
+=======  ==================  ===========  =================  ============  ===============
+code     status              classified   in the frame       on feedback   counter
+=======  ==================  ===========  =================  ============  ===============
+0        NORMAL              yes          yes                yes           none
+1        DUPLICATE           yes          no                 yes           ``CNT_DUPLICATE``
+2        LATE                yes          no                 yes           ``CNT_LATE``
+3        OUT_OF_RANGE        yes          no                 yes           ``CNT_OUT_OF_RANGE``
+4        UNMAPPED            no           no                 yes, erasure  ``CNT_UNMAPPED``
+5        EXTRA               yes          no                 yes           ``CNT_EXTRA``
+6        OVERRUN (ADC only)  no           yes, as erasure    yes, erasure  ``CNT_OVERRUN``
+=======  ==================  ===========  =================  ============  ===============
+
+A classified record uses the parameter bank chosen for its round (see
+`Parameter banks and the swap`_). A record that is not classified has LLR 0,
+hard decision 0, leak flag 0 and its erasure flag set.
+
+Rounds
+------
+
+The tagger is the single authority on which records belong in a frame. It
+keeps up to 32 held rounds, of which at most 16 are open.
+
+* The **window base** ``h`` is the oldest round the tagger holds. A round is
+  held from when it is opened until it has been closed and handed to the
+  assembler. When no round is held, ``h`` is one past the newest round handed
+  over. ``CTRL.RESTART`` sets ``h`` to ``ROUND_START`` with no round held, and
+  reset sets it to 0.
+* A round is **opened** by the first in-range entry that names it or a later
+  round. Opening round ``y`` opens every round from the oldest round not yet
+  opened up to ``y``. All rounds opened by one entry share its acceptance cycle
+  as their opening time.
+* A round's **kind** (regular or final) is the ``final`` bit of the first
+  record that reaches it while it is open. A round that closes without any
+  record is regular.
+* The **expected set** of a regular round is every enabled check channel, and
+  of a final round every enabled check and data channel. Its size is
+  ``CHECK_COUNT`` or ``CHECK_COUNT + DATA_COUNT``.
+* A round **closes** when every channel of its expected set has arrived
+  (completion), when its timer expires (timeout), or when it is forced out of
+  the open window (force-close). Channels of the expected set that have not
+  arrived when the round closes become timeout erasures in its frame and are
+  counted in ``CNT_TIMEOUT`` (one per channel).
+* A round's timer expires no earlier than ``TIMEOUT`` cycles and no later than
+  ``TIMEOUT + 24`` cycles after its opening time. An entry for that round
+  accepted inside this interval may find it open or closed; the record, the
+  frame and the counters then agree with whichever it found.
+* Closed rounds are **handed over** to the assembler in round order, at most
+  one per cycle, once every older held round has been handed over.
+
+Each entry is checked in this order, and the first rule that applies gives
+its status. ``d`` is ``diff(round, h)`` at the entry.
+
+1. The channel is disabled in the channel map: UNMAPPED. The entry has no
+   effect on the rounds.
+2. ``d < 0``: LATE.
+3. ``d >= 32``: OUT_OF_RANGE.
+4. The entry is in range. If its round is not yet open or closed, the entry
+   opens it (and the rounds below it). Every open round ``r`` with
+   ``diff(round, r) >= 16`` is then force-closed.
+5. The round is closed: DUPLICATE if this channel arrived in it, else LATE.
+6. The round is open and regular, and the channel is a data channel: EXTRA. A
+   data qubit may be measured in a regular round (for active reset); the
+   record reaches the feedback port but not the frame.
+7. The channel has already arrived in this round: DUPLICATE.
+8. Otherwise NORMAL. The channel is marked arrived, and the round closes if
+   its expected set is now complete.
+
+**Resynchronisation.** Two consecutive OUT_OF_RANGE entries (no mapped entry
+between them) with rounds ``y1`` and ``y2`` where ``diff(y2, y1)`` is 0 or 1
+make the tagger resynchronise. Every held round is abandoned, the range of
+rounds from ``h`` to ``y2`` is reported to the assembler as skipped, and the
+window restarts empty with ``h = y2 + 1``. Both entries keep the status
+OUT_OF_RANGE. The skipped range leaves the block inside a gap frame and is
+counted in ``CNT_SKIPPED_ROUNDS``; each resynchronisation is counted in
+``CNT_RESYNC``. This recovers from a link outage of 32 or more rounds, which
+would otherwise leave every later round out of range.
+
+Classification
+--------------
+
+Parameter set
+~~~~~~~~~~~~~
+
+Each channel has 2 or 3 states. For each state ``s`` the bank holds one
+128-bit entry, seen by firmware as four 32-bit words.
+
+======  =========  =================================================================
+word    bits       field
+======  =========  =================================================================
+0       [15:0]     ``mu_i``, s16, state mean of I in digitizer units
+0       [31:16]    ``mu_q``, s16, state mean of Q
+1       [15:0]     ``m11``, s16 mantissa of L[1][1]
+1       [31:16]    ``m21``, s16 mantissa of L[2][1]
+2       [15:0]     ``m22``, s16 mantissa of L[2][2]
+2       [20:16]    ``shift``, u5, shared exponent of the three mantissas
+2       [31:21]    channel field A (state 0 only, otherwise 0)
+3       [19:0]     ``k``, s20, log-determinant and prior term, LSB 2^-10 nat
+3       [31:20]    channel field B (states 0 and 2, otherwise 0)
+======  =========  =================================================================
+
+``L`` is the lower Cholesky factor of the state's precision matrix (the inverse
+of its covariance), ``P = L L^T``, with ``L[i][j] = m_ij * 2^-(16 + shift)``.
+``k`` is ``ln(prior) + ln(L[1][1] * L[2][2]) - ln(2 pi)`` rounded by firmware.
+
+The per-channel fields are stored in spare bits of the state entries.
+
+=====================  ==============  ==============================================
+field                  where           meaning
+=====================  ==============  ==============================================
+``three_states``       state 0, A[0]   1: states 0, 1 and 2 are used; 0: states 0 and 1
+``leak_enable``        state 0, A[1]   1: state 2 is a leakage state (needs three_states)
+``bit_value[2:0]``     state 0, A[4:2] bit value of states 0, 1, 2 (bit ``s`` for state ``s``)
+``llr_scale``          state 0, B[9:0] u10, LSB 2^-8 (0 to 3.996)
+``leak_threshold``     state 2, B      s12, LSB 2^-4 nat
+=====================  ==============  ==============================================
+
+Likelihood
+~~~~~~~~~~
+
+For each used state, with ``I`` and ``Q`` from the record, all integer
+arithmetic, and ``>>>`` an arithmetic shift right:
+
+#. ``d1 = I - mu_i`` and ``d2 = Q - mu_q`` (s17).
+#. ``y1_raw = m11 * d1 + m21 * d2`` and ``y2_raw = m22 * d2`` (s34).
+#. ``y = (y_raw + rnd) >>> shift`` with ``rnd = 2^(shift-1)`` for
+   ``shift > 0`` and 0 otherwise, saturated to s28. ``y`` has LSB 2^-16.
+#. ``sq = y1 * y1 + y2 * y2`` (u56) and ``q_half = (sq + 2^22) >> 23``
+   (LSB 2^-10 nat).
+#. ``l = k - q_half``, saturated below at ``-2^31``. ``l`` is the state's
+   log-likelihood with LSB 2^-10 nat.
+
+LLR and leakage
+~~~~~~~~~~~~~~~
+
+``maxstar(a, b) = max(a, b) + C[i]`` with ``i = |a - b| >> 4``, where ``C[i] =
+floor(1024 ln(1 + e^(-(i + 0.5)/64)) + 0.5)`` for ``i < 512`` and 0 otherwise.
+``C`` is a constant table of 512 entries from 710 down to 0.
+
+The used states are grouped by their bit value. For bit ``b`` the group value
+``M_b`` is the state's ``l`` for one state, ``maxstar(l_s, l_t)`` for two
+states ``s < t``, and ``maxstar(maxstar(l_0, l_1), l_2)`` for three.
+
+#. ``D = M_0 - M_1``, clamped to ``[-(2^22 - 1), 2^22 - 1]``. An empty group
+   makes ``D`` the clamp value of the other sign (``D = 2^22 - 1`` when group 1
+   is empty).
+#. ``v = D * llr_scale`` (LSB 2^-18 nat).
+#. ``LLR = (v + 2^14) >>> 15``, saturated to ``[-127, 127]``. The LLR is an
+   s8 with LSB 1/8 nat, so it saturates at plus or minus 15.875. It is never
+   -128.
+#. ``hard = 1`` exactly when ``LLR < 0``. A positive LLR favours bit 0, and an
+   exact tie gives LLR 0 and hard decision 0.
+#. ``leak = three_states & leak_enable & (l_2 - maxstar(l_0, l_1) > leak_threshold * 64)``.
+   A leaked record keeps its LLR on the feedback port; the assembler treats it
+   as an erasure.
+
+Ties in every comparison resolve to the lower state index. The computation is
+symmetric in the states of one group, so no other order is visible.
+
+Error budget
+~~~~~~~~~~~~
+
+The double-precision model computes ``8 * scale * (logsumexp of bit-0 states
+- logsumexp of bit-1 states)`` from the same parameter values read as real
+numbers. The fixed-point result must be within one LSB of it wherever its
+magnitude is under 15 nat, for 2- and 3-state mixtures with covariance
+condition numbers up to 100. The budget, in nats before scaling:
+
+===============================  ==========================  ===========
+source                           bound                       for
+===============================  ==========================  ===========
+rounding of y (LSB 2^-16)        ``|y| * 2^-16`` per state   \|y\| <= 64
+rounding of q_half               2^-11 per state
+max-star table (step 1/64 nat)   2^-7 + 2^-11 per max-star   two max-stars
+sum, three states                0.0135
+after scaling by up to 3.996     0.054 nat = 0.43 LSB
+final rounding                   0.5 LSB
+total                            0.93 LSB
+===============================  ==========================  ===========
+
+A point whose distance from some state exceeds 64 standard deviations along
+the Cholesky axes is outside this budget; such a point has ``|LLR| >= 15``
+in every mixture we test.
+
+Feedback port
+-------------
+
+``fb_o`` carries one record per accepted point, exactly ``FB_LATENCY`` cycles
+after the point's acceptance cycle, whatever the traffic. ``FB_LATENCY`` is a
+constant of the build, at most 24 in the IQ build; ``make test`` measures it
+on every shot.
+
+==================  ==========  ========================================
+field               width       meaning
+==================  ==========  ========================================
+``valid``           1           one cycle per record
+``channel``         8           digitizer channel
+``qubit``           8           qubit label from the channel map
+``round``           16          round number from the point
+``shot``            32          shot tag
+``timestamp``       64          acceptance cycle since reset release
+``status``          3           record status
+``llr``             8           s8 LLR, 0 when not classified
+``hard``            1           1 exactly when ``llr < 0``
+``leak``            1           leakage declared
+``erasure``         1           not classified (UNMAPPED, OVERRUN)
+``bank``            1           parameter bank used
+==================  ==========  ========================================
+
+Parameter banks and the swap
+----------------------------
+
+The parameter set has two banks. The active bank is read by the datapath. The
+shadow bank is the other one and is the only bank firmware can reach, through
+the parameter window. After reset bank 0 is active.
+
+A swap request (``SWAP.REQUEST``) records ``R_swap``, one past the newest
+round opened when the request takes effect, counting an entry that opens a
+round in that same cycle. The request takes effect between the acceptance of
+its write and its write response, so ``R_swap - 1`` is at least the newest
+round opened by points accepted before the write was accepted, and at most
+the newest opened by points accepted up to the write response. With no round
+opened since the last reset or restart, ``R_swap`` is ``h``. While the
+swap is pending, a record whose round ``r`` has ``diff(r, R_swap) < 0`` uses
+the old bank and every other record uses the new bank, so the bank is a
+function of the round alone and no round mixes parameter sets. Records that do
+not open or join a round (LATE, OUT_OF_RANGE) follow the same rule.
+
+The swap completes, and the old bank becomes the shadow bank, when
+``diff(h, R_swap) >= 0`` and no old-bank record is still waiting for its
+parameter read. It completes at once when no round has been opened since the
+last reset or restart, and ``CTRL.RESTART`` completes a pending swap. While a
+swap is pending, reads and writes of the parameter window and a second swap
+request are refused with SLVERR, change nothing, and are counted in
+``CNT_REFUSED``. Both banks can be read by the datapath then, and each bank is
+a single-port memory.
+
+Detector frames
+---------------
+
+Round buffer
+~~~~~~~~~~~~
+
+The assembler keeps 128 round slots; round ``r`` uses slot ``r mod 128``. A
+NORMAL or OVERRUN record writes its entry at its frame position in its round's
+slot. A frame position is the channel's check index for a check channel and
+``CHECK_COUNT`` plus its data index for a data channel. Each closed round
+arrives from the tagger with its kind and its arrival mask; positions that did
+not arrive become timeout erasures.
+
+A round becomes **waiting** once it has been handed over and every record
+that the tagger counted for it has reached its slot. Waiting rounds are
+emitted strictly in round order. While more than ``DEPTH`` rounds are waiting
+(not counting the round being emitted), the oldest waiting round is dropped
+whole and its slot released. Dropped and skipped rounds form one contiguous
+range behind the last frame written. A gap frame naming that range is written
+before the next frame, or as soon as the output has room when no frame is
+ready. Counters: ``CNT_FRAMES``, ``CNT_GAP_FRAMES``, ``CNT_DROPPED_ROUNDS``.
+
+A record that reaches the assembler for a round that has already been emitted,
+dropped or skipped is discarded and counted in ``CNT_DISCARDED``.
+
+The rule means that with ``m_axis_det`` ready every cycle, no round is dropped
+at one point per clock for any ``CHECK_COUNT`` from 1 to 256. A burst of
+timed-out rounds that the output link cannot carry as fast as they close is
+dropped like a stalled decoder.
+
+Entries
+~~~~~~~
+
+An entry is 16 bits: ``[7:0]`` an s8 value, ``[8]`` erasure, ``[9]`` leak,
+``[15:10]`` zero. A measurement is erased when it is a timeout erasure, an
+OVERRUN record or a leaked record. An erased measurement has value 0.
+
+* A check's detector value is ``boxplus(cur, prev)``, where ``cur`` is this
+  round's measurement at the check's position and ``prev`` the value stored
+  for it by the previous frame. Its erasure bit is set when either is erased
+  (the value is then 0), and its leak bit is ``cur``'s leak flag. The
+  measurement is then stored as the new ``prev``, erased if erased.
+* A data entry (final frames only) is the measurement itself.
+* After reset, ``CTRL.RESTART``, a gap frame and every final frame, every
+  stored ``prev`` is erased, so the next frame's detectors are all 0 with the
+  erasure bit set.
+
+``boxplus(a, b)`` on s8 values in LSB units of 1/8 nat:
+``m = min(|a|, |b|)``, ``s`` the exclusive or of ``a < 0`` and ``b < 0``,
+``v = (s ? -m : m) + T[|a + b|] - T[|a - b|]``, saturated to
+``[-127, 127]``. ``T[x] = floor(8 ln(1 + e^(-x/8)) + 0.5)`` for ``x`` from 0
+to 254 (6 at 0, and 0 from 36 on). A positive detector value means no event.
+
+Frame format
+~~~~~~~~~~~~
+
+Frames leave on ``m_axis_det`` with ``tlast`` on their last beat and no idle
+beat between frames while frames are queued. A frame of N entries takes
+``ceil((N + 2) / 4)`` beats. Beat 0 holds the header in ``[31:0]`` and entries
+0 and 1 in ``[47:32]`` and ``[63:48]``. Beat ``k`` from 1 on holds entries
+``4k - 2`` to ``4k + 1``, the lowest in ``[15:0]``. Unused entry places are 0.
+
+============  =============  ===========================================================
+header bits   field          meaning
+============  =============  ===========================================================
+[1:0]         kind           0 detector frame, 1 final frame, 2 gap frame
+[10:2]        count          N, the number of entries
+[15:11]       reserved       0
+[31:16]       round          round number (first dropped round for a gap frame)
+============  =============  ===========================================================
+
+* A detector frame has ``N = CHECK_COUNT`` detector entries in check-index
+  order.
+* A final frame has ``N = CHECK_COUNT + DATA_COUNT``: the detectors, then the
+  data channels' measurements in data-index order.
+* A gap frame is one beat with ``N = 0``, the first skipped or dropped round
+  in the header and the last one in ``[47:32]``; ``[63:48]`` is 0.
+
+Register map
+------------
+
+AXI4-Lite with 32-bit data and 16-bit byte addresses. One transaction is
+served at a time; when a write (address and data both present) and a read
+are waiting in the same cycle, the write is served first. A write with
+``w_strb`` other than ``4'b1111``, or to an address not listed, or to a
+read-only register, is refused with SLVERR and changes nothing. A read of an
+address not listed returns 0 with SLVERR. "Static" registers may only be
+written while ``STATUS.DRAINED`` is 1; other writes to them are refused with
+SLVERR and counted in ``CNT_REFUSED``.
+
+==========  =====================  ======  =======================================================
+address     name                   access  fields
+==========  =====================  ======  =======================================================
+0x0000      ``ID``                 RO      0x5A515244
+0x0004      ``BUILD``              RO      [7:0] build (0 IQ, 1 ADC), [15:8] lanes, [31:16] channels
+0x0008      ``CTRL``               RW      [0] ENABLE; [1] RESTART (write 1, reads 0);
+                                           [2] CLEAR_COUNTERS (write 1, reads 0)
+0x000C      ``STATUS``             RO      [0] ENABLED, [1] DRAINED, [2] SWAP_PENDING,
+                                           [3] ACTIVE_BANK
+0x0010      ``SWAP``               RW      [0] REQUEST (write 1; reads SWAP_PENDING)
+0x0014      ``R_SWAP``             RO      [15:0] R_swap of the last accepted request
+0x0018      ``ROUND_START``        static  [15:0]
+0x001C      ``TIMEOUT``            static  [23:0] cycles, 1 to 2^24 - 1 (0 refused); reset 0x10000
+0x0020      ``DEPTH``              static  [4:0] 1 to 16 (others refused); reset 16
+0x0024      ``MAP_COUNTS``         RO      [8:0] CHECK_COUNT, [24:16] DATA_COUNT
+0x0028      ``WINDOW``             RO      [15:0] window base h, [31:16] next round to emit
+0x002C      ``FB_LATENCY``         RO      [7:0] feedback latency in cycles
+0x0040      ``CNT_DUPLICATE``      RO      records with status DUPLICATE
+0x0044      ``CNT_LATE``           RO      LATE
+0x0048      ``CNT_OUT_OF_RANGE``   RO      OUT_OF_RANGE
+0x004C      ``CNT_UNMAPPED``       RO      UNMAPPED
+0x0050      ``CNT_EXTRA``          RO      EXTRA
+0x0054      ``CNT_OVERRUN``        RO      OVERRUN
+0x0058      ``CNT_TIMEOUT``        RO      timeout erasures
+0x005C      ``CNT_LEAK``           RO      classified records with the leak flag
+0x0060      ``CNT_RESYNC``         RO      resynchronisations
+0x0064      ``CNT_SKIPPED_ROUNDS`` RO      rounds skipped by resynchronisation
+0x0068      ``CNT_FRAMES``         RO      detector and final frames written
+0x006C      ``CNT_GAP_FRAMES``     RO      gap frames written
+0x0070      ``CNT_DROPPED_ROUNDS`` RO      rounds dropped by the DEPTH rule
+0x0074      ``CNT_DISCARDED``      RO      records discarded by the assembler
+0x0078      ``CNT_REFUSED``        RO      refused static writes, parameter accesses and swaps
+0x007C      ``CNT_SWAPS``          RO      completed swaps
+0x0400      ``CHANNEL_MAP[256]``   static  one word per channel at 0x0400 + 4c, see below
+0x4000      ``PARAM``              shadow  channel c, state s, word w at 0x4000 + 64c + 16s + 4w
+==========  =====================  ======  =======================================================
+
+Counters are 32 bits and wrap. ``CTRL.CLEAR_COUNTERS`` clears them all; an
+increment in the same cycle as the clear is lost. A read returns the value
+before any increment of the same cycle.
+
+Channel map
+~~~~~~~~~~~
+
+========  =========  =============================================
+bits      field      meaning
+========  =========  =============================================
+[7:0]     qubit      qubit label, reported on the feedback port
+[15:8]    index      check index (role 0) or data index (role 1)
+[16]      role       0 check, 1 data
+[31]      enable     channel enabled
+========  =========  =============================================
+
+Reset value 0 (disabled). ``CHECK_COUNT`` and ``DATA_COUNT`` count the enabled
+channels of each role. A write that would give an enabled channel an index
+already used by another enabled channel of the same role is refused. Setting
+``CTRL.ENABLE`` is refused with SLVERR (and ENABLE stays 0) unless
+``CHECK_COUNT >= 1`` and the check indices are exactly 0 to
+``CHECK_COUNT - 1`` and the data indices exactly 0 to ``DATA_COUNT - 1``.
+
+Parameter window
+~~~~~~~~~~~~~~~~
+
+Words 0 to 2 of an entry are held in a staging register when written. A write
+of word 3 writes the whole 128-bit entry of that channel and state into the
+shadow bank, with words 0 to 2 from the last writes to words 0, 1 and 2 (of
+any entry). A read returns the shadow bank's word. State 3 is refused.
+
+Control, drain and restart
+--------------------------
+
+After reset ``CTRL.ENABLE`` is 0 and the window base is 0. Firmware writes the
+static registers and the shadow parameters, requests a swap, writes
+``ROUND_START``, restarts the round state and sets ``CTRL.ENABLE``.
+
+Clearing ``CTRL.ENABLE`` stops accepting points. The lane empties, held rounds
+close by completion or timeout, and the assembler emits or drops every round
+handed to it. ``STATUS.DRAINED`` is 1 when ``CTRL.ENABLE`` is 0 and no record
+is in the lane, no round is held by the tagger, none is waiting in the
+assembler and no frame is being written. Frames already in the output FIFO do
+not hold it off.
+
+``CTRL.RESTART`` is accepted only while ``STATUS.DRAINED`` is 1 (otherwise
+SLVERR). It sets the window base and the next round to emit to
+``ROUND_START``, clears the shot tag, erases every stored ``prev``, clears the
+newest-opened round and completes a pending swap. A write of 1 to both
+``ENABLE`` and ``RESTART`` restarts first, then enables.
+
+Requests that meet
+------------------
+
+===============================================  =====================================================
+case                                             outcome
+===============================================  =====================================================
+AXI4-Lite read and write waiting in one cycle    the write is served first
+swap request in the same cycle as an entry       the entry counts toward ``R_swap`` and uses the old bank
+swap request while pending                       SLVERR, counted, nothing changes
+parameter window access while a swap is pending  SLVERR, counted, nothing changes
+static write while not drained                   SLVERR, counted, nothing changes
+timeout and an entry for the same round          either order, within the timeout interval above
+counter clear and increment in one cycle         the clear wins
+record and emitter on one slot                   cannot happen: a slot is read only once its round waits
+===============================================  =====================================================
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``rst_ni`` is low, and
+until the synchronized release reaches the logic behind each port, no port
+accepts a transfer: ``tready`` on ``s_axis_iq``, ``aw_ready``, ``w_ready`` and
+``ar_ready`` are low, and ``fb_o.valid``, ``m_axis_det.tvalid``,
+``b_valid`` and ``r_valid`` are low. Reset in mid-traffic discards every point
+in the lane, every held round and every queued frame, including a frame
+partly sent. After reset every register has its reset value and the parameter
+banks hold unknown data until firmware writes them.
+
+Calibration statistics
+----------------------
+
+The statistics unit is not built yet. When it is, its moments and histogram
+take only records whose I and Q come from a real measurement: classified
+records (every status but UNMAPPED and OVERRUN) with a prepared label of 0, 1
+or 2. Timeout erasures are not records and never reach it.
+
+ADC build
+---------
+
+The ADC build replaces the input stream with four feedlines of four 14-bit
+samples per clock and per-feedline triggers, adds the NCO and mixer bank, the
+decimating integrator and the kernel filter, and runs four classifier lanes.
+Each trigger yields one record for each tone in its mask. Its ports and
+registers are specified when it is built; the rules above for rounds, banks,
+frames and registers apply to it unchanged.
+
+Internal interfaces
+-------------------
+
+The units exchange the structs of ``zq_pkg``; every unit takes the
+configuration struct ``Cfg`` as its only value parameter. All signals below
+are synchronous to ``clk_i`` and every unit has the active-low asynchronous
+reset ``rst_ni``. ``valid`` signals without a ``ready`` cannot be refused.
+
+============================  ==========================================  =================================================
+unit                          inputs                                      outputs
+============================  ==========================================  =================================================
+``zq_iq_ingress``             ``s_axis_iq`` request, ``enable_i``         ``s_axis_iq`` response, ``point_valid_o``,
+                                                                          ``point_o`` (``zq_point_t``), one cycle after
+                                                                          acceptance
+``zq_shot_tagger``            ``point_valid_i``, ``point_i``, channel     ``rec_valid_o``, ``rec_o`` (``zq_record_t``)
+                              map array, ``check_count_i``,               exactly ``ZqTaggerLatency`` cycles after the
+                              ``data_count_i``, ``timeout_i``,            point; ``close_valid_o``, ``close_o``
+                              ``round_start_i``, ``restart_i``, epoch     (``zq_close_t``), ``close_mask_o`` (256-bit
+                              state (``active_bank_i``,                   arrival mask by frame position);
+                              ``swap_pending_i``, ``r_swap_i``)           ``base_o``, ``newest_valid_o``,
+                                                                          ``newest_round_o``, ``held_o``, counter
+                                                                          increments
+``zq_epoch``                  ``swap_req_i``, ``restart_i``,              ``active_bank_o``, ``swap_pending_o``,
+                              ``newest_valid_i``, ``newest_round_i``,     ``r_swap_o``, ``swap_done_o``
+                              ``base_i``, ``old_bank_busy_i``
+``zq_param_bank``             datapath read (``rd_valid_i``,              ``rd_param_o`` (``zq_param_set_t``) two cycles
+                              ``rd_bank_i``, ``rd_channel_i``); firmware  after the read; ``fw_rdata_o`` two cycles after
+                              port to the shadow bank (``fw_req_i``,      a firmware read
+                              ``fw_we_i``, ``fw_channel_i``,
+                              ``fw_state_i``, ``fw_wdata_i``)
+``zq_lane``                   ``rec_valid_i``, ``rec_i``, parameter       ``res_valid_o``, ``res_o`` (``zq_result_t``)
+                              read data                                   exactly ``ZqLaneLatency`` cycles later;
+                                                                          ``old_bank_busy_o``, ``busy_o``
+``zq_feedback``               ``res_valid_i``, ``res_i``                  ``fb_o``, one register
+``zq_detector_assembler``     ``res_valid_i``, ``res_i``,                 ``m_axis_det`` request, ``emit_round_o``,
+                              ``close_valid_i``, ``close_i``,             ``busy_o``, counter increments
+                              ``close_mask_i``, ``check_count_i``,
+                              ``data_count_i``, ``depth_i``,
+                              ``round_start_i``, ``restart_i``,
+                              ``m_axis_det`` response
+``zq_regfile``                AXI4-Lite request, status, counter          AXI4-Lite response, control and static
+                              increments (``zq_counter_inc_t``),          configuration, ``restart_o``, ``swap_req_o``,
+                              parameter read data                         firmware parameter port
+============================  ==========================================  =================================================
+
+A closed round is handed over in the cycle its ``close_o`` is valid, with its
+arrival mask. The assembler delays the handover by the lane latency plus one
+cycle, so every record of the round has reached its slot before the round
+waits. Counter increments are one ``zq_inc_t`` per counter, summed by the
+register file; each counter has exactly one source.

@@ -1,0 +1,313 @@
+// Shared configuration, record and bus types of Zapateado-QRD.
+package zq_pkg;
+
+  // CONFIGURATION
+  typedef enum logic [7:0] {
+    ZqBuildIq  = 8'd0,
+    ZqBuildAdc = 8'd1
+  } zq_build_e;
+
+  typedef struct packed {
+    zq_build_e   build;
+    int unsigned channels;
+    int unsigned lanes;
+    int unsigned open_rounds;
+    int unsigned held_rounds;
+    int unsigned round_slots;
+    int unsigned max_depth;
+    int unsigned out_fifo_depth;
+  } zq_cfg_t;
+
+  localparam zq_cfg_t ZqCfgIq = '{
+      build: ZqBuildIq,
+      channels: 256,
+      lanes: 1,
+      open_rounds: 16,
+      held_rounds: 32,
+      round_slots: 128,
+      max_depth: 16,
+      out_fifo_depth: 128
+  };
+
+  localparam zq_cfg_t ZqCfgAdc = '{
+      build: ZqBuildAdc,
+      channels: 32,
+      lanes: 4,
+      open_rounds: 16,
+      held_rounds: 32,
+      round_slots: 128,
+      max_depth: 16,
+      out_fifo_depth: 128
+  };
+
+  // FIELD WIDTHS
+  localparam int unsigned ZqSampleW = 16;
+  localparam int unsigned ZqChannelW = 8;
+  localparam int unsigned ZqQubitW = 8;
+  localparam int unsigned ZqIndexW = 8;
+  localparam int unsigned ZqPosW = 8;
+  localparam int unsigned ZqCountW = 9;
+  localparam int unsigned ZqRoundW = 16;
+  localparam int unsigned ZqShotW = 32;
+  localparam int unsigned ZqTimeW = 64;
+  localparam int unsigned ZqLlrW = 8;
+  localparam int unsigned ZqPrepW = 2;
+  localparam int unsigned ZqStates = 3;
+  localparam int unsigned ZqTimeoutW = 24;
+  localparam int unsigned ZqDepthW = 5;
+
+  localparam logic signed [ZqLlrW-1:0] ZqLlrMax = 8'sd127;
+  localparam logic signed [ZqLlrW-1:0] ZqLlrMin = -8'sd127;
+
+  typedef logic [ZqRoundW-1:0] zq_round_t;
+  typedef logic signed [ZqSampleW-1:0] zq_sample_t;
+  typedef logic signed [ZqLlrW-1:0] zq_llr_t;
+
+  // RECORD STATUS
+  typedef enum logic [2:0] {
+    ZqStNormal     = 3'd0,
+    ZqStDuplicate  = 3'd1,
+    ZqStLate       = 3'd2,
+    ZqStOutOfRange = 3'd3,
+    ZqStUnmapped   = 3'd4,
+    ZqStExtra      = 3'd5,
+    ZqStOverrun    = 3'd6
+  } zq_status_e;
+
+  typedef enum logic {
+    ZqRoleCheck = 1'b0,
+    ZqRoleData  = 1'b1
+  } zq_role_e;
+
+  // AXI4-LITE
+  localparam int unsigned ZqAxilAddrW = 16;
+  localparam int unsigned ZqAxilDataW = 32;
+  localparam logic [1:0] ZqRespOkay = 2'b00;
+  localparam logic [1:0] ZqRespSlverr = 2'b10;
+
+  typedef struct packed {
+    logic                   aw_valid;
+    logic [ZqAxilAddrW-1:0] aw_addr;
+    logic [2:0]             aw_prot;
+    logic                   w_valid;
+    logic [ZqAxilDataW-1:0] w_data;
+    logic [3:0]             w_strb;
+    logic                   b_ready;
+    logic                   ar_valid;
+    logic [ZqAxilAddrW-1:0] ar_addr;
+    logic [2:0]             ar_prot;
+    logic                   r_ready;
+  } zq_axil_req_t;
+
+  typedef struct packed {
+    logic                   aw_ready;
+    logic                   w_ready;
+    logic                   b_valid;
+    logic [1:0]             b_resp;
+    logic                   ar_ready;
+    logic                   r_valid;
+    logic [ZqAxilDataW-1:0] r_data;
+    logic [1:0]             r_resp;
+  } zq_axil_rsp_t;
+
+  // AXI4-STREAM
+  localparam int unsigned ZqAxisDataW = 64;
+
+  typedef struct packed {
+    logic                   tvalid;
+    logic [ZqAxisDataW-1:0] tdata;
+    logic                   tlast;
+  } zq_axis_req_t;
+
+  typedef struct packed {logic tready;} zq_axis_rsp_t;
+
+  // INPUT POINT, TDATA LAYOUT
+  typedef struct packed {
+    logic [4:0]            reserved;
+    logic [ZqPrepW-1:0]    prepared;
+    logic                  final_round;
+    zq_round_t             round;
+    logic [ZqChannelW-1:0] channel;
+    zq_sample_t            q;
+    zq_sample_t            i;
+  } zq_point_t;
+
+  // CHANNEL MAP ENTRY, REGISTER LAYOUT
+  typedef struct packed {
+    logic                  enable;
+    logic [13:0]           reserved;
+    zq_role_e              role;
+    logic [ZqIndexW-1:0]   index;
+    logic [ZqQubitW-1:0]   qubit;
+  } zq_map_entry_t;
+
+  // PARAMETER ENTRY OF ONE STATE, 128 BITS
+  typedef struct packed {
+    logic [11:0]       field_b;
+    logic signed [19:0] k;
+    logic [10:0]       field_a;
+    logic [4:0]        shift;
+    logic signed [15:0] m22;
+    logic signed [15:0] m21;
+    logic signed [15:0] m11;
+    logic signed [15:0] mu_q;
+    logic signed [15:0] mu_i;
+  } zq_state_param_t;
+
+  localparam int unsigned ZqParamW = $bits(zq_state_param_t);
+
+  typedef struct packed {
+    logic [9:0]         llr_scale;
+    logic signed [11:0] leak_threshold;
+    logic [2:0]         bit_value;
+    logic               leak_enable;
+    logic               three_states;
+  } zq_chan_param_t;
+
+  typedef struct packed {
+    zq_chan_param_t  chan;
+    zq_state_param_t s2;
+    zq_state_param_t s1;
+    zq_state_param_t s0;
+  } zq_param_set_t;
+
+  // TAGGED RECORD, TAGGER TO LANE
+  typedef struct packed {
+    zq_sample_t            i;
+    zq_sample_t            q;
+    logic [ZqChannelW-1:0] channel;
+    logic [ZqQubitW-1:0]   qubit;
+    zq_role_e              role;
+    logic [ZqPosW-1:0]     position;
+    zq_round_t             round;
+    logic                  final_round;
+    logic [ZqPrepW-1:0]    prepared;
+    logic [ZqShotW-1:0]    shot;
+    logic [ZqTimeW-1:0]    timestamp;
+    zq_status_e            status;
+    logic                  bank;
+  } zq_record_t;
+
+  // CLASSIFIED RECORD, LANE TO FEEDBACK AND ASSEMBLER
+  typedef struct packed {
+    zq_record_t rec;
+    zq_llr_t    llr;
+    logic       hard;
+    logic       leak;
+    logic       erasure;
+  } zq_result_t;
+
+  // FEEDBACK PORT
+  typedef struct packed {
+    logic                  valid;
+    logic [ZqChannelW-1:0] channel;
+    logic [ZqQubitW-1:0]   qubit;
+    zq_round_t             round;
+    logic [ZqShotW-1:0]    shot;
+    logic [ZqTimeW-1:0]    timestamp;
+    zq_status_e            status;
+    zq_llr_t               llr;
+    logic                  hard;
+    logic                  leak;
+    logic                  erasure;
+    logic                  bank;
+  } zq_feedback_t;
+
+  // ROUND HANDOVER, TAGGER TO ASSEMBLER
+  typedef enum logic {
+    ZqCloseRound = 1'b0,
+    ZqCloseSkip  = 1'b1
+  } zq_close_kind_e;
+
+  typedef struct packed {
+    zq_close_kind_e      kind;
+    zq_round_t           round;       // closed round, or first skipped round
+    zq_round_t           last;        // last skipped round
+    logic                final_round;
+    logic [ZqCountW-1:0] arrived;     // records counted into the frame
+  } zq_close_t;
+
+  // FRAME ENTRY AND HEADER
+  typedef struct packed {
+    logic [5:0] reserved;
+    logic       leak;
+    logic       erasure;
+    zq_llr_t    value;
+  } zq_entry_t;
+
+  typedef enum logic [1:0] {
+    ZqFrameDetector = 2'd0,
+    ZqFrameFinal    = 2'd1,
+    ZqFrameGap      = 2'd2
+  } zq_frame_kind_e;
+
+  typedef struct packed {
+    zq_round_t           round;
+    logic [4:0]          reserved;
+    logic [ZqCountW-1:0] count;
+    zq_frame_kind_e      kind;
+  } zq_header_t;
+
+  // REGISTER ADDRESSES
+  localparam logic [ZqAxilAddrW-1:0] ZqRegId = 16'h0000;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegBuild = 16'h0004;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegCtrl = 16'h0008;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegStatus = 16'h000C;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegSwap = 16'h0010;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegRSwap = 16'h0014;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegRoundStart = 16'h0018;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegTimeout = 16'h001C;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegDepth = 16'h0020;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegMapCounts = 16'h0024;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegWindow = 16'h0028;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegFbLatency = 16'h002C;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegCounterBase = 16'h0040;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegMapBase = 16'h0400;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegParamBase = 16'h4000;
+
+  localparam logic [31:0] ZqIdValue = 32'h5A51_5244;
+  localparam logic [ZqTimeoutW-1:0] ZqTimeoutReset = 24'h01_0000;
+
+  // ERROR AND EVENT COUNTERS, IN REGISTER ORDER FROM ZqRegCounterBase
+  typedef enum logic [3:0] {
+    ZqCntDuplicate     = 4'd0,
+    ZqCntLate          = 4'd1,
+    ZqCntOutOfRange    = 4'd2,
+    ZqCntUnmapped      = 4'd3,
+    ZqCntExtra         = 4'd4,
+    ZqCntOverrun       = 4'd5,
+    ZqCntTimeout       = 4'd6,
+    ZqCntLeak          = 4'd7,
+    ZqCntResync        = 4'd8,
+    ZqCntSkippedRounds = 4'd9,
+    ZqCntFrames        = 4'd10,
+    ZqCntGapFrames     = 4'd11,
+    ZqCntDroppedRounds = 4'd12,
+    ZqCntDiscarded     = 4'd13,
+    ZqCntRefused       = 4'd14,
+    ZqCntSwaps         = 4'd15
+  } zq_counter_e;
+
+  localparam int unsigned ZqCounters = 16;
+
+  typedef logic [15:0] zq_inc_t;
+  typedef zq_inc_t [ZqCounters-1:0] zq_counter_inc_t;
+
+  // PIPELINE LATENCIES OF THE IQ BUILD
+  localparam int unsigned ZqIngressLatency = 1;
+  localparam int unsigned ZqTaggerLatency = 3;
+  localparam int unsigned ZqLaneLatency = 18;
+  localparam int unsigned ZqFbLatency = ZqIngressLatency + ZqTaggerLatency + ZqLaneLatency + 1;
+
+  // SERIAL-NUMBER ROUND ARITHMETIC
+  function automatic logic signed [ZqRoundW-1:0] round_diff(zq_round_t a, zq_round_t b);
+    return $signed(a - b);
+  endfunction
+
+  function automatic logic bank_for_round(logic active_bank, logic swap_pending, zq_round_t r_swap,
+                                          zq_round_t round);
+    if (swap_pending && round_diff(round, r_swap) >= 0) return !active_bank;
+    return active_bank;
+  endfunction
+
+endpackage
