@@ -1,0 +1,44 @@
+array set opt $argv
+foreach key {top reset sdc files out libs lefs dont_use rc threads} {
+  if {![info exists opt($key)]} { error "synth.tcl: missing argument $key" }
+}
+set out $opt(out)
+
+# libraries: standard cells first, they set the time unit
+foreach lib $opt(libs) { read_liberty $lib }
+set_dont_use $opt(dont_use)
+foreach lef $opt(lefs) { read_lef $lef }
+flow_source $opt(rc)
+set_thread_count $opt(threads)
+
+# sources from a flat file list
+set fh [open $opt(files)]
+set srcs {}
+foreach word [split [read $fh] "\n"] {
+  set word [string trim $word]
+  if {$word eq ""} continue
+  if {[regexp {^\+incdir\+(.*)$} $word -> dir]} {
+    read_rtl -include $dir
+  } elseif {[regexp {^(?:\+define\+|-D)(.*)$} $word -> def]} {
+    read_rtl -define $def
+  } elseif {[string match {[-+]*} $word]} {
+    error "synth.tcl: option $word of the file list is not handled"
+  } else {
+    lappend srcs $word
+  }
+}
+close $fh
+read_rtl -top $opt(top) $srcs
+
+set_design_rules -same_polarity
+set_reset_inputs $opt(reset)
+read_sdc $opt(sdc)
+synthesize -stages $out/stages
+
+# results
+write_netlist $out/$opt(top).v
+report_results > $out/results.rpt
+report_checks -path_count 20 > $out/timing.rpt
+report_cell_usage > $out/area.rpt
+report_design_area >> $out/area.rpt
+puts [format "worst slack: %.1f ps (ideal clock, wires by fan-out)" [worst_slack]]

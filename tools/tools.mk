@@ -1,0 +1,41 @@
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7 ?= $(FLOW_HOME)/platforms/asap7
+NPROC := $(shell nproc)
+
+# simulator
+SIM := poppy
+SIM_FLAGS ?= --threads 1
+SIM_TEST := tools/sim_test.sh
+
+# elaboration check
+ELAB := gatesyn
+ELAB_CMD = $(ELAB) lint --top $(TOP) --rules chip --no-latches \
+  $(foreach m,$(MACRO_NAMES),--blackbox $m) $(foreach f,$(MACRO_FILES),--ours $f) -f $(IQ_F)
+
+# synthesis
+SYNTH := gatesyn
+SYNTH_LIBS = $(addprefix $(ASAP7)/lib/NLDM/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+  $(foreach m,$(MACRO_NAMES),$(ASAP7)/lib/NLDM/$m.lib)
+SYNTH_LEFS = $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(foreach m,$(MACRO_NAMES),$(ASAP7)/lef/$m.lef)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_CMD = $(SYNTH) tools/synth.tcl top $(TOP) reset $(RESET) sdc $(SDC) files $(SYN_DIR)/files.f out $(SYN_DIR) \
+  libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" dont_use "$(SYNTH_DONT_USE)" rc $(ASAP7)/setRC.tcl threads $(NPROC)
+
+SYNTH_SUMMARY := grep -e FLOW-040 -e '^worst slack'
+
+# equivalence
+EQCHECK := eqcheck
+EQUIV_CMD = EQ_REF="$(SYNTH) ref" EQ_CHECK=$(EQCHECK) tools/equiv.sh $(B)/equiv $(TOP) $(CLOCK) $(SYN_DIR) $(IQ_F) $(SYNTH_LIBS)
+
+# place and route: the ORFS flow on laypnr, from the synthesized netlist
+PNR := laypnr
+PNR_DIR = $(abspath $(B)/pnr)
+PNR_CMD = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr_config.mk) \
+  OPENROAD_EXE=$(shell command -v $(PNR)) WORK_HOME=$(PNR_DIR) \
+  PNR_TOP=$(TOP) PNR_NETLIST=$(abspath $(SYN_DIR)/$(TOP).v) PNR_SDC=$(abspath $(SDC)) \
+  PNR_MACRO_LEFS="$(foreach m,$(PNR_MACROS),$(ASAP7)/lef/$m.lef)" \
+  PNR_MACRO_LIBS="$(foreach m,$(PNR_MACROS),$(ASAP7)/lib/NLDM/$m.lib)"
+PNR_MACROS = $(foreach m,$(MACRO_NAMES),$(if $(shell grep -lw $m $(SYN_DIR)/$(TOP).v),$m))
