@@ -1,0 +1,13 @@
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SDC)
+export CORNER = WC
+export ADDITIONAL_LEFS = $(PNR_MACRO_LEFS)
+export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.6
+export MACRO_PLACE_HALO ?= 5 5
+export NUM_CORES ?= $(shell nproc)
