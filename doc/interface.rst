@@ -616,3 +616,18 @@ arrival mask. The assembler delays the handover by the lane latency plus one
 cycle, so every record of the round has reached its slot before the round
 waits. Counter increments are one ``zq_inc_t`` per counter, summed by the
 register file; each counter has exactly one source.
+
+Memory and FIFO wrappers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every RAM sits behind ``zq_ram_1p`` or ``zq_ram_1r1w``. Arrays of more than
+4,096 bits map to the ASAP7 fakeram (single-port) and fakeregfile (1R1W with a
+bit write mask) macros, and smaller arrays stay in flops.
+
+* Read data appears the cycle after the read request and holds until the next
+  read. The array is not reset.
+* A read and a write of the same 1R1W word in one cycle return the old data.
+* ``zq_fifo`` is first-word fall-through. ``in_ready_o`` is not full and
+  ``out_valid_o`` is not empty, both straight from registers. A full FIFO takes
+  a new entry the cycle after a pop. ``clear_i`` empties it and drops a push of
+  the same cycle.

@@ -1,0 +1,270 @@
+// One-read one-write RAM wrapper with a bit write mask.
+module zq_ram_1r1w #(
+    parameter int unsigned Depth = 128,
+    parameter int unsigned Width = 64,
+    localparam int unsigned Aw = $clog2(Depth)
+) (
+    input  logic             clk_i,
+    input  logic             we_i,
+    input  logic [   Aw-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i,
+    input  logic [Width-1:0] wmask_i,
+    input  logic             re_i,
+    input  logic [   Aw-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o
+);
+
+  typedef enum logic {
+    ReadOldData,
+    ReadNewData
+  } read_during_write_e;
+
+  localparam read_during_write_e ReadDuringWrite = ReadOldData;
+
+  localparam int unsigned FlopMaxBits = 4096;
+  localparam bit UseMacro = (Depth * Width) > FlopMaxBits;
+
+  // Candidate macros: ASAP7 fakeregfile_* (1R1W with bit write mask).
+  localparam int unsigned NumMacros = 3;
+  localparam int unsigned MacroHalo = 300;  // keep-out on each side, in 10 nm units (3 um)
+
+  // Constant functions, run at elaboration only: no line coverage.
+  /* verilator coverage_off */
+  // Words, bits, LEF width and height (10 nm units) of macro id.
+  function automatic int unsigned macro_words(int unsigned id);
+    unique case (id)
+      0: return 128;  // fakeregfile_128x64
+      1: return 64;  // fakeregfile_64x64
+      default: return 32;  // fakeregfile_32x46
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_bits(int unsigned id);
+    unique case (id)
+      0: return 64;
+      1: return 64;
+      default: return 46;
+    endcase
+  endfunction
+
+  function automatic longint unsigned macro_footprint(int unsigned id);
+    longint unsigned w, h;
+    unique case (id)
+      0: begin
+        w = 836;
+        h = 3360;
+      end
+      1: begin
+        w = 836;
+        h = 2800;
+      end
+      default: begin
+        w = 608;
+        h = 1680;
+      end
+    endcase
+    return (w + 2 * MacroHalo) * (h + 2 * MacroHalo);
+  endfunction
+
+  function automatic int unsigned ceil_div(int unsigned a, int unsigned b);
+    return (a + b - 1) / b;
+  endfunction
+
+  // The macro whose grid (tiles in depth x tiles in width) covers Depth x Width with the least
+  // placed area (LEF footprint plus halo); ties go to fewer tiles, then to the lower id.
+  function automatic int unsigned pick_macro(int unsigned depth, int unsigned width);
+    int unsigned best_id, best_tiles, tiles;
+    longint unsigned best_cost, cost;
+    best_id = 0;
+    best_tiles = 0;
+    best_cost = 0;
+    for (int unsigned id = 0; id < NumMacros; id++) begin
+      tiles = ceil_div(depth, macro_words(id)) * ceil_div(width, macro_bits(id));
+      cost  = longint'(tiles) * macro_footprint(id);
+      if (id == 0 || cost < best_cost || (cost == best_cost && tiles < best_tiles)) begin
+        best_id = id;
+        best_tiles = tiles;
+        best_cost = cost;
+      end
+    end
+    return best_id;
+  endfunction
+  /* verilator coverage_on */
+
+  if (Depth < 2) begin : g_bad_depth
+    $error("zq_ram_1r1w: Depth must be at least 2");
+  end
+
+  if (ReadDuringWrite != ReadOldData) begin : g_bad_rdw
+    $error("zq_ram_1r1w: only old data on a same-address read and write is implemented");
+  end
+
+  if (!UseMacro) begin : g_flop
+
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+    // Words as read; entries past Depth are zero so the read mux is 2^n wide.
+    logic [Width-1:0] rd_words[2**Aw];
+
+    for (genvar i = 0; i < 2 ** Aw; i++) begin : g_rd_word
+      if (i < Depth) begin : g_word
+        assign rd_words[i] = mem_q[i];
+      end else begin : g_none
+        assign rd_words[i] = '0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        for (int unsigned i = 0; i < Width; i++) begin
+          if (wmask_i[i]) begin
+            mem_q[waddr_i][i] <= wdata_i[i];
+          end
+        end
+      end
+      if (re_i) begin
+        rdata_q <= rd_words[raddr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+  end else begin : g_macro
+
+    localparam int unsigned MacroId = pick_macro(Depth, Width);
+    localparam int unsigned MacroWords = macro_words(MacroId);
+    localparam int unsigned MacroBits = macro_bits(MacroId);
+    localparam int unsigned MacroAw = $clog2(MacroWords);
+    localparam int unsigned NumBanks = ceil_div(Depth, MacroWords);
+    localparam int unsigned NumCols = ceil_div(Width, MacroBits);
+    localparam int unsigned PadWidth = NumCols * MacroBits;
+    localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1;
+
+    logic [MacroAw-1:0] tile_waddr;
+    logic [MacroAw-1:0] tile_raddr;
+    logic [BankW-1:0] wbank;
+    logic [BankW-1:0] rbank;
+    logic [PadWidth-1:0] wdata_pad;
+    logic [PadWidth-1:0] wmask_pad;
+    // Read data of each bank; entries past NumBanks are zero so the bank mux is 2^n wide.
+    logic [PadWidth-1:0] tile_rdata[2**BankW];
+    logic rvalid_q;
+    // Bits above Width are padding of the last column and are never read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PadWidth-1:0] rdata_mux;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [Width-1:0] hold_q;
+
+    if (Aw >= MacroAw) begin : g_addr_cut
+      assign tile_waddr = waddr_i[MacroAw-1:0];
+      assign tile_raddr = raddr_i[MacroAw-1:0];
+    end else begin : g_addr_pad
+      assign tile_waddr = {{(MacroAw - Aw) {1'b0}}, waddr_i};
+      assign tile_raddr = {{(MacroAw - Aw) {1'b0}}, raddr_i};
+    end
+
+    if (NumBanks > 1) begin : g_bank_sel
+      assign wbank = waddr_i[Aw-1:MacroAw];
+      assign rbank = raddr_i[Aw-1:MacroAw];
+    end else begin : g_one_bank
+      assign wbank = 1'b0;
+      assign rbank = 1'b0;
+    end
+
+    if (PadWidth > Width) begin : g_pad
+      assign wdata_pad = {{(PadWidth - Width) {1'b0}}, wdata_i};
+      assign wmask_pad = {{(PadWidth - Width) {1'b0}}, wmask_i};
+    end else begin : g_full
+      assign wdata_pad = wdata_i;
+      assign wmask_pad = wmask_i;
+    end
+
+    for (genvar b = NumBanks; b < 2 ** BankW; b++) begin : g_no_bank
+      assign tile_rdata[b] = '0;
+    end
+
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      logic bank_we;
+      logic bank_re;
+      assign bank_we = we_i & (wbank == BankW'(b));
+      assign bank_re = re_i & (rbank == BankW'(b));
+
+      for (genvar c = 0; c < NumCols; c++) begin : g_col
+        logic t_wen;
+        logic [MacroBits-1:0] t_wd;
+        logic [MacroBits-1:0] t_wm;
+        logic [MacroBits-1:0] t_rd;
+        assign t_wd = wdata_pad[c*MacroBits+:MacroBits];
+        assign t_wm = wmask_pad[c*MacroBits+:MacroBits];
+        assign t_wen = bank_we & (|t_wm);
+        assign tile_rdata[b][c*MacroBits+:MacroBits] = t_rd;
+
+        if (MacroId == 0) begin : g_m
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (bank_re),
+              .raddr_in (tile_raddr),
+              .rdata_out(t_rd),
+              .wen_in   (t_wen),
+              .waddr_in (tile_waddr),
+              .wdata_in (t_wd),
+              .wmask_in (t_wm)
+          );
+        end else if (MacroId == 1) begin : g_m
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (bank_re),
+              .raddr_in (tile_raddr),
+              .rdata_out(t_rd),
+              .wen_in   (t_wen),
+              .waddr_in (tile_waddr),
+              .wdata_in (t_wd),
+              .wmask_in (t_wm)
+          );
+        end else begin : g_m
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (bank_re),
+              .raddr_in (tile_raddr),
+              .rdata_out(t_rd),
+              .wen_in   (t_wen),
+              .waddr_in (tile_waddr),
+              .wdata_in (t_wd),
+              .wmask_in (t_wm)
+          );
+        end
+      end
+    end
+
+    // Read-valid of the read whose data the macros show this cycle.
+    always_ff @(posedge clk_i) begin
+      rvalid_q <= re_i;
+    end
+
+    if (NumBanks > 1) begin : g_rmux
+      // Bank of the last read, for the read mux in the read-data cycle and after.
+      logic [BankW-1:0] bank_q;
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          bank_q <= rbank;
+        end
+      end
+      assign rdata_mux = tile_rdata[bank_q];
+    end else begin : g_rmux_one
+      assign rdata_mux = tile_rdata[0];
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rvalid_q) begin
+        hold_q <= rdata_mux[Width-1:0];
+      end
+    end
+
+    assign rdata_o = rvalid_q ? rdata_mux[Width-1:0] : hold_q;
+
+  end
+
+endmodule
