@@ -3,6 +3,7 @@ SHELL := bash
 .DELETE_ON_ERROR:
 
 include tools/tools.mk
+include dv/mutants/mutants.mk
 
 TOP := zq_iq_top
 CLOCK := clk_i
