@@ -28,6 +28,8 @@ COV_ARGS ?=
 MACRO_NAMES = $(shell cut -d' ' -f1 $(B)/macros.txt)
 MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
+
+.PHONY: test-model
 .PHONY: all lint lint-verilator lint-slang format-check elab synth equiv pnr test coverage clean
 
 all: lint elab test
@@ -73,7 +75,12 @@ pnr: $(B)/macros.txt
 	grep -E '^(worst slack|tns)' $(PNR_DIR)/reports/asap7/$(TOP)/base/6_finish.rpt
 
 # tests
-test:
+PYTHON ?= $(firstword $(wildcard $(B)/venv/bin/python) python3)
+
+test-model:
+	dv/model/test/run_model_tests.sh $(B)/model-test $(PYTHON)
+
+test: test-model
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_TEST=$(SIM_TEST) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  dv/tests/run_tests.sh $(TESTS)
 

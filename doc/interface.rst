@@ -120,7 +120,9 @@ code     status              classified   in the frame       on feedback   count
 
 A classified record uses the parameter bank chosen for its round (see
 `Parameter banks and the swap`_). A record that is not classified has LLR 0,
-hard decision 0, leak flag 0 and its erasure flag set.
+hard decision 0, leak flag 0 and its erasure flag set. An UNMAPPED record
+still reports the qubit field of its channel's map word and the bank that the
+rule gives its round.
 
 Rounds
 ------
@@ -242,7 +244,7 @@ LLR and leakage
 
 ``maxstar(a, b) = max(a, b) + C[i]`` with ``i = |a - b| >> 4``, where ``C[i] =
 floor(1024 ln(1 + e^(-(i + 0.5)/64)) + 0.5)`` for ``i < 512`` and 0 otherwise.
-``C`` is a constant table of 512 entries from 710 down to 0.
+``C`` is a constant table of 512 entries from 706 down to 0.
 
 The used states are grouped by their bit value. For bit ``b`` the group value
 ``M_b`` is the state's ``l`` for one state, ``maxstar(l_s, l_t)`` for two
@@ -285,9 +287,12 @@ final rounding                   0.5 LSB
 total                            0.93 LSB
 ===============================  ==========================  ===========
 
-A point whose distance from some state exceeds 64 standard deviations along
-the Cholesky axes is outside this budget; such a point has ``|LLR| >= 15``
-in every mixture we test.
+For a point farther than 64 standard deviations from a state along the
+Cholesky axes, the rounding term of ``y`` grows in proportion to ``|y|``. The
+accuracy tests draw such points too and hold them to the same one-LSB limit.
+A point more than 2,048 standard deviations from every state saturates ``y``
+and gives a tie, which is reachable only when a state's deviation is below
+about 16 digitizer units.
 
 Feedback port
 -------------
@@ -393,7 +398,7 @@ OVERRUN record or a leaked record. An erased measurement has value 0.
 ``m = min(|a|, |b|)``, ``s`` the exclusive or of ``a < 0`` and ``b < 0``,
 ``v = (s ? -m : m) + T[|a + b|] - T[|a - b|]``, saturated to
 ``[-127, 127]``. ``T[x] = floor(8 ln(1 + e^(-x/8)) + 0.5)`` for ``x`` from 0
-to 254 (6 at 0, and 0 from 36 on). A positive detector value means no event.
+to 254 (6 at 0, and 0 from 22 on). A positive detector value means no event.
 
 Frame format
 ~~~~~~~~~~~~

@@ -1,0 +1,21 @@
+#!/usr/bin/env bash
+# usage: dv/model/test/run_model_tests.sh BUILD_DIR [PYTHON]   from the repo root
+set -euo pipefail
+out=${1:?build directory}
+python=${2:-python3}
+mkdir -p "$out"
+cflags=(-std=c11 -O2 -Wall -Wextra -Werror -Idv/model)
+models=(dv/model/*.c)
+
+gcc "${cflags[@]}" dv/model/test/test_model.c "${models[@]}" -lm -o "$out/test_model"
+gcc "${cflags[@]}" dv/model/test/accuracy_model.c "${models[@]}" -lm -o "$out/accuracy_model"
+
+pass=0 fail=0
+run() {
+  if "$@"; then pass=$((pass + 1)); else fail=$((fail + 1)); echo "FAIL: $*"; fi
+}
+run "$out/test_model"
+run "$out/accuracy_model" 100000 "$out/shots.dump"
+run "$python" dv/tests/check_llr_scipy.py "$out/shots.dump"
+echo "model: $pass passed, $fail failed"
+[[ $fail -eq 0 ]]

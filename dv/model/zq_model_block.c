@@ -1,0 +1,1257 @@
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "zq_model.h"
+#include "zq_model_int.h"
+
+/* TIMING ALLOWANCES OF THE MODEL */
+#define TIMER_SPREAD     24   /* timer expires within TIMEOUT .. TIMEOUT + 24 */
+#define HANDOVER_SLACK   8    /* close to handover, beyond the one-per-cycle rate */
+#define OLD_BANK_DRAIN   40   /* last old-bank acceptance to swap completion */
+#define DISCARD_NEAR     8    /* records this close to a resync are surely discarded */
+#define DISCARD_FAR      48   /* records older than this are surely not */
+#define EXPECT_MARGIN    64   /* feedback latency and more, for zqm_expected_frame */
+#define HELD_MAX         64
+#define SWAP_LOG_MAX     8192
+
+enum { ROUND_OPEN, ROUND_CLOSED };
+enum { KIND_UNSET = -1, KIND_REGULAR = 0, KIND_FINAL = 1 };
+enum { ITEM_ROUND, ITEM_SKIP, ITEM_EPOCH };
+
+typedef struct {
+    uint16_t number;
+    int state;
+    int kind;
+    uint64_t open_time;
+    uint64_t seen_open;      /* latest cycle an entry found it open */
+    uint64_t close_hi;       /* closed no later than this */
+    int maybe_skipped;       /* closed, possibly abandoned by a resync */
+    int checks;              /* CHECK_COUNT at close */
+    int arrived_count;
+    int count;               /* frame entries, fixed at close */
+    uint8_t arrived[ZQM_CHANNELS];
+    int8_t value[ZQM_CHANNELS];
+    uint8_t leak[ZQM_CHANNELS];
+    uint64_t arrival_time[ZQM_CHANNELS];
+    uint16_t entry[512];     /* measurements by frame position, fixed at close */
+} round_rec_t;
+
+typedef struct {
+    int type;
+    uint16_t first;
+    uint16_t last;
+    round_rec_t *rd;
+} item_t;
+
+typedef struct {
+    uint64_t cycle;
+    uint16_t round;
+    int status;
+    int bank;
+    int joins;               /* opened or joined a round */
+    int mask;                /* banks allowed had there been no request */
+} swap_log_t;
+
+typedef struct {
+    uint64_t cycle;
+    uint16_t candidate;
+} swap_cand_t;
+
+static struct {
+    int ready;
+
+    /* configuration */
+    unsigned int map[ZQM_CHANNELS];
+    unsigned int timeout;
+    unsigned int depth;
+    uint16_t round_start;
+
+    /* parameters */
+    unsigned int bank[2][ZQM_CHANNELS][ZQM_WORDS];
+    uint8_t written[2][ZQM_CHANNELS][ZQM_STATES];
+    uint8_t warned[2][ZQM_CHANNELS];
+    unsigned int staging[3];
+
+    /* tagger */
+    uint32_t shot;
+    uint16_t next_open;      /* oldest round not yet opened */
+    int newest_valid;
+    uint16_t newest;
+    round_rec_t *held[HELD_MAX];   /* opened, not known to be handed over */
+    int held_count;
+    uint64_t last_hand_hi;
+    int oor_armed;
+    uint16_t oor_round;
+    uint64_t last_cycle;
+
+    /* output side */
+    item_t *items;
+    int item_head;
+    int item_tail;
+    int item_cap;
+    uint16_t next_emit;
+    int8_t prev_value[512];
+    uint8_t prev_erased[512];
+    uint64_t beats[160];
+    int beat_count;
+    uint64_t now;
+    int now_valid;
+    uint64_t expected[160];
+    int expected_beats;
+
+    /* swap */
+    int active;
+    int pending;
+    uint16_t r_swap;
+    uint64_t req_accept;
+    uint64_t req_response;
+    uint64_t last_old_use;
+    int window;              /* write accepted, outcome unknown */
+    uint64_t win_accept;
+    int cand_check;          /* R_swap bound check waiting for points */
+    int cand_known;          /* response cycle known */
+    uint16_t cand_base;
+    swap_cand_t cands[SWAP_LOG_MAX];
+    int cand_count;
+    swap_log_t log[SWAP_LOG_MAX];
+    int log_count;
+    long long requests;
+    long long completions;
+
+    /* counters, as bounds */
+    long long cnt_lo[ZQM_COUNTERS];
+    long long cnt_hi[ZQM_COUNTERS];
+
+    int errors;
+    int verbose;
+    char message[512];
+} m;
+
+/* ERRORS */
+static int error(const char *fmt, ...)
+{
+    va_list ap;
+    va_start(ap, fmt);
+    vsnprintf(m.message, sizeof(m.message), fmt, ap);
+    va_end(ap);
+    m.errors++;
+    if (m.verbose)
+        fprintf(stderr, "zqm error: %s\n", m.message);
+    return 1;
+}
+
+int zqm_errors(void)
+{
+    return m.errors;
+}
+
+const char *zqm_last_error(void)
+{
+    return m.message;
+}
+
+static void ensure_ready(void);
+
+void zqm_set_verbose(int verbose)
+{
+    ensure_ready();
+    m.verbose = verbose;
+}
+
+/* HELPERS */
+static int diff16(uint16_t a, uint16_t b)
+{
+    return (int)(int16_t)(uint16_t)(a - b);
+}
+
+static void count(int index, long long n)
+{
+    m.cnt_lo[index] += n;
+    m.cnt_hi[index] += n;
+}
+
+static int map_enabled(int ch)
+{
+    return (m.map[ch] >> 31) & 1;
+}
+
+static int map_role(int ch)
+{
+    return (m.map[ch] >> 16) & 1;
+}
+
+static int map_index(int ch)
+{
+    return (m.map[ch] >> 8) & 0xff;
+}
+
+static void map_counts(int *checks, int *datas)
+{
+    *checks = 0;
+    *datas = 0;
+    for (int ch = 0; ch < ZQM_CHANNELS; ch++) {
+        if (!map_enabled(ch))
+            continue;
+        if (map_role(ch))
+            (*datas)++;
+        else
+            (*checks)++;
+    }
+}
+
+static int expected_size(int kind)
+{
+    int checks, datas;
+    map_counts(&checks, &datas);
+    return kind == KIND_FINAL ? checks + datas : checks;
+}
+
+static int channel_position(int ch, int checks)
+{
+    return map_role(ch) ? checks + map_index(ch) : map_index(ch);
+}
+
+/* ITEM QUEUE */
+static void item_push(item_t it)
+{
+    if (m.item_tail == m.item_cap) {
+        int live = m.item_tail - m.item_head;
+        if (m.item_head > m.item_cap / 2) {
+            memmove(m.items, m.items + m.item_head, live * sizeof(item_t));
+        } else {
+            m.item_cap = m.item_cap ? 2 * m.item_cap : 256;
+            item_t *grown = (item_t *)malloc(m.item_cap * sizeof(item_t));
+            if (live)
+                memcpy(grown, m.items + m.item_head, live * sizeof(item_t));
+            free(m.items);
+            m.items = grown;
+        }
+        m.item_head = 0;
+        m.item_tail = live;
+    }
+    m.items[m.item_tail++] = it;
+}
+
+static item_t *item_front(void)
+{
+    return m.item_head < m.item_tail ? &m.items[m.item_head] : 0;
+}
+
+static void item_pop(void)
+{
+    if (m.items[m.item_head].type == ITEM_ROUND)
+        free(m.items[m.item_head].rd);
+    m.item_head++;
+}
+
+static void items_clear(void)
+{
+    while (item_front())
+        item_pop();
+    m.item_head = m.item_tail = 0;
+}
+
+/* ROUNDS */
+static void close_round(round_rec_t *rd, uint64_t close_hi)
+{
+    if (rd->state == ROUND_CLOSED)
+        return;
+    int checks, datas;
+    map_counts(&checks, &datas);
+    if (rd->kind == KIND_UNSET)
+        rd->kind = KIND_REGULAR;
+    rd->state = ROUND_CLOSED;
+    rd->close_hi = close_hi;
+    rd->count = rd->kind == KIND_FINAL ? checks + datas : checks;
+    rd->checks = checks;
+    for (int p = 0; p < rd->count; p++)
+        rd->entry[p] = (uint16_t)zqm_measurement_entry(0, 1, 0);
+    for (int ch = 0; ch < ZQM_CHANNELS; ch++) {
+        if (!map_enabled(ch) || !rd->arrived[ch])
+            continue;
+        int pos = channel_position(ch, checks);
+        if (pos < rd->count)
+            rd->entry[pos] = (uint16_t)zqm_measurement_entry(rd->value[ch], rd->leak[ch],
+                                                             rd->leak[ch]);
+    }
+    count(ZQM_CNT_TIMEOUT, rd->count - rd->arrived_count);
+}
+
+static int timer_started(const round_rec_t *rd, uint64_t t)
+{
+    return t >= rd->open_time + m.timeout;
+}
+
+static int possibly_closed(const round_rec_t *rd, uint64_t t)
+{
+    return rd->state == ROUND_CLOSED || timer_started(rd, t);
+}
+
+static int held_find(uint16_t number)
+{
+    for (int k = 0; k < m.held_count; k++)
+        if (m.held[k]->number == number)
+            return k;
+    return -1;
+}
+
+static void held_pop(int n, uint64_t hand_time)
+{
+    for (int k = 0; k < n; k++)
+        if (m.held[k]->state != ROUND_CLOSED)
+            close_round(m.held[k], hand_time);
+    memmove(m.held, m.held + n, (m.held_count - n) * sizeof(round_rec_t *));
+    m.held_count -= n;
+    if (hand_time > m.last_hand_hi)
+        m.last_hand_hi = hand_time;
+}
+
+/* base of the window: definitely handed below h_def, possibly below h_pos */
+static uint16_t h_def(void)
+{
+    return m.held_count ? m.held[0]->number : m.next_open;
+}
+
+static int h_pos_count(uint64_t t)
+{
+    int k = 0;
+    while (k < m.held_count && possibly_closed(m.held[k], t))
+        k++;
+    return k;
+}
+
+static void advance(uint64_t t)
+{
+    for (int k = 0; k < m.held_count; k++) {
+        round_rec_t *rd = m.held[k];
+        if (rd->state == ROUND_OPEN && t > rd->open_time + m.timeout + TIMER_SPREAD)
+            close_round(rd, rd->open_time + m.timeout + TIMER_SPREAD);
+    }
+    while (m.held_count && m.held[0]->state == ROUND_CLOSED) {
+        uint64_t hand = m.held[0]->close_hi + HANDOVER_SLACK;
+        if (hand < m.last_hand_hi + 1)
+            hand = m.last_hand_hi + 1;
+        if (t < hand)
+            break;
+        held_pop(1, hand);
+    }
+}
+
+/* RESET AND CONFIGURATION */
+void zqm_reset(void)
+{
+    int verbose = m.ready ? m.verbose : 1;
+    int errors = m.errors;
+    char message[sizeof(m.message)];
+    memcpy(message, m.message, sizeof(message));
+    items_clear();
+    free(m.items);
+    memset(&m, 0, sizeof(m));
+    m.ready = 1;
+    m.verbose = verbose;
+    m.errors = errors;
+    memcpy(m.message, message, sizeof(message));
+    m.timeout = 0x10000;
+    m.depth = 16;
+    for (int p = 0; p < 512; p++)
+        m.prev_erased[p] = 1;
+}
+
+static void ensure_ready(void)
+{
+    if (!m.ready)
+        zqm_reset();
+}
+
+int zqm_write_map(int channel, unsigned int word)
+{
+    ensure_ready();
+    if (channel < 0 || channel >= ZQM_CHANNELS)
+        return 1;
+    if ((word >> 31) & 1) {
+        int role = (word >> 16) & 1, index = (word >> 8) & 0xff;
+        for (int ch = 0; ch < ZQM_CHANNELS; ch++)
+            if (ch != channel && map_enabled(ch) && map_role(ch) == role && map_index(ch) == index)
+                return 1;
+    }
+    m.map[channel] = word;
+    return 0;
+}
+
+unsigned int zqm_map_counts(void)
+{
+    ensure_ready();
+    int checks, datas;
+    map_counts(&checks, &datas);
+    return (unsigned int)checks | ((unsigned int)datas << 16);
+}
+
+int zqm_enable_allowed(void)
+{
+    ensure_ready();
+    int checks, datas;
+    map_counts(&checks, &datas);
+    if (checks < 1)
+        return 0;
+    uint8_t seen[2][256];
+    memset(seen, 0, sizeof(seen));
+    for (int ch = 0; ch < ZQM_CHANNELS; ch++)
+        if (map_enabled(ch))
+            seen[map_role(ch)][map_index(ch)] = 1;
+    for (int k = 0; k < checks; k++)
+        if (!seen[0][k])
+            return 0;
+    for (int k = 0; k < datas; k++)
+        if (!seen[1][k])
+            return 0;
+    return 1;
+}
+
+void zqm_set_static(unsigned int timeout, unsigned int depth, unsigned int round_start)
+{
+    ensure_ready();
+    m.timeout = timeout & 0xffffff;
+    m.depth = depth;
+    m.round_start = (uint16_t)round_start;
+}
+
+void zqm_clear_counters(void)
+{
+    ensure_ready();
+    memset(m.cnt_lo, 0, sizeof(m.cnt_lo));
+    memset(m.cnt_hi, 0, sizeof(m.cnt_hi));
+}
+
+/* PARAMETERS */
+void zqm_write_param(int bank, int channel, int state, int word, unsigned int value)
+{
+    ensure_ready();
+    if (bank < 0 || bank > 1 || channel < 0 || channel >= ZQM_CHANNELS || state < 0 ||
+        state >= ZQM_STATES || word < 0 || word > 3)
+        return;
+    m.bank[bank][channel][4 * state + word] = value;
+    if (word == 3)
+        m.written[bank][channel][state] = 1;
+}
+
+void zqm_write_param_window(int shadow_bank, int channel, int state, int word,
+                            unsigned int value)
+{
+    ensure_ready();
+    if (word >= 0 && word < 3) {
+        m.staging[word] = value;
+        return;
+    }
+    for (int w = 0; w < 3; w++)
+        zqm_write_param(shadow_bank, channel, state, w, m.staging[w]);
+    zqm_write_param(shadow_bank, channel, state, 3, value);
+}
+
+unsigned int zqm_read_param(int bank, int channel, int state, int word)
+{
+    ensure_ready();
+    if (bank < 0 || bank > 1 || channel < 0 || channel >= ZQM_CHANNELS || state < 0 ||
+        state >= ZQM_STATES || word < 0 || word > 3)
+        return 0;
+    return m.bank[bank][channel][4 * state + word];
+}
+
+static int params_ready(int bank, int ch)
+{
+    unsigned int *w = m.bank[bank][ch];
+    int three = (w[2] >> 21) & 1;
+    return m.written[bank][ch][0] && m.written[bank][ch][1] && (!three || m.written[bank][ch][2]);
+}
+
+/* SWAP */
+int zqm_active_bank(void)
+{
+    ensure_ready();
+    return m.active;
+}
+
+int zqm_swap_pending(void)
+{
+    ensure_ready();
+    return m.pending;
+}
+
+static uint16_t swap_candidate(void)
+{
+    return m.newest_valid ? (uint16_t)(m.newest + 1) : h_def();
+}
+
+static void swap_complete(void)
+{
+    m.active ^= 1;
+    m.pending = 0;
+    m.completions++;
+    m.cnt_lo[ZQM_CNT_SWAPS]++;
+}
+
+static void swap_finish_check(void);
+
+void zqm_swap_write(unsigned long long accept_cycle)
+{
+    ensure_ready();
+    /* an earlier request's bound check ends with the points seen so far */
+    if (m.cand_check && m.cand_known)
+        swap_finish_check();
+    m.window = 1;
+    m.win_accept = accept_cycle;
+    m.log_count = 0;
+    m.cand_check = 1;
+    m.cand_known = 0;
+    m.cand_count = 0;
+    m.cand_base = swap_candidate();
+}
+
+static int swap_rule(uint16_t round)
+{
+    if (m.pending && diff16(round, m.r_swap) >= 0)
+        return !m.active;
+    return m.active;
+}
+
+static void swap_finish_check(void)
+{
+    if (!m.cand_check || !m.cand_known)
+        return;
+    m.cand_check = 0;
+    if (m.r_swap == m.cand_base)
+        return;
+    for (int k = 0; k < m.cand_count; k++)
+        if (m.cands[k].cycle <= m.req_response && m.cands[k].candidate == m.r_swap)
+            return;
+    error("R_SWAP %u outside the allowed values (%u before the write, %d points up to the "
+          "response)",
+          m.r_swap, m.cand_base, m.cand_count);
+}
+
+int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
+                       unsigned long long response_cycle)
+{
+    ensure_ready();
+    int before = m.errors;
+    if (!m.window || m.win_accept != accept_cycle) {
+        zqm_swap_write(accept_cycle);
+        error("zqm_swap_requested without zqm_swap_write at cycle %llu", accept_cycle);
+    }
+    if (m.pending)
+        swap_complete();
+    m.window = 0;
+    m.pending = 1;
+    m.r_swap = (uint16_t)r_swap;
+    m.req_accept = accept_cycle;
+    m.req_response = response_cycle;
+    m.requests++;
+    m.cnt_hi[ZQM_CNT_SWAPS]++;
+    m.last_old_use = accept_cycle;
+    m.cand_known = 1;
+    int old = m.active;
+
+    /* no round opened at the request: completes at once */
+    int immediate = !m.newest_valid && m.r_swap == h_def();
+
+    /* points that used a bank before R_swap was known */
+    for (int k = 0; k < m.log_count; k++) {
+        swap_log_t *e = &m.log[k];
+        int rule = diff16(e->round, m.r_swap) >= 0 || immediate ? !old : old;
+        int ok = e->bank == rule || (e->cycle <= response_cycle && e->bank == old) ||
+                 (!e->joins && e->bank == !old);
+        if (!ok)
+            error("shot at cycle %llu round %u used bank %d across the swap (R_swap %u)",
+                  (unsigned long long)e->cycle, e->round, e->bank, m.r_swap);
+        if (e->bank == old && e->cycle > m.last_old_use)
+            m.last_old_use = e->cycle;
+    }
+    m.log_count = 0;
+    if (m.last_cycle > response_cycle)
+        swap_finish_check();
+    if (immediate)
+        swap_complete();
+    return m.errors - before;
+}
+
+int zqm_swap_refused(void)
+{
+    ensure_ready();
+    int before = m.errors;
+    for (int k = 0; k < m.log_count; k++)
+        if (!((m.log[k].mask >> m.log[k].bank) & 1))
+            error("shot at cycle %llu used bank %d after a refused swap",
+                  (unsigned long long)m.log[k].cycle, m.log[k].bank);
+    m.window = 0;
+    m.log_count = 0;
+    m.cand_check = 0;
+    return m.errors - before;
+}
+
+/* bank mask allowed for a record */
+static int bank_allowed(uint64_t t, uint16_t round, int joins)
+{
+    if (!m.pending)
+        return 1 << m.active;
+    int old = m.active;
+    int rule = swap_rule(round);
+    int mask = 1 << rule;
+    if (t <= m.req_response)
+        mask |= 1 << old;
+    if (rule == old && !joins) {
+        /* completion may already have happened */
+        int kpos = h_pos_count(t);
+        uint16_t hp = kpos < m.held_count ? m.held[kpos]->number : m.next_open;
+        if (diff16(hp, m.r_swap) >= 0)
+            mask |= 1 << !old;
+    }
+    return mask;
+}
+
+static void swap_advance(uint64_t t)
+{
+    if (m.cand_check && m.cand_known && t > m.req_response)
+        swap_finish_check();
+    if (m.pending && t > m.req_response && diff16(h_def(), m.r_swap) >= 0 &&
+        t > m.last_old_use + OLD_BANK_DRAIN)
+        swap_complete();
+}
+
+/* TAGGER SCENARIOS */
+typedef struct {
+    int status;
+    int h_steps;      /* rounds taken as handed over beyond the definite base */
+    int round_closed; /* the entry's round taken as closed by its timer */
+} scenario_t;
+
+static int eval(int ch, uint16_t round, int final_bit, int h_steps, int round_closed)
+{
+    uint16_t h = (uint16_t)(h_def() + h_steps);
+    int d = diff16(round, h);
+    if (d < 0)
+        return ZQM_ST_LATE;
+    if (d >= 32)
+        return ZQM_ST_OUT_OF_RANGE;
+    int data = map_role(ch);
+    if (diff16(round, m.next_open) >= 0) {
+        if (data && !final_bit)
+            return ZQM_ST_EXTRA;
+        return ZQM_ST_NORMAL;
+    }
+    int k = held_find(round);
+    if (k < 0)
+        return ZQM_ST_LATE;
+    round_rec_t *rd = m.held[k];
+    if (rd->state == ROUND_CLOSED || round_closed)
+        return rd->arrived[ch] ? ZQM_ST_DUPLICATE : ZQM_ST_LATE;
+    int kind = rd->kind == KIND_UNSET ? final_bit : rd->kind;
+    if (kind == KIND_REGULAR && data)
+        return ZQM_ST_EXTRA;
+    if (rd->arrived[ch])
+        return ZQM_ST_DUPLICATE;
+    return ZQM_ST_NORMAL;
+}
+
+static int scenarios(uint64_t t, int ch, uint16_t round, int final_bit, scenario_t *out)
+{
+    int n = 0;
+    int max_steps = h_pos_count(t);
+    int k = held_find(round);
+    int timer = k >= 0 && m.held[k]->state == ROUND_OPEN && timer_started(m.held[k], t);
+    for (int steps = 0; steps <= max_steps; steps++) {
+        for (int closed = 0; closed <= timer; closed++) {
+            /* handing the entry's round over needs it closed */
+            if (k >= 0 && steps > k && timer && !closed)
+                continue;
+            out[n].status = eval(ch, round, final_bit, steps, closed);
+            out[n].h_steps = steps;
+            out[n].round_closed = closed;
+            n++;
+        }
+    }
+    return n;
+}
+
+static void resync(uint64_t t, uint16_t last)
+{
+    int maybe = h_pos_count(t);
+    uint16_t first_skip = maybe < m.held_count ? m.held[maybe]->number : m.next_open;
+
+    /* closed rounds that may have been handed over stay, flagged */
+    for (int k = 0; k < maybe; k++) {
+        round_rec_t *rd = m.held[k];
+        if (rd->state == ROUND_OPEN) {
+            /* timer may or may not have fired: timeout count uncertain */
+            long long missing = expected_size(rd->kind == KIND_UNSET ? KIND_REGULAR : rd->kind) -
+                                rd->arrived_count;
+            close_round(rd, t);
+            m.cnt_lo[ZQM_CNT_TIMEOUT] -= missing;
+        }
+        rd->maybe_skipped = 1;
+    }
+
+    /* abandoned rounds leave the item queue */
+    long long near = 0, far = 0;
+    for (int k = maybe; k < m.held_count; k++) {
+        round_rec_t *rd = m.held[k];
+        for (int ch = 0; ch < ZQM_CHANNELS; ch++) {
+            if (!rd->arrived[ch])
+                continue;
+            if (rd->arrival_time[ch] + DISCARD_NEAR >= t)
+                near++;
+            if (rd->arrival_time[ch] + DISCARD_FAR >= t)
+                far++;
+        }
+    }
+    for (int k = 0; k < maybe; k++) {
+        round_rec_t *rd = m.held[k];
+        for (int ch = 0; ch < ZQM_CHANNELS; ch++)
+            if (rd->arrived[ch] && rd->arrival_time[ch] + DISCARD_FAR >= t)
+                far++;
+    }
+    m.cnt_lo[ZQM_CNT_DISCARDED] += near;
+    m.cnt_hi[ZQM_CNT_DISCARDED] += far;
+    int abandon = m.held_count - maybe;
+    for (int k = 0; k < abandon; k++) {
+        m.item_tail--;
+        free(m.items[m.item_tail].rd);
+    }
+
+    item_t skip = {ITEM_SKIP, first_skip, last, 0};
+    item_push(skip);
+    long long skipped = diff16(last, first_skip) + 1;
+    m.cnt_lo[ZQM_CNT_SKIPPED_ROUNDS] += skipped;
+    m.cnt_hi[ZQM_CNT_SKIPPED_ROUNDS] += skipped + maybe;
+    count(ZQM_CNT_RESYNC, 1);
+
+    m.held_count = 0;
+    m.next_open = (uint16_t)(last + 1);
+    m.last_hand_hi = t;
+    m.oor_armed = 0;
+}
+
+static void open_rounds(uint64_t t, uint16_t round)
+{
+    while (diff16(round, m.next_open) >= 0) {
+        round_rec_t *rd = (round_rec_t *)calloc(1, sizeof(round_rec_t));
+        rd->number = m.next_open;
+        rd->state = ROUND_OPEN;
+        rd->kind = KIND_UNSET;
+        rd->open_time = t;
+        rd->seen_open = t;
+        if (m.held_count == HELD_MAX) {
+            error("model: more than %d rounds held", HELD_MAX);
+            free(rd);
+            return;
+        }
+        m.held[m.held_count++] = rd;
+        item_t it = {ITEM_ROUND, rd->number, rd->number, rd};
+        item_push(it);
+        m.newest = m.next_open;
+        m.newest_valid = 1;
+        m.next_open++;
+    }
+}
+
+/* POINTS */
+static int param_words(int bank, int ch, unsigned int *words)
+{
+    if (!params_ready(bank, ch)) {
+        if (!m.warned[bank][ch]) {
+            m.warned[bank][ch] = 1;
+            error("channel %d classified with unwritten parameters in bank %d", ch, bank);
+        }
+        memset(words, 0, ZQM_WORDS * sizeof(unsigned int));
+        return 0;
+    }
+    memcpy(words, m.bank[bank][ch], ZQM_WORDS * sizeof(unsigned int));
+    return 1;
+}
+
+int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status,
+              int dut_bank, int *status, int *llr, int *hard, int *leak, int *erasure,
+              int *qubit, unsigned int *shot, int *bank_mask, int *ambiguous)
+{
+    ensure_ready();
+    int before = m.errors;
+    uint64_t t = cycle;
+    int i = (int)(int16_t)(tdata & 0xffff);
+    int q = (int)(int16_t)((tdata >> 16) & 0xffff);
+    int ch = (int)((tdata >> 32) & 0xff);
+    uint16_t round = (uint16_t)((tdata >> 40) & 0xffff);
+    int final_bit = (int)((tdata >> 56) & 1);
+
+    if (t < m.last_cycle)
+        error("points out of acceptance order (cycle %llu after %llu)", cycle,
+              (unsigned long long)m.last_cycle);
+    m.last_cycle = t;
+    *shot = m.shot++;
+    *qubit = (int)(m.map[ch] & 0xff);
+    advance(t);
+    swap_advance(t);
+
+    int st;
+    int several = 0;
+    int joins = 0;
+    if (!map_enabled(ch)) {
+        st = ZQM_ST_UNMAPPED;
+        if (dut_status >= 0 && dut_status != st)
+            error("cycle %llu channel %d round %u: status %d, expected UNMAPPED", cycle, ch,
+                  round, dut_status);
+    } else {
+        scenario_t sc[2 * (HELD_MAX + 1)];
+        int n = scenarios(t, ch, round, final_bit, sc);
+        int pick = -1;
+        for (int k = 0; k < n; k++) {
+            if (sc[k].status != sc[0].status)
+                several = 1;
+            if (pick < 0 && sc[k].status == dut_status)
+                pick = k;
+        }
+        if (pick < 0 && dut_status < 0) {
+            pick = 0;
+        } else if (pick < 0) {
+            pick = 0;
+            char allowed[64] = "";
+            for (int k = 0; k < n; k++)
+                if (!strchr(allowed, '0' + sc[k].status)) {
+                    size_t len = strlen(allowed);
+                    allowed[len] = (char)('0' + sc[k].status);
+                    allowed[len + 1] = 0;
+                }
+            error("cycle %llu channel %d round %u: status %d, allowed %s (window base %u, "
+                  "next round %u)",
+                  cycle, ch, round, dut_status, allowed, h_def(), m.next_open);
+        }
+        scenario_t s = sc[pick];
+        st = s.status;
+
+        /* what the chosen outcome tells about the window */
+        if (s.h_steps)
+            held_pop(s.h_steps, t);
+        int k = held_find(round);
+        if (k >= 0 && m.held[k]->state == ROUND_OPEN) {
+            if (s.round_closed)
+                close_round(m.held[k], t);
+            else if (st == ZQM_ST_NORMAL || st == ZQM_ST_EXTRA || st == ZQM_ST_DUPLICATE)
+                m.held[k]->seen_open = t;
+        }
+
+        /* opening and force-close */
+        if (st != ZQM_ST_LATE && st != ZQM_ST_OUT_OF_RANGE) {
+            joins = 1;
+            open_rounds(t, round);
+            for (int j = 0; j < m.held_count; j++)
+                if (m.held[j]->state == ROUND_OPEN && diff16(round, m.held[j]->number) >= 16)
+                    close_round(m.held[j], t);
+            k = held_find(round);
+            if (k >= 0 && m.held[k]->state == ROUND_OPEN && m.held[k]->kind == KIND_UNSET)
+                m.held[k]->kind = final_bit ? KIND_FINAL : KIND_REGULAR;
+        }
+
+        /* resynchronisation */
+        if (st == ZQM_ST_OUT_OF_RANGE) {
+            int step = diff16(round, m.oor_round);
+            if (m.oor_armed && (step == 0 || step == 1)) {
+                resync(t, round);
+            } else {
+                m.oor_armed = 1;
+                m.oor_round = round;
+            }
+        } else {
+            m.oor_armed = 0;
+        }
+    }
+
+    /* bank and classification */
+    int base_mask = bank_allowed(t, round, joins);
+    int in_window = m.window && t >= m.win_accept;
+    int mask = in_window ? 3 : base_mask;
+    if (mask != 1 && mask != 2)
+        several = 1;
+    if (dut_bank < 0)
+        dut_bank = (mask >> m.active) & 1 ? m.active : !m.active;
+    int bank = (mask >> (dut_bank & 1)) & 1 ? (dut_bank & 1) : (mask & 1 ? 0 : 1);
+    if (!((mask >> (dut_bank & 1)) & 1) || dut_bank > 1)
+        error("cycle %llu channel %d round %u: bank %d, allowed mask %d", cycle, ch, round,
+              dut_bank, mask);
+    if (m.pending && !joins && t > m.req_response && swap_rule(round) == m.active &&
+        bank == !m.active) {
+        /* the block shows the swap completed */
+        swap_complete();
+    }
+    if (in_window && m.log_count < SWAP_LOG_MAX) {
+        swap_log_t e = {t, round, st, dut_bank & 1, joins, base_mask};
+        m.log[m.log_count++] = e;
+    } else if (m.pending && bank == m.active && t > m.last_old_use) {
+        m.last_old_use = t;
+    }
+
+    int classified = st != ZQM_ST_UNMAPPED && st != ZQM_ST_OVERRUN;
+    int value = 0, leaked = 0;
+    if (classified) {
+        unsigned int words[ZQM_WORDS];
+        if (param_words(bank, ch, words))
+            value = zqm_classify(words, i, q, &leaked);
+    }
+    *status = st;
+    *llr = value;
+    *hard = value < 0;
+    *leak = leaked;
+    *erasure = !classified;
+    *bank_mask = mask;
+    *ambiguous = several;
+
+    /* record into its round */
+    if (st == ZQM_ST_NORMAL) {
+        int k = held_find(round);
+        round_rec_t *rd = k >= 0 ? m.held[k] : 0;
+        if (!rd) {
+            error("model: NORMAL record for round %u, which is not held", round);
+            return m.errors - before;
+        }
+        rd->arrived[ch] = 1;
+        rd->value[ch] = (int8_t)value;
+        rd->leak[ch] = (uint8_t)leaked;
+        rd->arrival_time[ch] = t;
+        rd->arrived_count++;
+        if (rd->arrived_count >= expected_size(rd->kind))
+            close_round(rd, t);
+    }
+
+    /* counters */
+    static const int status_counter[7] = {-1, ZQM_CNT_DUPLICATE, ZQM_CNT_LATE,
+                                          ZQM_CNT_OUT_OF_RANGE, ZQM_CNT_UNMAPPED,
+                                          ZQM_CNT_EXTRA, ZQM_CNT_OVERRUN};
+    if (st > 0 && st < 7)
+        count(status_counter[st], 1);
+    if (classified && leaked)
+        count(ZQM_CNT_LEAK, 1);
+
+    /* R_swap candidates */
+    if (m.cand_check) {
+        if (t < m.win_accept) {
+            m.cand_base = swap_candidate();
+        } else if (!m.cand_known || t <= m.req_response) {
+            if (m.cand_count < SWAP_LOG_MAX) {
+                swap_cand_t c = {t, swap_candidate()};
+                m.cands[m.cand_count++] = c;
+            }
+        } else {
+            swap_finish_check();
+        }
+    }
+    return m.errors - before;
+}
+
+/* RESTART */
+void zqm_restart(void)
+{
+    ensure_ready();
+    for (int k = 0; k < m.held_count; k++) {
+        round_rec_t *rd = m.held[k];
+        if (rd->state == ROUND_OPEN) {
+            if (m.now_valid && m.now < rd->open_time + m.timeout)
+                error("restart while round %u was open", rd->number);
+            close_round(rd, m.now_valid ? m.now : m.last_cycle);
+        }
+    }
+    m.held_count = 0;
+    item_t marker = {ITEM_EPOCH, m.round_start, m.round_start, 0};
+    item_push(marker);
+    m.shot = 0;
+    m.next_open = m.round_start;
+    m.newest_valid = 0;
+    m.oor_armed = 0;
+    if (m.pending)
+        swap_complete();
+}
+
+void zqm_cycle(unsigned long long cycle)
+{
+    ensure_ready();
+    m.now = cycle;
+    m.now_valid = 1;
+}
+
+/* FRAMES */
+static void apply_epochs(void)
+{
+    item_t *it;
+    while ((it = item_front()) && it->type == ITEM_EPOCH) {
+        m.next_emit = it->first;
+        for (int p = 0; p < 512; p++)
+            m.prev_erased[p] = 1;
+        item_pop();
+    }
+}
+
+/* a round leaving the block: closed now if the model still had it open */
+static int round_ready(round_rec_t *rd)
+{
+    int k = held_find(rd->number);
+    if (rd->state == ROUND_OPEN) {
+        uint64_t now = m.now_valid ? m.now : m.last_cycle;
+        if (m.now_valid && now < rd->open_time + m.timeout)
+            return error("round %u left the block %llu cycles after opening, before TIMEOUT",
+                         rd->number, (unsigned long long)(now - rd->open_time));
+        close_round(rd, now > rd->seen_open ? now : rd->seen_open + 1);
+    }
+    if (k >= 0)
+        held_pop(k + 1, m.now_valid ? m.now : m.last_cycle);
+    return 0;
+}
+
+/* entries of a round's frame from its measurements and the stored prev values */
+static void frame_entries(const round_rec_t *rd, uint16_t *expected, int update_prev)
+{
+    memset(expected, 0, 520 * sizeof(uint16_t));
+    for (int p = 0; p < rd->count; p++) {
+        uint16_t cur = rd->entry[p];
+        if (p >= rd->checks) {
+            expected[p] = cur;
+            continue;
+        }
+        int cur_erased = (cur >> 8) & 1, cur_leak = (cur >> 9) & 1;
+        expected[p] = (uint16_t)zqm_detector_entry((int8_t)(cur & 0xff), cur_erased, cur_leak,
+                                                   m.prev_value[p], m.prev_erased[p]);
+        if (update_prev) {
+            m.prev_value[p] = cur_erased ? 0 : (int8_t)(cur & 0xff);
+            m.prev_erased[p] = (uint8_t)cur_erased;
+        }
+    }
+    if (update_prev && rd->kind == KIND_FINAL)
+        for (int p = 0; p < 512; p++)
+            m.prev_erased[p] = 1;
+}
+
+static void check_detector_frame(int kind, int entries, uint16_t round)
+{
+    apply_epochs();
+    item_t *it = item_front();
+    if (!it || it->type != ITEM_ROUND || it->first != round) {
+        error("frame for round %u, expected %s %u", round,
+              !it ? "nothing, next round" : it->type == ITEM_SKIP ? "gap frame from" : "round",
+              it ? it->first : m.next_emit);
+        return;
+    }
+    round_rec_t *rd = it->rd;
+    if (round_ready(rd))
+        return;
+    if (kind != rd->kind)
+        error("round %u: frame kind %d, expected %d", round, kind, rd->kind);
+    if (entries != rd->count)
+        error("round %u: frame of %d entries, expected %d", round, entries, rd->count);
+    int beats_expected = (rd->count + 2 + 3) / 4;
+    if (m.beat_count != beats_expected)
+        error("round %u: frame of %d beats, expected %d", round, m.beat_count, beats_expected);
+
+    uint16_t expected[520];
+    frame_entries(rd, expected, 1);
+
+    int bad = 0;
+    for (int b = 0; b < m.beat_count && b < beats_expected; b++) {
+        for (int slot = 0; slot < 4; slot++) {
+            if (b == 0 && slot < 2)
+                continue;
+            int p = 4 * b + slot - 2;
+            uint16_t got = (uint16_t)(m.beats[b] >> (16 * slot));
+            uint16_t want = p < rd->count ? expected[p] : 0;
+            if (got != want && bad++ < 4)
+                error("round %u entry %d: 0x%04x, expected 0x%04x", round, p, got, want);
+        }
+    }
+    m.next_emit = (uint16_t)(round + 1);
+    item_pop();
+    count(ZQM_CNT_FRAMES, 1);
+}
+
+static void check_gap_frame(uint16_t first, uint16_t last, uint64_t beat0)
+{
+    apply_epochs();
+    if ((beat0 >> 48) & 0xffff)
+        error("gap frame %u..%u: bits [63:48] not zero", first, last);
+    if (m.beat_count != 1)
+        error("gap frame of %d beats", m.beat_count);
+    item_t *it = item_front();
+    if (!it || it->type == ITEM_EPOCH || it->first != first) {
+        error("gap frame from round %u, expected the next round %u", first,
+              it && it->type != ITEM_EPOCH ? it->first : m.next_emit);
+        return;
+    }
+    int span = diff16(last, first) + 1;
+    if (span <= 0) {
+        error("gap frame %u..%u: empty range", first, last);
+        return;
+    }
+    uint16_t next = first;
+    int remaining = span;
+    while (remaining > 0) {
+        it = item_front();
+        if (!it || it->type == ITEM_EPOCH || it->first != next) {
+            error("gap frame %u..%u reaches round %u, which has not closed", first, last, next);
+            return;
+        }
+        if (it->type == ITEM_ROUND) {
+            if (round_ready(it->rd))
+                return;
+            if (it->rd->maybe_skipped)
+                m.cnt_hi[ZQM_CNT_DROPPED_ROUNDS]++;
+            else
+                count(ZQM_CNT_DROPPED_ROUNDS, 1);
+            item_pop();
+            next++;
+            remaining--;
+        } else {
+            int len = diff16(it->last, it->first) + 1;
+            if (len <= remaining) {
+                item_pop();
+                next = (uint16_t)(next + len);
+                remaining -= len;
+            } else {
+                it->first = (uint16_t)(it->first + remaining);
+                next = (uint16_t)(next + remaining);
+                remaining = 0;
+            }
+        }
+    }
+    /* a maybe-skipped round counts as dropped when it was not skipped */
+    for (int p = 0; p < 512; p++)
+        m.prev_erased[p] = 1;
+    m.next_emit = (uint16_t)(last + 1);
+    count(ZQM_CNT_GAP_FRAMES, 1);
+}
+
+int zqm_beat(unsigned long long tdata, int tlast)
+{
+    ensure_ready();
+    int before = m.errors;
+    if (m.beat_count < (int)(sizeof(m.beats) / sizeof(m.beats[0])))
+        m.beats[m.beat_count] = tdata;
+    m.beat_count++;
+    if (m.beat_count > 130 && !tlast) {
+        error("frame longer than 130 beats without tlast");
+        m.beat_count = 0;
+        return m.errors - before;
+    }
+    if (!tlast)
+        return 0;
+
+    uint64_t b0 = m.beats[0];
+    int kind = (int)(b0 & 3);
+    int n = (int)((b0 >> 2) & 0x1ff);
+    uint16_t round = (uint16_t)(b0 >> 16);
+    if ((b0 >> 11) & 0x1f)
+        error("frame header reserved bits set: 0x%08x", (unsigned int)b0);
+    if (kind == 2) {
+        if (n != 0)
+            error("gap frame with count %d", n);
+        check_gap_frame(round, (uint16_t)(b0 >> 32), b0);
+    } else if (kind == 0 || kind == 1) {
+        check_detector_frame(kind, n, round);
+    } else {
+        error("frame kind 3 (round %u)", round);
+    }
+    m.beat_count = 0;
+    return m.errors - before;
+}
+
+int zqm_expected_frame(void)
+{
+    ensure_ready();
+    apply_epochs();
+    item_t *it = item_front();
+    m.expected_beats = 0;
+    if (!it)
+        return 0;
+    if (it->type == ITEM_SKIP) {
+        m.expected[0] = zqm_frame_header(2, 0, it->first) | ((uint64_t)it->last << 32);
+        m.expected_beats = 1;
+        return 1;
+    }
+    round_rec_t *rd = it->rd;
+    if (rd->state == ROUND_OPEN && m.now_valid &&
+        m.now > rd->open_time + m.timeout + TIMER_SPREAD + EXPECT_MARGIN)
+        round_ready(rd);
+    if (rd->state != ROUND_CLOSED)
+        return 0;
+    uint16_t entries[520];
+    frame_entries(rd, entries, 0);
+    int beats = (rd->count + 2 + 3) / 4;
+    for (int b = 0; b < beats; b++) {
+        uint64_t beat = 0;
+        for (int slot = 0; slot < 4; slot++) {
+            int p = 4 * b + slot - 2;
+            if (p >= 0 && p < rd->count)
+                beat |= (uint64_t)entries[p] << (16 * slot);
+        }
+        if (b == 0)
+            beat |= zqm_frame_header(rd->kind, rd->count, rd->number);
+        m.expected[b] = beat;
+    }
+    m.expected_beats = beats;
+    return beats;
+}
+
+unsigned long long zqm_expected_beat(int index)
+{
+    ensure_ready();
+    if (index < 0 || index >= m.expected_beats)
+        return 0;
+    return m.expected[index];
+}
+
+int zqm_finish(void)
+{
+    ensure_ready();
+    if (m.cand_check && m.cand_known)
+        swap_finish_check();
+    if (m.window)
+        error("swap write without an outcome (zqm_swap_requested or zqm_swap_refused)");
+    if (m.beat_count)
+        error("%d beats of an unfinished frame", m.beat_count);
+    /* a drained block has handed over every round, so a pending swap completed */
+    if (m.pending)
+        swap_complete();
+    apply_epochs();
+    item_t *it = item_front();
+    if (it) {
+        int rounds = 0;
+        for (int k = m.item_head; k < m.item_tail; k++)
+            if (m.items[k].type != ITEM_EPOCH)
+                rounds += diff16(m.items[k].last, m.items[k].first) + 1;
+        error("%d rounds never left the block, from round %u", rounds, it->first);
+    }
+    return m.errors;
+}
+
+/* COUNTERS */
+long long zqm_expected_counter(int index)
+{
+    ensure_ready();
+    if (index < 0 || index >= ZQM_COUNTERS || index == ZQM_CNT_REFUSED)
+        return -1;
+    if (m.cnt_lo[index] != m.cnt_hi[index])
+        return -1;
+    return m.cnt_lo[index] & 0xffffffffLL;
+}
+
+int zqm_counter_check(int index, unsigned int value)
+{
+    ensure_ready();
+    if (index < 0 || index >= ZQM_COUNTERS)
+        return error("counter index %d", index);
+    if (index == ZQM_CNT_REFUSED)
+        return 0;
+    long long lo = m.cnt_lo[index], hi = m.cnt_hi[index];
+    if (hi - lo >= (1LL << 32))
+        return 0;
+    unsigned long long offset = ((unsigned long long)value - (unsigned long long)lo) & 0xffffffffULL;
+    if ((long long)offset <= hi - lo)
+        return 0;
+    if (lo == hi)
+        return error("counter %d is %u, expected %lld", index, value, lo & 0xffffffffLL);
+    return error("counter %d is %u, expected %lld to %lld", index, value, lo, hi);
+}
