@@ -134,19 +134,19 @@ package zq_pkg;
 
   // CHANNEL MAP ENTRY, REGISTER LAYOUT
   typedef struct packed {
-    logic                  enable;
-    logic [13:0]           reserved;
-    zq_role_e              role;
-    logic [ZqIndexW-1:0]   index;
-    logic [ZqQubitW-1:0]   qubit;
+    logic                enable;
+    logic [13:0]         reserved;
+    zq_role_e            role;
+    logic [ZqIndexW-1:0] index;
+    logic [ZqQubitW-1:0] qubit;
   } zq_map_entry_t;
 
   // PARAMETER ENTRY OF ONE STATE, 128 BITS
   typedef struct packed {
-    logic [11:0]       field_b;
+    logic [11:0]        field_b;
     logic signed [19:0] k;
-    logic [10:0]       field_a;
-    logic [4:0]        shift;
+    logic [10:0]        field_a;
+    logic [4:0]         shift;
     logic signed [15:0] m22;
     logic signed [15:0] m21;
     logic signed [15:0] m11;
@@ -221,10 +221,10 @@ package zq_pkg;
 
   typedef struct packed {
     zq_close_kind_e      kind;
-    zq_round_t           round;       // closed round, or first skipped round
-    zq_round_t           last;        // last skipped round
+    zq_round_t           round;        // closed round, or first skipped round
+    zq_round_t           last;         // last skipped round
     logic                final_round;
-    logic [ZqCountW-1:0] arrived;     // records counted into the frame
+    logic [ZqCountW-1:0] arrived;      // records counted into the frame
   } zq_close_t;
 
   // FRAME ENTRY AND HEADER

@@ -1,0 +1,5 @@
+rtl/zq_pkg.sv
+rtl/zq_time_counter.sv
+rtl/zq_shot_tagger.sv
+rtl/zq_epoch.sv
+dv/unit/tagger/tb_zq_shot_tagger.sv

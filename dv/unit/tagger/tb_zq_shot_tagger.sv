@@ -1,0 +1,1315 @@
+// Unit testbench of the shot tagger and the epoch controller.
+
+module tb_zq_shot_tagger;
+  import zq_pkg::*;
+
+  localparam zq_cfg_t Cfg = ZqCfgIq;
+  localparam int unsigned Channels = Cfg.channels;
+  localparam int unsigned Latency = ZqTaggerLatency;
+  localparam int unsigned Slack = 24;
+  localparam int unsigned OpenRounds = Cfg.open_rounds;
+  localparam int unsigned HeldRounds = Cfg.held_rounds;
+  localparam int unsigned DrainLimit = 20000;
+
+  // DUT
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
+
+  logic point_valid = 1'b0;
+  zq_point_t point = '0;
+  zq_map_entry_t [Channels-1:0] map = '0;
+  logic [ZqCountW-1:0] check_count = '0;
+  logic [ZqCountW-1:0] data_count = '0;
+  logic [ZqTimeoutW-1:0] timeout = ZqTimeoutReset;
+  zq_round_t round_start = '0;
+  logic restart = 1'b0;
+  logic swap_req = 1'b0;
+  logic [1:0] force_busy = '0;
+
+  logic active_bank;
+  logic swap_pending;
+  zq_round_t r_swap;
+  logic swap_done;
+  zq_counter_inc_t epoch_inc;
+  logic rec_valid;
+  zq_record_t rec;
+  logic close_valid;
+  zq_close_t close;
+  logic [255:0] close_mask;
+  zq_round_t base;
+  logic newest_valid;
+  zq_round_t newest_round;
+  logic held;
+  logic busy;
+  logic bank_select_valid;
+  logic bank_select;
+  zq_counter_inc_t tagger_inc;
+  logic [1:0] bank_busy;
+
+  zq_shot_tagger #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .point_valid_i      (point_valid),
+      .point_i            (point),
+      .map_i              (map),
+      .check_count_i      (check_count),
+      .data_count_i       (data_count),
+      .timeout_i          (timeout),
+      .round_start_i      (round_start),
+      .restart_i          (restart),
+      .active_bank_i      (active_bank),
+      .swap_pending_i     (swap_pending),
+      .r_swap_i           (r_swap),
+      .rec_valid_o        (rec_valid),
+      .rec_o              (rec),
+      .close_valid_o      (close_valid),
+      .close_o            (close),
+      .close_mask_o       (close_mask),
+      .base_o             (base),
+      .newest_valid_o     (newest_valid),
+      .newest_round_o     (newest_round),
+      .held_o             (held),
+      .busy_o             (busy),
+      .bank_select_valid_o(bank_select_valid),
+      .bank_select_o      (bank_select),
+      .counter_inc_o      (tagger_inc)
+  );
+
+  zq_epoch #(
+      .Cfg(Cfg)
+  ) epoch (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .swap_req_i         (swap_req),
+      .restart_i          (restart),
+      .newest_valid_i     (newest_valid),
+      .newest_round_i     (newest_round),
+      .base_i             (base),
+      .bank_select_valid_i(bank_select_valid),
+      .bank_select_i      (bank_select),
+      .bank_busy_i        (bank_busy),
+      .active_bank_o      (active_bank),
+      .swap_pending_o     (swap_pending),
+      .r_swap_o           (r_swap),
+      .swap_done_o        (swap_done),
+      .counter_inc_o      (epoch_inc)
+  );
+
+  // The lane reads its bank in the cycle a classified record arrives.
+  assign bank_busy[0] = (rec_valid && !rec.bank && (rec.status != ZqStUnmapped)) || force_busy[0];
+  assign bank_busy[1] = (rec_valid && rec.bank && (rec.status != ZqStUnmapped)) || force_busy[1];
+
+  always #5 clk_i = ~clk_i;
+
+  // REFERENCE MODEL
+  typedef struct {
+    bit closed;
+    bit kind_known;
+    bit kind_final;
+    int unsigned count;
+    bit [255:0] mask;
+    longint opened_at;
+  } round_t;
+
+  typedef struct {
+    zq_point_t point;
+    longint period;
+    int unsigned shot;
+  } sent_t;
+
+  typedef struct {
+    zq_close_kind_e kind;
+    int unsigned round;
+    int unsigned last;
+    bit final_round;
+    int unsigned arrived;
+    bit [255:0] mask;
+    int unsigned timeouts;
+  } close_t;
+
+  round_t rounds[int unsigned];
+  int unsigned m_base;
+  int unsigned m_next;
+  bit m_oor_valid;
+  int unsigned m_oor_round;
+  bit m_skip_pending;
+  int unsigned m_skip_first;
+  int unsigned m_skip_last;
+
+  sent_t sent_q[$];
+  longint tq = -1;  // the DUT's time counter in the current cycle
+  int unsigned shot_count;
+  int errors;
+  int checks;
+
+  zq_status_e status_log[$];
+  logic bank_log[$];
+  int unsigned shot_log[$];
+  close_t close_log[$];
+  longint inc_sum[ZqCounters];
+  int unsigned swaps_done;
+  int unsigned timer_seen;
+
+  logic prev_active;
+  logic prev_pending;
+  zq_round_t prev_r_swap;
+
+  // Planned effect of the record seen this cycle, applied after the handover.
+  bit plan_valid;
+  bit plan_in_range;
+  zq_record_t plan_rec;
+
+  function automatic int unsigned r16(int unsigned value);
+    return value & 32'hFFFF;
+  endfunction
+
+  function automatic int rdiff(int unsigned a, int unsigned b);
+    logic signed [15:0] d;
+    d = 16'(a - b);
+    return int'(d);
+  endfunction
+
+  function automatic int unsigned expected_count(bit final_round);
+    return final_round ? int'(check_count) + int'(data_count) : int'(check_count);
+  endfunction
+
+  function automatic int unsigned position_of(int unsigned channel);
+    if (map[channel].role == ZqRoleData)
+      return (int'(map[channel].index) + int'(check_count)) & 32'hFF;
+    return int'(map[channel].index);
+  endfunction
+
+  function automatic zq_status_e judge(bit closed, bit arrived, bit kind_known, bit kind_final,
+                                       bit entry_final, bit data);
+    bit kind;
+    if (closed) return arrived ? ZqStDuplicate : ZqStLate;
+    kind = kind_known ? kind_final : entry_final;
+    if (!kind && data) return ZqStExtra;
+    if (arrived) return ZqStDuplicate;
+    return ZqStNormal;
+  endfunction
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 40) $error("t=%0d tq=%0d: %s", $time, tq, msg);
+  endtask
+
+  task automatic model_reset();
+    rounds.delete();
+    m_base = 0;
+    m_next = 0;
+    m_oor_valid = 0;
+    m_skip_pending = 0;
+    sent_q.delete();
+    shot_count = 0;
+    plan_valid = 0;
+  endtask
+
+  task automatic model_restart(input int unsigned start);
+    rounds.delete();
+    m_base = start;
+    m_next = start;
+    m_oor_valid = 0;
+    m_skip_pending = 0;
+  endtask
+
+  // Status of a record as the model sees it. A timer close that the DUT reveals is taken over.
+  task automatic model_status(input zq_record_t r, output zq_status_e expected,
+                              output bit in_range);
+    int d;
+    int unsigned y;
+    int unsigned p;
+    bit data;
+    zq_status_e open_status;
+    zq_status_e closed_status;
+    longint age;
+    y = int'(r.round);
+    p = position_of(int'(r.channel));
+    data = map[r.channel].role == ZqRoleData;
+    d = rdiff(y, m_base);
+    in_range = 0;
+    if (!map[r.channel].enable) begin
+      expected = ZqStUnmapped;
+    end else if (d < 0) begin
+      expected = ZqStLate;
+    end else if (d >= int'(HeldRounds)) begin
+      expected = ZqStOutOfRange;
+    end else if (rdiff(y, m_next) >= 0) begin
+      in_range = 1;
+      expected = judge(0, 0, 0, 0, r.final_round, data);
+    end else begin
+      in_range = 1;
+      age = longint'(r.timestamp) - rounds[y].opened_at;
+      if (!rounds[y].closed && age > longint'(timeout) + longint'(Slack)) rounds[y].closed = 1;
+      open_status = judge(0, rounds[y].mask[p], rounds[y].kind_known, rounds[y].kind_final,
+                          r.final_round, data);
+      closed_status = judge(1, rounds[y].mask[p], rounds[y].kind_known, rounds[y].kind_final,
+                            r.final_round, data);
+      if (rounds[y].closed) begin
+        expected = closed_status;
+      end else if (age >= longint'(timeout)) begin
+        expected = open_status;
+        if (r.status == closed_status && closed_status != open_status) begin
+          timer_seen++;
+          rounds[y].closed = 1;
+          expected = closed_status;
+        end
+      end else begin
+        expected = open_status;
+      end
+    end
+  endtask
+
+  task automatic model_apply(input zq_record_t r, input bit in_range);
+    int unsigned y;
+    int unsigned p;
+    y = int'(r.round);
+    p = position_of(int'(r.channel));
+    if (!map[r.channel].enable) return;
+    if (r.status == ZqStOutOfRange) begin
+      if (m_oor_valid && (rdiff(y, m_oor_round) == 0 || rdiff(y, m_oor_round) == 1)) begin
+        rounds.delete();
+        m_skip_pending = 1;
+        m_skip_first = m_base;
+        m_skip_last = y;
+        m_base = r16(y + 1);
+        m_next = r16(y + 1);
+        m_oor_valid = 0;
+      end else begin
+        m_oor_valid = 1;
+        m_oor_round = y;
+      end
+      return;
+    end
+    m_oor_valid = 0;
+    if (!in_range) return;
+    while (rdiff(
+        y, m_next
+    ) >= 0) begin
+      rounds[m_next] = '{
+          closed: 0,
+          kind_known: 0,
+          kind_final: 0,
+          count: 0,
+          mask: '0,
+          opened_at: longint'(r.timestamp)
+      };
+      m_next = r16(m_next + 1);
+    end
+    foreach (rounds[k]) begin
+      if (rdiff(y, k) >= int'(OpenRounds)) rounds[k].closed = 1;
+    end
+    if (rounds.exists(y) && !rounds[y].closed) begin
+      if (!rounds[y].kind_known) begin
+        rounds[y].kind_known = 1;
+        rounds[y].kind_final = r.final_round;
+      end
+      if (r.status == ZqStNormal) begin
+        rounds[y].mask[p] = 1;
+        rounds[y].count++;
+        if (rounds[y].count == expected_count(rounds[y].kind_final)) rounds[y].closed = 1;
+      end
+    end
+  endtask
+
+  task automatic model_close(output int unsigned timeouts);
+    close_t c;
+    timeouts = 0;
+    c.kind = close.kind;
+    c.round = int'(close.round);
+    c.last = int'(close.last);
+    c.final_round = close.final_round;
+    c.arrived = int'(close.arrived);
+    c.mask = close_mask;
+    if (close.kind == ZqCloseSkip) begin
+      if (!m_skip_pending) fail($sformatf("skip token %0d..%0d unexpected", c.round, c.last));
+      else if (c.round != m_skip_first || c.last != m_skip_last)
+        fail($sformatf(
+             "skip token %0d..%0d, model %0d..%0d", c.round, c.last, m_skip_first, m_skip_last));
+      m_skip_pending = 0;
+    end else if (m_skip_pending || m_base == m_next || c.round != m_base) begin
+      fail($sformatf("handover of round %0d, model base %0d next %0d", c.round, m_base, m_next));
+    end else begin
+      round_t r;
+      r = rounds[m_base];
+      if (!r.closed && tq < r.opened_at + longint'(timeout) + 3)
+        fail($sformatf("round %0d handed over before its timeout", c.round));
+      if (c.final_round != (r.kind_known && r.kind_final) || c.arrived != r.count ||
+          c.mask != r.mask)
+        fail($sformatf(
+             "round %0d: final %0d arrived %0d mask %h, model %0d %0d %h",
+             c.round,
+             c.final_round,
+             c.arrived,
+             c.mask,
+             r.kind_known && r.kind_final,
+             r.count,
+             r.mask
+             ));
+      timeouts = expected_count(r.kind_known && r.kind_final) - r.count;
+      rounds.delete(m_base);
+      m_base = r16(m_base + 1);
+    end
+    c.timeouts = timeouts;
+    close_log.push_back(c);
+  endtask
+
+  // MONITOR
+  always @(posedge clk_i) begin
+    zq_counter_inc_t expected_inc;
+    zq_status_e expected_status;
+    sent_t s;
+    expected_inc = '0;
+    if (!rst_ni) begin
+      if (rec_valid || close_valid) fail("output valid during reset");
+      model_reset();
+      tq = -1;
+    end else begin
+      checks++;
+      plan_valid = 0;
+
+      if (rec_valid) begin
+        if (sent_q.size() == 0) begin
+          fail("record without a point");
+        end else begin
+          s = sent_q.pop_front();
+          if (tq != s.period + longint'(Latency))
+            fail($sformatf("record after %0d cycles", tq - s.period));
+          if (rec.channel != s.point.channel || rec.round != s.point.round ||
+              rec.i != s.point.i || rec.q != s.point.q || rec.final_round != s.point.final_round ||
+              rec.prepared != s.point.prepared)
+            fail("record fields differ from the point");
+          if (rec.qubit != map[s.point.channel].qubit || rec.role != map[s.point.channel].role ||
+              (map[s.point.channel].enable && rec.position != 8'(position_of(
+                  s.point.channel
+              ))))
+            fail("record map fields wrong");
+          if (rec.shot != s.shot) fail($sformatf("shot %0d, expected %0d", rec.shot, s.shot));
+          if (longint'(rec.timestamp) != s.period)
+            fail($sformatf("timestamp %0d, expected %0d", rec.timestamp, s.period));
+          if (rec.bank != bank_for_round(prev_active, prev_pending, prev_r_swap, rec.round))
+            fail($sformatf("round %0d bank %0d", rec.round, rec.bank));
+          if (rec.status != ZqStUnmapped && !swap_pending && rec.bank != active_bank)
+            fail($sformatf("round %0d reads the shadow bank", rec.round));
+          model_status(rec, expected_status, plan_in_range);
+          if (rec.status != expected_status)
+            fail($sformatf(
+                 "ch %0d round %0d: status %s, expected %s",
+                 rec.channel,
+                 rec.round,
+                 rec.status.name(),
+                 expected_status.name()
+                 ));
+          case (rec.status)
+            ZqStDuplicate: expected_inc[ZqCntDuplicate] = 1;
+            ZqStLate: expected_inc[ZqCntLate] = 1;
+            ZqStOutOfRange: expected_inc[ZqCntOutOfRange] = 1;
+            ZqStUnmapped: expected_inc[ZqCntUnmapped] = 1;
+            ZqStExtra: expected_inc[ZqCntExtra] = 1;
+            default: ;
+          endcase
+          status_log.push_back(rec.status);
+          bank_log.push_back(rec.bank);
+          shot_log.push_back(rec.shot);
+          plan_valid = 1;
+          plan_rec   = rec;
+        end
+      end
+
+      if (close_valid) begin
+        int unsigned timeouts;
+        model_close(timeouts);
+        if (close.kind == ZqCloseSkip) begin
+          expected_inc[ZqCntResync] = 1;
+          expected_inc[ZqCntSkippedRounds] = close.last - close.round + 16'd1;
+        end else begin
+          expected_inc[ZqCntTimeout] = 16'(timeouts);
+        end
+      end
+
+      if (plan_valid) model_apply(plan_rec, plan_in_range);
+
+      if (tagger_inc != expected_inc) fail("tagger counter increments differ from the model");
+      for (int i = 0; i < ZqCounters; i++) inc_sum[i] += longint'(tagger_inc[i]);
+      if (epoch_inc[ZqCntSwaps] != 16'(swap_done)) fail("swap counter increment");
+      for (int i = 0; i < ZqCounters; i++) begin
+        if (i != int'(ZqCntSwaps) && epoch_inc[i] != 0)
+          fail("epoch drives a counter it does not own");
+      end
+      if (swap_done) swaps_done++;
+
+      if (base != 16'(m_base)) fail($sformatf("base %0d, model %0d", base, m_base));
+      if (held != (m_base != m_next)) fail("held flag differs from the model");
+
+      if (restart) begin
+        model_restart(int'(round_start));
+      end
+      prev_active  = active_bank;
+      prev_pending = swap_pending;
+      prev_r_swap  = r_swap;
+      tq++;
+    end
+  end
+
+  // STIMULUS
+  task automatic set_channel(input int unsigned channel, input bit enable, input zq_role_e role,
+                             input int unsigned index);
+    map[channel].enable = enable;
+    map[channel].role = role;
+    map[channel].index = 8'(index);
+    map[channel].qubit = 8'(channel + 100);
+    map[channel].reserved = '0;
+  endtask
+
+  // Checks on channels 10 to 13, data on 20 and 21, channel 30 disabled.
+  task automatic base_map();
+    map = '0;
+    for (int unsigned c = 0; c < 4; c++) set_channel(10 + c, 1, ZqRoleCheck, c);
+    set_channel(20, 1, ZqRoleData, 0);
+    set_channel(21, 1, ZqRoleData, 1);
+    set_channel(30, 0, ZqRoleCheck, 7);
+    check_count = 4;
+    data_count  = 2;
+  endtask
+
+  task automatic send(input int unsigned channel, input int unsigned round_number,
+                      input bit final_round = 0);
+    sent_t s;
+    @(negedge clk_i);
+    point_valid = 1'b1;
+    point.i = 16'($urandom);
+    point.q = 16'($urandom);
+    point.channel = 8'(channel);
+    point.round = 16'(round_number);
+    point.final_round = final_round;
+    point.prepared = 2'($urandom);
+    point.reserved = 5'($urandom);
+    s.point = point;
+    s.period = tq;
+    s.shot = shot_count;
+    shot_count++;
+    sent_q.push_back(s);
+  endtask
+
+  task automatic idle(input int unsigned cycles = 1);
+    repeat (cycles) begin
+      @(negedge clk_i);
+      point_valid = 1'b0;
+    end
+  endtask
+
+  task automatic settle();
+    idle(Latency + 4);
+  endtask
+
+  task automatic drain();
+    int unsigned n;
+    idle(1);
+    n = 0;
+    while ((sent_q.size() != 0 || held || m_base != m_next || m_skip_pending || close_valid ||
+            busy) && n < DrainLimit) begin
+      idle(1);
+      n++;
+    end
+    if (n >= DrainLimit)
+      fail($sformatf(
+           "window did not drain: %0d points, held %0d, base %0d next %0d",
+           sent_q.size(),
+           held,
+           m_base,
+           m_next
+           ));
+    idle(2);
+  endtask
+
+  task automatic do_restart(input int unsigned start);
+    drain();
+    @(negedge clk_i);
+    round_start = 16'(start);
+    restart = 1'b1;
+    shot_count = 0;
+    @(negedge clk_i);
+    restart = 1'b0;
+  endtask
+
+  task automatic swap_after(input int unsigned cycles);
+    fork
+      begin
+        repeat (cycles) @(negedge clk_i);
+        swap_req = 1'b1;
+        @(negedge clk_i);
+        swap_req = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic clear_logs();
+    status_log.delete();
+    bank_log.delete();
+    shot_log.delete();
+    close_log.delete();
+    for (int i = 0; i < ZqCounters; i++) inc_sum[i] = 0;
+  endtask
+
+  // CHECKS OF HAND-WORKED EXPECTATIONS
+  task automatic expect_statuses(input string name, input zq_status_e expected[$]);
+    if (status_log.size() != expected.size()) begin
+      fail($sformatf("%s: %0d records, expected %0d", name, status_log.size(), expected.size()));
+    end
+    for (int i = 0; i < expected.size() && i < status_log.size(); i++) begin
+      if (status_log[i] != expected[i])
+        fail($sformatf(
+             "%s: record %0d is %s, expected %s", name, i, status_log[i].name(), expected[i].name()
+             ));
+    end
+    status_log.delete();
+  endtask
+
+  task automatic expect_banks(input string name, input logic expected[$]);
+    if (bank_log.size() != expected.size()) begin
+      fail($sformatf("%s: %0d banks, expected %0d", name, bank_log.size(), expected.size()));
+    end
+    for (int i = 0; i < expected.size() && i < bank_log.size(); i++) begin
+      if (bank_log[i] !== expected[i])
+        fail($sformatf(
+             "%s: record %0d used bank %0d, expected %0d", name, i, bank_log[i], expected[i]));
+    end
+    bank_log.delete();
+  endtask
+
+  task automatic expect_close(input string name, input int unsigned round_number,
+                              input bit final_round, input int unsigned arrived,
+                              input logic [255:0] mask, input int unsigned timeouts);
+    close_t c;
+    if (close_log.size() == 0) begin
+      fail($sformatf("%s: no handover, expected round %0d", name, round_number));
+      return;
+    end
+    c = close_log.pop_front();
+    if (c.kind != ZqCloseRound || c.round != round_number || c.final_round != final_round ||
+        c.arrived != arrived || c.mask != mask || c.timeouts != timeouts)
+      fail($sformatf(
+           "%s: handover %s %0d final %0d arrived %0d mask %h timeouts %0d, expected round %0d %0d %0d %h %0d",
+           name,
+           c.kind.name(),
+           c.round,
+           c.final_round,
+           c.arrived,
+           c.mask,
+           c.timeouts,
+           round_number,
+           final_round,
+           arrived,
+           mask,
+           timeouts
+           ));
+  endtask
+
+  task automatic expect_skip(input string name, input int unsigned first, input int unsigned last);
+    close_t c;
+    if (close_log.size() == 0) begin
+      fail($sformatf("%s: no skip token", name));
+      return;
+    end
+    c = close_log.pop_front();
+    if (c.kind != ZqCloseSkip || c.round != first || c.last != last)
+      fail($sformatf(
+           "%s: token %s %0d..%0d, expected skip %0d..%0d",
+           name,
+           c.kind.name(),
+           c.round,
+           c.last,
+           first,
+           last
+           ));
+  endtask
+
+  task automatic expect_no_close(input string name);
+    if (close_log.size() != 0)
+      fail($sformatf(
+           "%s: %0d unexpected handovers, first round %0d",
+           name,
+           close_log.size(),
+           close_log[0].round
+           ));
+    close_log.delete();
+  endtask
+
+  task automatic expect_sum(input string name, input zq_counter_e counter, input longint value);
+    if (inc_sum[counter] != value)
+      fail($sformatf(
+           "%s: %s incremented by %0d, expected %0d", name, counter.name(), inc_sum[counter], value
+           ));
+  endtask
+
+  // DIRECTED TESTS
+  task automatic test_rounds();
+    clear_logs();
+    timeout = 200;
+
+    // Normal completion of round 0
+    send(10, 0);
+    send(11, 0);
+    send(12, 0);
+    send(13, 0);
+    settle();
+    expect_statuses("normal", {ZqStNormal, ZqStNormal, ZqStNormal, ZqStNormal});
+    expect_close("normal", 0, 0, 4, 256'hF, 0);
+    expect_no_close("normal");
+
+    // Duplicates back to back and spaced, late after completion
+    send(10, 1);
+    send(10, 1);
+    idle(1);
+    send(11, 1);
+    idle(2);
+    send(11, 1);
+    send(12, 1);
+    send(13, 1);
+    settle();
+    send(13, 1);
+    settle();
+    expect_statuses(
+        "duplicate", {
+        ZqStNormal, ZqStDuplicate, ZqStNormal, ZqStDuplicate, ZqStNormal, ZqStNormal, ZqStLate});
+    expect_close("duplicate", 1, 0, 4, 256'hF, 0);
+    expect_no_close("duplicate");
+
+    // A completed round held behind an open one
+    send(10, 2);
+    send(10, 3);
+    send(11, 3);
+    send(12, 3);
+    send(13, 3);
+    send(10, 3);
+    send(20, 3);
+    settle();
+    expect_no_close("held");
+    send(13, 2);
+    send(12, 2);
+    send(11, 2);
+    settle();
+    expect_statuses("held", {
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStDuplicate,
+                    ZqStLate,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal
+                    });
+    expect_close("held", 2, 0, 4, 256'hF, 0);
+    expect_close("held", 3, 0, 4, 256'hF, 0);
+    expect_no_close("held");
+
+    // Late after a timeout
+    send(10, 4);
+    idle(300);
+    send(11, 4);
+    settle();
+    expect_statuses("timeout", {ZqStNormal, ZqStLate});
+    expect_close("timeout", 4, 0, 1, 256'h1, 3);
+    expect_no_close("timeout");
+
+    // Out of range, chain broken by a mapped entry or by a gap of two rounds
+    send(10, 37);
+    send(11, 5);
+    send(12, 37);
+    send(13, 39);
+    send(30, 40);
+    settle();
+    expect_statuses("range", {
+                    ZqStOutOfRange, ZqStNormal, ZqStOutOfRange, ZqStOutOfRange, ZqStUnmapped});
+    expect_no_close("range");
+
+    // Force-close at 16 past the base, then at 31
+    send(10, 20);
+    send(10, 21);
+    settle();
+    expect_statuses("force 16", {ZqStNormal, ZqStNormal});
+    expect_close("force 16", 5, 0, 1, 256'h2, 3);
+    expect_no_close("force 16");
+    send(10, 37);
+    settle();
+    idle(20);
+    expect_statuses("force 31", {ZqStNormal});
+    for (int unsigned r = 6; r <= 19; r++) expect_close("force 31", r, 0, 0, '0, 4);
+    expect_close("force 31", 20, 0, 1, 256'h1, 3);
+    expect_close("force 31", 21, 0, 1, 256'h1, 3);
+    expect_no_close("force 31");
+
+    // Unmapped, EXTRA and the kind of a round
+    send(30, 37);
+    send(30, 1000);
+    send(20, 37, 0);
+    send(21, 37, 1);
+    send(20, 36, 0);
+    send(11, 36, 1);
+    send(20, 35, 1);
+    send(21, 35, 0);
+    send(10, 35);
+    send(11, 35);
+    send(12, 35);
+    send(13, 35);
+    send(20, 34, 1);
+    send(10, 34);
+    settle();
+    expect_statuses("kind", {
+                    ZqStUnmapped,
+                    ZqStUnmapped,
+                    ZqStExtra,
+                    ZqStExtra,
+                    ZqStExtra,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal
+                    });
+    expect_no_close("kind");
+    drain();
+    for (int unsigned r = 22; r <= 33; r++) expect_close("kind", r, 0, 0, '0, 4);
+    expect_close("kind", 34, 1, 2, 256'h11, 4);
+    expect_close("kind", 35, 1, 6, 256'h3F, 0);
+    expect_close("kind", 36, 0, 1, 256'h2, 3);
+    expect_close("kind", 37, 0, 1, 256'h1, 3);
+    expect_no_close("kind");
+
+    expect_sum("rounds", ZqCntDuplicate, 3);
+    expect_sum("rounds", ZqCntLate, 3);
+    expect_sum("rounds", ZqCntOutOfRange, 3);
+    expect_sum("rounds", ZqCntUnmapped, 3);
+    expect_sum("rounds", ZqCntExtra, 3);
+    expect_sum("rounds", ZqCntTimeout, 3 + 3 + 14 * 4 + 2 * 3 + 12 * 4 + 4 + 3 + 3);
+    expect_sum("rounds", ZqCntResync, 0);
+  endtask
+
+  task automatic test_order();
+    do_restart(40);
+    clear_logs();
+    timeout = 500;
+    send(10, 42);
+    send(11, 42);
+    send(12, 42);
+    send(13, 42);
+    send(13, 41);
+    send(12, 41);
+    send(10, 41);
+    send(20, 40, 1);
+    send(11, 41);
+    send(12, 40);
+    send(21, 40);
+    send(10, 40);
+    send(11, 40);
+    send(13, 40);
+    settle();
+    expect_close("order", 40, 1, 6, 256'h3F, 0);
+    expect_close("order", 41, 0, 4, 256'hF, 0);
+    expect_close("order", 42, 0, 4, 256'hF, 0);
+    expect_no_close("order");
+    status_log.delete();
+    bank_log.delete();
+
+    // Masks with gaps, closed by timeout
+    send(12, 43);
+    send(21, 44, 1);
+    send(11, 44);
+    drain();
+    expect_close("masks", 43, 0, 1, 256'h4, 3);
+    expect_close("masks", 44, 1, 2, 256'h22, 4);
+    expect_no_close("masks");
+    expect_statuses("masks", {ZqStNormal, ZqStNormal, ZqStNormal});
+  endtask
+
+  task automatic wait_period(input longint period);
+    while (tq < period - 1) idle(1);
+  endtask
+
+  task automatic test_timer();
+    longint opened;
+    do_restart(900);
+    clear_logs();
+    timeout = 100;
+
+    // An entry accepted TIMEOUT - 1 cycles after the opening finds the round open
+    send(10, 900);
+    opened = tq;
+    wait_period(opened + 99);
+    send(11, 900);
+
+    // The last of 16 rounds opened together is closed TIMEOUT + 25 cycles later
+    send(10, 916);
+    opened = tq;
+    wait_period(opened + 125);
+    send(11, 916);
+    settle();
+    expect_statuses("timer", {ZqStNormal, ZqStNormal, ZqStNormal, ZqStLate});
+    drain();
+    expect_close("timer", 900, 0, 2, 256'h3, 2);
+    for (int unsigned r = 901; r <= 915; r++) expect_close("timer", r, 0, 0, '0, 4);
+    expect_close("timer", 916, 0, 1, 256'h1, 3);
+    expect_no_close("timer");
+  endtask
+
+  task automatic test_resync();
+    do_restart(100);
+    clear_logs();
+    timeout = 1000;
+
+    // A jump of 40 rounds
+    send(10, 100);
+    send(10, 101);
+    send(11, 140);
+    send(30, 500);
+    send(12, 140);
+    send(10, 141);
+    send(10, 140);
+    settle();
+    expect_statuses(
+        "resync 40", {
+        ZqStNormal, ZqStNormal, ZqStOutOfRange, ZqStUnmapped, ZqStOutOfRange, ZqStNormal, ZqStLate
+        });
+    expect_skip("resync 40", 100, 140);
+    expect_no_close("resync 40");
+    expect_sum("resync 40", ZqCntResync, 1);
+    expect_sum("resync 40", ZqCntSkippedRounds, 41);
+
+    // Second entry one round later
+    send(10, 200);
+    send(11, 201);
+    settle();
+    expect_statuses("resync next", {ZqStOutOfRange, ZqStOutOfRange});
+    expect_skip("resync next", 141, 201);
+    expect_no_close("resync next");
+
+    // A LATE entry breaks the chain
+    send(10, 300);
+    send(10, 150);
+    send(10, 300);
+    send(11, 301);
+    settle();
+    expect_statuses("resync chain", {ZqStOutOfRange, ZqStLate, ZqStOutOfRange, ZqStOutOfRange});
+    expect_skip("resync chain", 202, 301);
+    expect_no_close("resync chain");
+
+    // Resync right behind a completed round
+    send(10, 302);
+    send(11, 302);
+    send(12, 302);
+    send(13, 302);
+    send(10, 400);
+    send(10, 400);
+    send(10, 401);
+    settle();
+    expect_statuses(
+        "resync handover", {
+        ZqStNormal, ZqStNormal, ZqStNormal, ZqStNormal, ZqStOutOfRange, ZqStOutOfRange, ZqStNormal
+        });
+    expect_close("resync handover", 302, 0, 4, 256'hF, 0);
+    expect_skip("resync handover", 303, 400);
+    expect_no_close("resync handover");
+    expect_sum("resync", ZqCntResync, 4);
+    expect_sum("resync", ZqCntSkippedRounds, 41 + 61 + 100 + 98);
+    drain();
+    expect_close("resync drain", 401, 0, 1, 256'h1, 3);
+
+    // The top of the window, then one past it once the force-closed rounds have left
+    send(10, 442);
+    send(11, 433);
+    send(12, 434);
+    idle(1);
+    send(13, 435);
+    settle();
+    expect_statuses("resync top", {ZqStOutOfRange, ZqStNormal, ZqStOutOfRange, ZqStNormal});
+    expect_sum("resync top", ZqCntResync, 4);
+    drain();
+    expect_close("resync top", 402, 0, 0, '0, 4);
+    close_log.delete();
+  endtask
+
+  task automatic swap_case(input string name, input int unsigned start, input int unsigned delay,
+                           input int unsigned r_swap_expected, input logic banks[$]);
+    logic old_bank;
+    do_restart(start);
+    clear_logs();
+    timeout  = 1000;
+    old_bank = active_bank;
+    send(10, start);
+    idle(3);
+    swap_after(delay);
+    send(10, start + 1);
+    send(11, start + 1);
+    send(12, start + 1);
+    send(13, start + 1);
+    send(11, start);
+    if (!swap_pending || r_swap != 16'(r_swap_expected))
+      fail($sformatf(
+           "%s: pending %0d R_swap %0d, expected 1 and %0d",
+           name,
+           swap_pending,
+           r_swap,
+           r_swap_expected
+           ));
+    send(12, start);
+    send(13, start);
+    settle();
+    expect_statuses(name, {
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal
+                    });
+    for (int i = 0; i < banks.size(); i++) banks[i] = banks[i] ^ old_bank;
+    expect_banks(name, banks);
+    expect_close(name, start, 0, 4, 256'hF, 0);
+    expect_close(name, start + 1, 0, 4, 256'hF, 0);
+    if (swap_pending || active_bank == old_bank) fail($sformatf("%s: swap did not complete", name));
+  endtask
+
+  task automatic test_swap();
+    int unsigned swaps_before;
+    logic old_bank;
+
+    // Request before, at and after the cycle the first entry of a round opens it
+    swaps_before = swaps_done;
+    swap_case("swap before", 100, 2, 101, {1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0});
+    swap_case("swap at", 200, 3, 202, {1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0});
+    swap_case("swap after", 300, 4, 302, {1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0});
+    if (swaps_done != swaps_before + 3) fail("swap cases: swap count");
+
+    // A late record choosing the old bank as the window passes R_swap
+    do_restart(400);
+    clear_logs();
+    old_bank = active_bank;
+    send(10, 400);
+    idle(3);
+    swap_after(0);
+    idle(2);
+    send(11, 400);
+    send(12, 400);
+    send(13, 400);
+    idle(1);
+    send(13, 400);
+    settle();
+    expect_statuses("swap edge", {ZqStNormal, ZqStNormal, ZqStNormal, ZqStNormal, ZqStLate});
+    expect_banks("swap edge", {old_bank, old_bank, old_bank, old_bank, old_bank});
+    expect_close("swap edge", 400, 0, 4, 256'hF, 0);
+    if (swap_pending || active_bank == old_bank) fail("swap edge: swap did not complete");
+
+    // Swap after the last round of a run, then restart
+    do_restart(500);
+    clear_logs();
+    send(10, 500);
+    send(11, 500);
+    send(12, 500);
+    send(13, 500);
+    settle();
+    old_bank = active_bank;
+    @(negedge clk_i);
+    swap_req = 1'b1;
+    @(negedge clk_i);
+    swap_req = 1'b0;
+    if (r_swap != 16'd501) fail($sformatf("swap after run: R_swap %0d, expected 501", r_swap));
+    idle(2);
+    if (swap_pending || active_bank == old_bank) fail("swap after run: swap did not complete");
+    do_restart(600);
+    old_bank = active_bank;
+    @(negedge clk_i);
+    swap_req = 1'b1;
+    @(negedge clk_i);
+    swap_req = 1'b0;
+    if (swap_pending || r_swap != 16'd600)
+      fail($sformatf("swap at restart: pending %0d R_swap %0d", swap_pending, r_swap));
+    idle(1);
+    if (active_bank == old_bank) fail("swap with no round opened did not complete at once");
+
+    // Restart completes a swap that the old bank holds off
+    old_bank = active_bank;
+    force_busy[old_bank] = 1'b1;
+    @(negedge clk_i);
+    swap_req = 1'b1;
+    @(negedge clk_i);
+    swap_req = 1'b0;
+    idle(5);
+    if (!swap_pending || active_bank != old_bank) fail("busy old bank: swap not held off");
+    swaps_before = swaps_done;
+    do_restart(700);
+    idle(1);
+    force_busy = '0;
+    if (swap_pending || active_bank == old_bank) fail("restart did not complete the swap");
+    if (swaps_done != swaps_before + 1) fail("restart: swap count");
+    status_log.delete();
+    bank_log.delete();
+    close_log.delete();
+  endtask
+
+  task automatic test_restart();
+    do_restart('hFFF0);
+    clear_logs();
+    timeout = 1000;
+    send(10, 'hFFEF);
+    send(10, 'h0010);
+    send(10, 'hFFF0);
+    send(11, 'h0005);
+    send(12, 'h0005);
+    settle();
+    idle(8);
+    expect_statuses("restart", {ZqStLate, ZqStOutOfRange, ZqStNormal, ZqStNormal, ZqStNormal});
+    if (shot_log.size() != 5 || shot_log[0] != 0 || shot_log[4] != 4) fail("restart: shot tags");
+    expect_close("restart", 'hFFF0, 0, 1, 256'h1, 3);
+    for (int unsigned r = 'hFFF1; r <= 'hFFF5; r++) expect_close("restart", r, 0, 0, '0, 4);
+    expect_no_close("restart");
+    drain();
+    close_log.delete();
+  endtask
+
+  task automatic test_reset();
+    longint first;
+    clear_logs();
+    timeout = 100;
+    for (int i = 0; i < 20; i++) send(10 + i % 4, m_base + i / 4);
+    @(negedge clk_i);
+    point_valid = 1'b0;
+    rst_ni = 1'b0;
+    idle(5);
+    rst_ni = 1'b1;
+    idle(3);
+    first = tq;
+    clear_logs();
+    send(10, 0);
+    send(11, 0);
+    settle();
+    expect_statuses("reset", {ZqStNormal, ZqStNormal});
+    if (shot_log.size() != 2 || shot_log[0] != 0) fail("reset: shot tags not restarted");
+    if (first != 2) fail($sformatf("reset: time counter at %0d three cycles after release", first));
+    drain();
+    expect_close("reset", 0, 0, 2, 256'h3, 2);
+  endtask
+
+  // A narrow time counter wraps and carries within the test.
+  localparam int unsigned NarrowW = 8;
+  logic [NarrowW-1:0] narrow_count;
+  logic [NarrowW-1:0] narrow_expected;
+
+  zq_time_counter #(
+      .Width(NarrowW)
+  ) narrow_counter (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .count_o(narrow_count)
+  );
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      narrow_expected = '1;
+    end else begin
+      if (narrow_count != narrow_expected)
+        fail($sformatf("narrow time counter %0d, expected %0d", narrow_count, narrow_expected));
+      narrow_expected++;
+    end
+  end
+
+  // RANDOM TEST
+  int unsigned check_channel[$];
+  int unsigned data_channel [$];
+  int unsigned spare_channel[$];
+
+  task automatic random_map();
+    int unsigned channels [$];
+    int unsigned checks_n;
+    int unsigned data_n;
+    map = '0;
+    for (int unsigned c = 0; c < Channels; c++) channels.push_back(c);
+    channels.shuffle();
+    checks_n = 1 + $urandom_range(0, 11);
+    data_n   = $urandom_range(0, 5);
+    check_channel.delete();
+    data_channel.delete();
+    spare_channel.delete();
+    for (int unsigned i = 0; i < checks_n; i++) begin
+      set_channel(channels[i], 1, ZqRoleCheck, i);
+      check_channel.push_back(channels[i]);
+    end
+    for (int unsigned i = 0; i < data_n; i++) begin
+      set_channel(channels[checks_n+i], 1, ZqRoleData, i);
+      data_channel.push_back(channels[checks_n+i]);
+    end
+    for (int unsigned i = 0; i < 3; i++) spare_channel.push_back(channels[checks_n+data_n+i]);
+    check_count = 9'(checks_n);
+    data_count  = 9'(data_n);
+  endtask
+
+  typedef struct {
+    int unsigned channel;
+    int unsigned round;
+    bit final_round;
+  } item_t;
+
+  function automatic void round_items(input int unsigned round_number, ref item_t items[$]);
+    bit final_round;
+    item_t it;
+    final_round = $urandom_range(0, 4) == 0;
+    items.delete();
+    foreach (check_channel[i]) begin
+      if ($urandom_range(0, 19) != 0)
+        items.push_back('{check_channel[i], round_number, final_round});
+    end
+    foreach (data_channel[i]) begin
+      if (final_round ? $urandom_range(0, 19) != 0 : $urandom_range(0, 9) == 0)
+        items.push_back('{data_channel[i], round_number, final_round});
+    end
+    if ($urandom_range(0, 9) == 0 && items.size() != 0) begin
+      it = items[$urandom_range(0, items.size()-1)];
+      items.push_back(it);
+    end
+    if ($urandom_range(0, 19) == 0) items.push_back('{spare_channel[0], round_number, 0});
+    items.shuffle();
+  endfunction
+
+  task automatic test_random(input int unsigned rounds_n, input int unsigned timeout_cycles);
+    item_t current[$];
+    item_t upcoming[$];
+    item_t it;
+    int unsigned cur;
+    int unsigned start;
+    int unsigned pick;
+    drain();
+    random_map();
+    start   = $urandom_range(0, 3) == 0 ? 'hFFE0 + $urandom_range(0, 31) : $urandom_range(0, 65535);
+    timeout = 24'(timeout_cycles);
+    do_restart(start);
+    clear_logs();
+    cur = start;
+    round_items(cur, current);
+    round_items(r16(cur + 1), upcoming);
+    for (int unsigned n = 0; n < rounds_n; n++) begin
+      while (current.size() != 0) begin
+        pick = $urandom_range(0, 99);
+        if (pick < 3) begin
+          idle($urandom_range(1, timeout_cycles > 200 ? 400 : 2 * timeout_cycles));
+        end else if (pick < 5) begin
+          send(check_channel[0], r16(cur - $urandom_range(1, 40)));
+        end else if (pick < 13 && upcoming.size() != 0) begin
+          it = upcoming.pop_front();
+          send(it.channel, it.round, it.final_round);
+        end else begin
+          it = current.pop_front();
+          send(it.channel, it.round, it.final_round);
+        end
+      end
+      pick = $urandom_range(0, 199);
+      if (pick < 4) begin
+        // Jump inside the window
+        cur = r16(cur + $urandom_range(2, 31));
+        current = upcoming;
+        round_items(cur, upcoming);
+        foreach (upcoming[i]) current.push_back(upcoming[i]);
+        round_items(r16(cur + 1), upcoming);
+      end else if (pick < 6) begin
+        // Link outage
+        cur = r16(cur + $urandom_range(33, 20000));
+        send(check_channel[0], cur);
+        if ($urandom_range(0, 3) == 0) send(spare_channel[0], cur);
+        send(check_channel[0], r16(cur + $urandom_range(0, 1)));
+        cur = r16(cur + 2);
+        round_items(cur, current);
+        round_items(r16(cur + 1), upcoming);
+      end else if (pick < 8) begin
+        // Single out-of-range entry
+        send(check_channel[0], r16(cur + $urandom_range(40, 30000)));
+        current = upcoming;
+        cur = r16(cur + 1);
+        round_items(r16(cur + 1), upcoming);
+      end else begin
+        current = upcoming;
+        cur = r16(cur + 1);
+        round_items(r16(cur + 1), upcoming);
+      end
+    end
+    drain();
+    $display(
+        "random: C %0d D %0d timeout %0d: %0d records, %0d handovers, dup %0d late %0d range %0d unmapped %0d extra %0d timeouts %0d resyncs %0d skipped %0d",
+        check_count, data_count, timeout_cycles, status_log.size(), close_log.size(),
+        inc_sum[ZqCntDuplicate], inc_sum[ZqCntLate], inc_sum[ZqCntOutOfRange],
+        inc_sum[ZqCntUnmapped], inc_sum[ZqCntExtra], inc_sum[ZqCntTimeout], inc_sum[ZqCntResync],
+        inc_sum[ZqCntSkippedRounds]);
+    $display("random: %0d entries found a round closed by its timer inside the allowed interval",
+             timer_seen);
+  endtask
+
+  // MAIN
+  initial begin
+    string only;
+    int unsigned random_rounds;
+    errors = 0;
+    checks = 0;
+    swaps_done = 0;
+    if (!$value$plusargs("rounds=%d", random_rounds)) random_rounds = 400;
+    if (!$value$plusargs("test=%s", only)) only = "all";
+    if (!(only inside {"all", "rounds", "order", "timer", "resync", "swap", "restart", "reset",
+                       "random"}))
+      $fatal(1, "tb_zq_shot_tagger: no test named %s", only);
+    base_map();
+    #1 rst_ni = 1'b0;
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+    idle(2);
+
+    if (only == "all" || only == "rounds") test_rounds();
+    if (only == "all" || only == "order") begin
+      drain();
+      base_map();
+      test_order();
+    end
+    if (only == "all" || only == "timer") begin
+      drain();
+      base_map();
+      test_timer();
+    end
+    if (only == "all" || only == "resync") begin
+      drain();
+      base_map();
+      test_resync();
+    end
+    if (only == "all" || only == "swap") begin
+      drain();
+      base_map();
+      test_swap();
+    end
+    if (only == "all" || only == "restart") begin
+      drain();
+      base_map();
+      test_restart();
+    end
+    if (only == "all" || only == "reset") begin
+      drain();
+      base_map();
+      test_reset();
+    end
+    if (only == "all" || only == "random") begin
+      for (int i = 0; i < 4; i++) test_random(random_rounds, 30 + $urandom_range(0, 150));
+      test_random(random_rounds, 5000);
+    end
+
+    drain();
+    if (errors != 0) begin
+      $fatal(1, "tb_zq_shot_tagger: FAILED, %0d errors", errors);
+    end
+    $display("tb_zq_shot_tagger: PASSED, %0d cycles checked", checks);
+    $finish;
+  end
+
+endmodule
