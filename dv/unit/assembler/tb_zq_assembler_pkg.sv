@@ -1,0 +1,578 @@
+// Reference model, stimulus and frame checker of the assembler unit testbench.
+package tb_zq_assembler_pkg;
+
+  import zq_pkg::*;
+
+  // BIT-EXACT REFERENCE MODEL
+  import "DPI-C" function int zqm_boxplus(
+    input int a,
+    input int b
+  );
+  import "DPI-C" function int zqm_detector_entry(
+    input int cur_value,
+    input int cur_erased,
+    input int cur_leak,
+    input int prev_value,
+    input int prev_erased
+  );
+  import "DPI-C" function int zqm_measurement_entry(
+    input int value,
+    input int erased,
+    input int leak
+  );
+  import "DPI-C" function int unsigned zqm_frame_header(
+    input int kind,
+    input int count,
+    input int round
+  );
+
+  localparam int unsigned Positions = 256;
+  localparam int unsigned OpenMax = 16;
+
+  // TESTBENCH BOXPLUS
+  // Written from the formula on its own, to cross-check the model's boxplus.
+  int t_ref[0:255];
+
+  function automatic int t_formula(int x);
+    real v;
+    if (x > 254) return 0;
+    v = 8.0 * $ln(1.0 + $exp(-real'(x) / 8.0)) + 0.5;
+    return int'($floor(v));
+  endfunction
+
+  function automatic int abs_int(int x);
+    return x < 0 ? -x : x;
+  endfunction
+
+  // T is 0 past 254, which only -128 can reach.
+  function automatic int t_lookup(int x);
+    return t_ref[abs_int(x)>255?255 : abs_int(x)];
+  endfunction
+
+  function automatic int boxplus_sv(int a, int b);
+    int m, v;
+    m = abs_int(a) < abs_int(b) ? abs_int(a) : abs_int(b);
+    v = (((a < 0) != (b < 0)) ? -m : m) + t_lookup(a + b) - t_lookup(a - b);
+    if (v > 127) v = 127;
+    if (v < -127) v = -127;
+    return v;
+  endfunction
+
+  function automatic void init_reference();
+    for (int x = 0; x < 256; x++) t_ref[x] = t_formula(x);
+  endfunction
+
+  // PHASE SETTINGS
+  typedef struct {
+    int rounds;
+    int check_count;
+    int data_count;
+    int depth;
+    int start;
+    int final_pct;
+    int miss_pct;
+    int leak_pct;
+    int overrun_pct;
+    int window;
+    int idle_pct;
+    int skip_pct;
+    int skip_max;
+    int junk_pct;
+    int discard_pct;
+    int lag_every;
+    int tready_mode;  // 0 always, 1 random, 2 bursts, 3 never
+    int tready_pct;
+    bit no_drops;
+    bit drain;
+    int reset_after;
+  } phase_t;
+
+  function automatic phase_t phase_default();
+    phase_t p;
+    p.rounds = 100;
+    p.check_count = 8;
+    p.data_count = 0;
+    p.depth = 16;
+    p.start = 0;
+    p.final_pct = 0;
+    p.miss_pct = 10;
+    p.leak_pct = 5;
+    p.overrun_pct = 3;
+    p.window = 1;
+    p.idle_pct = 0;
+    p.skip_pct = 0;
+    p.skip_max = 40;
+    p.junk_pct = 0;
+    p.discard_pct = 0;
+    p.lag_every = 0;
+    p.tready_mode = 0;
+    p.tready_pct = 100;
+    p.no_drops = 1'b1;
+    p.drain = 1'b1;
+    p.reset_after = 0;
+    return p;
+  endfunction
+
+  // MODEL STATE
+  // Rounds are keyed by generation and round number, so a restart or reset can reuse numbers.
+  int gen = 0;
+  int round_kind[longint];  // 0 detector, 1 final, 2 skipped
+  bit [9:0] measure[longint];  // {leak, erased, value} of an arrived position
+  bit writes_slot[longint];  // rounds with records or a mask, abandoned ones included
+  int gen_check[int];
+  int gen_data[int];
+
+  function automatic longint round_key(int g, int r);
+    return (longint'(g) << 16) | longint'(r & 16'hFFFF);
+  endfunction
+
+  function automatic longint position_key(int g, int r, int p);
+    return (round_key(g, r) << 9) | longint'(p);
+  endfunction
+
+  int want_discards = 0;
+
+  // STIMULUS IN TAGGER TIME
+  typedef struct packed {
+    logic valid;
+    zq_result_t res;
+  } rec_ev_t;
+
+  typedef struct packed {
+    logic valid;
+    zq_close_t token;
+    logic [Positions-1:0] mask;
+  } close_ev_t;
+
+  rec_ev_t rec_ev[$];
+  close_ev_t close_ev[$];
+
+  // Open groups: a round, or a skipped range with records of abandoned rounds.
+  int g_round[OpenMax];
+  int g_kind[OpenMax];
+  int g_last[OpenMax];
+  bit g_lag[OpenMax];
+  int g_todo[OpenMax][$];  // position | arrives << 9, or abandoned round offset << 16 | position
+  logic [Positions-1:0] g_mask[OpenMax];
+  int open_order[$];
+  int free_slots[$];
+
+  function automatic zq_result_t make_result(int r, int p, zq_status_e status, int llr, bit leak,
+                                             bit erasure);
+    zq_result_t res;
+    res = '0;
+    res.rec.i = zq_sample_t'($urandom);
+    res.rec.q = zq_sample_t'($urandom);
+    res.rec.channel = ZqChannelW'($urandom);
+    res.rec.qubit = ZqQubitW'($urandom);
+    res.rec.position = ZqPosW'(p);
+    res.rec.round = zq_round_t'(r);
+    res.rec.shot = $urandom;
+    res.rec.timestamp = {$urandom, $urandom};
+    res.rec.status = status;
+    res.llr = zq_llr_t'(llr);
+    res.hard = llr < 0;
+    res.leak = leak;
+    res.erasure = erasure;
+    return res;
+  endfunction
+
+  function automatic int random_llr();
+    case ($urandom_range(
+        9
+    ))
+      0: return 127;
+      1: return -127;
+      2: return 0;
+      3: return $urandom_range(8) - 4;
+      default: return int'($urandom_range(254)) - 127;
+    endcase
+  endfunction
+
+  // Opens the next group at round r; returns the round after it.
+  function automatic int open_group(phase_t ph, int r, int index);
+    int s, n;
+    s = free_slots.pop_front();
+    g_round[s] = r;
+    g_mask[s] = '0;
+    g_todo[s].delete();
+    g_lag[s] = (ph.lag_every > 0) && (index % ph.lag_every == ph.lag_every - 1);
+    open_order.push_back(s);
+    if ($urandom_range(99) < ph.skip_pct) begin
+      int len;
+      len = 1 + $urandom_range(ph.skip_max - 1);
+      g_kind[s] = 2;
+      g_last[s] = r + len - 1;
+      for (int i = 0; i < len; i++) round_kind[round_key(gen, r+i)] = 2;
+      for (int i = $urandom_range(3); i > 0; i--) begin
+        g_todo[s].push_back(($urandom_range(len > 3 ? 2 : len - 1) << 16) | $urandom_range(
+                            ph.check_count - 1));
+      end
+      return r + len;
+    end
+    g_kind[s] = ($urandom_range(99) < ph.final_pct) ? 1 : 0;
+    g_last[s] = r;
+    round_kind[round_key(gen, r)] = g_kind[s];
+    writes_slot[round_key(gen, r)] = 1'b1;
+    n = ph.check_count + (g_kind[s] == 1 ? ph.data_count : 0);
+    for (int p = 0; p < n; p++) begin
+      bit arrives;
+      arrives = $urandom_range(99) >= (g_lag[s] ? 30 : ph.miss_pct);
+      g_todo[s].push_back(p | (int'(arrives) << 9));
+    end
+    return r + 1;
+  endfunction
+
+  // Emits one position of group s; returns whether a record was sent.
+  function automatic bit emit_position(phase_t ph, int s);
+    int pick, item;
+    pick = $urandom_range(g_todo[s].size() - 1);
+    item = g_todo[s][pick];
+    g_todo[s].delete(pick);
+    if (g_kind[s] == 2) begin
+      writes_slot[round_key(gen, g_round[s]+(item>>16))] = 1'b1;
+      rec_ev.push_back(
+          '{1'b1,
+          make_result(g_round[s] + (item >> 16), item & 255, ZqStNormal, random_llr(), 1'b0, 1'b0)
+          });
+      return 1'b1;
+    end
+    if (item >> 9) begin
+      int p, llr;
+      bit leak, overrun;
+      p = item & 511;
+      overrun = $urandom_range(99) < ph.overrun_pct;
+      leak = !overrun && $urandom_range(99) < ph.leak_pct;
+      llr = overrun ? 0 : random_llr();
+      g_mask[s][p] = 1'b1;
+      measure[position_key(gen, g_round[s], p)] = {leak, overrun | leak,
+                                                   (overrun | leak) ? 8'd0 : 8'(llr)};
+      rec_ev.push_back(
+          '{1'b1, make_result(g_round[s], p, overrun ? ZqStOverrun : ZqStNormal, llr, leak, overrun)
+          });
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Discarded records name rounds before the phase start: those are passed for sure, while
+  // skip tokens queued behind a stalled round can hold back recent ones.
+  function automatic void extra_record(phase_t ph, int newest);
+    zq_status_e junk[5] = '{ZqStDuplicate, ZqStLate, ZqStOutOfRange, ZqStUnmapped, ZqStExtra};
+    if ($urandom_range(99) < ph.discard_pct) begin
+      rec_ev.push_back('{1'b1,
+                       make_result
+                       (
+                           ph.start
+                           - 1 - $urandom_range(
+                               50
+                           ),
+                           $urandom_range(
+                               255
+                           ),
+                           $urandom_range(
+                               1
+                           ) ?
+                           ZqStNormal :
+                           ZqStOverrun,
+                           random_llr
+                           (),
+                           1'b0,
+                           1'b0
+                       )
+                       });
+      want_discards++;
+    end else if ($urandom_range(99) < ph.junk_pct) begin
+      zq_status_e status;
+      status = junk[$urandom_range(4)];
+      rec_ev.push_back('{1'b1,
+                       make_result
+                       (
+                           newest
+                           - 20 + $urandom_range(
+                               40
+                           ),
+                           $urandom_range(
+                               255
+                           ),
+                           status,
+                           random_llr
+                           (),
+                           1'(
+                           $urandom
+                           ),
+                           status
+                           ==
+                           ZqStUnmapped
+                       )
+                       });
+    end else begin
+      rec_ev.push_back('0);
+    end
+  endfunction
+
+  function automatic bit lag_holds(int s, phase_t ph, int made);
+    if (!g_lag[s]) return 1'b0;
+    foreach (open_order[i]) begin
+      if (i > 0 && g_todo[open_order[i]].size() != 0) return 1'b1;
+    end
+    return open_order.size() < ph.window && made < ph.rounds;
+  endfunction
+
+  // Builds the tagger-time events of one phase; returns the round after the last group.
+  function automatic int generate_phase(phase_t ph);
+    int r, made;
+    r = ph.start;
+    made = 0;
+    rec_ev.delete();
+    close_ev.delete();
+    open_order.delete();
+    free_slots.delete();
+    for (int s = 0; s < OpenMax; s++) free_slots.push_back(s);
+    gen_check[gen] = ph.check_count;
+    gen_data[gen]  = ph.data_count;
+    while (made < ph.rounds || open_order.size() != 0) begin
+      int busy_groups[$];
+      bit sent;
+      close_ev_t ce;
+      busy_groups.delete();
+      // A skipped range is handed over before any later round opens.
+      while (open_order.size() < ph.window && made < ph.rounds && !(open_order.size() != 0 &&
+                                                                    g_kind[open_order[$]] == 2)) begin
+        r = open_group(ph, r, made);
+        made++;
+      end
+      sent = 1'b0;
+      foreach (open_order[i]) begin
+        if (g_todo[open_order[i]].size() != 0) busy_groups.push_back(open_order[i]);
+      end
+      if (busy_groups.size() != 0 && $urandom_range(99) >= ph.idle_pct) begin
+        sent = emit_position(ph, busy_groups[$urandom_range(busy_groups.size()-1)]);
+      end
+      if (!sent) extra_record(ph, r);
+      ce = '0;
+      if (open_order.size() != 0) begin
+        int s;
+        s = open_order[0];
+        if (g_todo[s].size() == 0 && !lag_holds(s, ph, made)) begin
+          ce.valid = 1'b1;
+          ce.token.kind = (g_kind[s] == 2) ? ZqCloseSkip : ZqCloseRound;
+          ce.token.round = zq_round_t'(g_round[s]);
+          ce.token.last = (g_kind[s] == 2) ? zq_round_t'(g_last[s]) : zq_round_t'($urandom);
+          ce.token.final_round = g_kind[s] == 1;
+          ce.token.arrived = ZqCountW'($countones(g_mask[s]));
+          ce.mask = g_mask[s];
+          void'(open_order.pop_front());
+          free_slots.push_back(s);
+        end
+      end
+      close_ev.push_back(ce);
+    end
+    return r;
+  endfunction
+
+  // A round can lose its slot to a later round of the same slot, abandoned rounds included,
+  // only when skipped ranges bring that round close behind it; then its entries may read as
+  // timeout erasures from some slice on. Close means fewer than 64 rounds with frames between.
+  function automatic bit slot_at_risk(int g, int round);
+    int rounds_between = 0;
+    for (int i = 1; i < 1024; i++) begin
+      longint key;
+      key = round_key(g, round + i);
+      if (i % 128 == 0 && writes_slot.exists(key) && rounds_between < 64) return 1'b1;
+      if (round_kind.exists(key) && round_kind[key] != 2) rounds_between++;
+    end
+    return 1'b0;
+  endfunction
+
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $error("%s", msg);
+  endfunction
+
+  // FRAME CHECKER
+  int chk_gen = 0;
+  int exp_next = 0;
+  bit [7:0] prev_value[Positions];
+  bit prev_erased[Positions];
+  bit prev_maybe_erased[Positions];
+  int boundary_end[$];
+  int boundary_gen[$];
+  int boundary_start[$];
+  int seen_frames = 0;
+  int seen_gaps = 0;
+  int seen_dropped = 0;
+  int seen_skipped = 0;
+  int dut_frames = 0;
+  int dut_gaps = 0;
+  int dut_dropped = 0;
+  int dut_discards = 0;
+  int phase_dropped = 0;
+  int restarts_with_frames = 0;
+  int lost_frames = 0;
+  int reset_edges = 0;
+  bit initial_reset = 1'b1;
+
+  function automatic void erase_prev();
+    for (int p = 0; p < Positions; p++) begin
+      prev_erased[p] = 1'b1;
+      prev_maybe_erased[p] = 1'b0;
+      prev_value[p] = '0;
+    end
+  endfunction
+
+  logic [ZqAxisDataW-1:0] beats[$];
+
+  function automatic void switch_generation();
+    while (boundary_end.size() != 0 && exp_next == boundary_end[0]) begin
+      void'(boundary_end.pop_front());
+      chk_gen  = boundary_gen.pop_front();
+      exp_next = boundary_start.pop_front();
+      erase_prev();
+    end
+  endfunction
+
+  function automatic void check_gap(logic [ZqAxisDataW-1:0] beat);
+    int first, last;
+    first = beat[31:16];
+    last  = beat[47:32];
+    if (beats.size() != 1) fail($sformatf("gap frame of %0d beats", beats.size()));
+    if (beat[31:0] != zqm_frame_header(2, 0, first) || beat[63:48] != 0) begin
+      fail($sformatf("gap frame fields %h", beat));
+    end
+    if (first != exp_next) fail($sformatf("gap from round %0d, expected %0d", first, exp_next));
+    for (int r = first; r != ((last + 1) & 16'hFFFF); r = (r + 1) & 16'hFFFF) begin
+      if (!round_kind.exists(round_key(chk_gen, r))) begin
+        fail($sformatf("gap names round %0d, never handed over", r));
+        break;
+      end
+      if (round_kind[round_key(chk_gen, r)] == 2) seen_skipped++;
+      else seen_dropped++;
+    end
+    exp_next = (last + 1) & 16'hFFFF;
+    seen_gaps++;
+    erase_prev();
+  endfunction
+
+  function automatic void check_frame();
+    logic [ZqAxisDataW-1:0] head;
+    int kind, count, round, c, n, slices;
+    bit risk, lost;
+    longint rkey;
+    bit [15:0] got[Positions+8];
+    head = beats[0];
+    switch_generation();
+    kind  = head[1:0];
+    count = head[10:2];
+    round = head[31:16];
+    checks++;
+    if (head[15:11] != 0) fail($sformatf("reserved header bits %h", head[31:0]));
+    if (kind == 2) begin
+      check_gap(head);
+      return;
+    end
+    if (round != exp_next) fail($sformatf("frame for round %0d, expected %0d", round, exp_next));
+    rkey = round_key(chk_gen, round);
+    if (!round_kind.exists(rkey) || round_kind[rkey] != kind) begin
+      fail($sformatf("frame kind %0d for round %0d does not match", kind, round));
+      exp_next = (round + 1) & 16'hFFFF;
+      return;
+    end
+    c = gen_check[chk_gen];
+    n = c + (kind == 1 ? gen_data[chk_gen] : 0);
+    if (count != n) fail($sformatf("round %0d: count %0d, expected %0d", round, count, n));
+    if (head[31:0] != zqm_frame_header(kind, n, round)) begin
+      fail($sformatf(
+           "round %0d: header %h, expected %h", round, head[31:0], zqm_frame_header(kind, n, round)
+           ));
+    end
+    if (beats.size() != (n + 5) / 4) begin
+      fail($sformatf("round %0d: %0d beats, expected %0d", round, beats.size(), (n + 5) / 4));
+      exp_next = (round + 1) & 16'hFFFF;
+      return;
+    end
+
+    // Entries as sent, and unused places
+    foreach (got[p]) got[p] = '0;
+    got[0] = beats[0][47:32];
+    got[1] = beats[0][63:48];
+    for (int k = 1; k < beats.size(); k++) begin
+      for (int j = 0; j < 4; j++) got[4*k-2+j] = beats[k][16*j+:16];
+    end
+    for (int p = n; p < 4 * beats.size() - 2; p++) begin
+      if (got[p] != 0) fail($sformatf("round %0d: unused place %0d is %h", round, p, got[p]));
+    end
+
+    // Expected entries, slice by slice. A slice of an at-risk round may read as lost, and a
+    // lost slice that looked normal leaves prev possibly erased for the next frame.
+    risk   = slot_at_risk(chk_gen, round);
+    lost   = 1'b0;
+    slices = (n + 3) / 4;
+    for (int k = 0; k < slices; k++) begin
+      bit [9:0] cur[4];
+      bit [15:0] normal[4];
+      bit [15:0] normal_alt[4];
+      bit normal_ok, lost_ok, ambiguous;
+      normal_ok = 1'b1;
+      lost_ok   = 1'b1;
+      for (int j = 0; j < 4; j++) begin
+        int p;
+        longint key;
+        p = 4 * k + j;
+        key = position_key(chk_gen, round, p);
+        cur[j] = measure.exists(key) ? measure[key] : 10'h100;
+        normal[j] = '0;
+        normal_alt[j] = '0;
+        if (p < c) begin
+          int cur_value, prev;
+          cur_value = int'($signed(cur[j][7:0]));
+          prev = int'($signed(prev_value[p]));
+          normal[j] =
+              16'(zqm_detector_entry(cur_value, cur[j][8], cur[j][9], prev, prev_erased[p]));
+          normal_alt[j] = prev_maybe_erased[p] ?
+              16'(zqm_detector_entry(cur_value, cur[j][8], cur[j][9], prev, 1)) : normal[j];
+        end else if (p < n) begin
+          normal[j] = 16'(zqm_measurement_entry(int'(cur[j][7:0]), cur[j][8], cur[j][9]));
+          normal_alt[j] = normal[j];
+        end
+        if (p < n) begin
+          normal_ok &= got[p] == normal[j] || got[p] == normal_alt[j];
+          lost_ok &= got[p] == 16'h0100;
+        end
+      end
+      ambiguous = 1'b0;
+      if (risk && lost_ok && (lost || !normal_ok)) begin
+        lost = 1'b1;
+      end else if (risk && lost_ok && normal_ok) begin
+        ambiguous = 1'b1;
+      end else if (lost) begin
+        fail($sformatf("round %0d slice %0d reads normally after a lost slice", round, k));
+      end else if (!normal_ok) begin
+        for (int j = 0; j < 4; j++) begin
+          if (4 * k + j < n && got[4*k+j] != normal[j] && got[4*k+j] != normal_alt[j]) begin
+            fail($sformatf(
+                 "round %0d entry %0d: got %h, expected %h", round, 4 * k + j, got[4*k+j], normal[j]
+                 ));
+          end
+        end
+      end
+      for (int j = 0; j < 4; j++) begin
+        int p;
+        p = 4 * k + j;
+        if (p < c) begin
+          prev_value[p] = lost ? 8'd0 : cur[j][7:0];
+          prev_erased[p] = lost ? 1'b1 : cur[j][8];
+          prev_maybe_erased[p] = ambiguous;
+        end
+      end
+    end
+    if (lost) lost_frames++;
+    if (kind == 1) erase_prev();
+    exp_next = (round + 1) & 16'hFFFF;
+    seen_frames++;
+  endfunction
+
+endpackage
