@@ -11,8 +11,6 @@
 #define TIMER_SPREAD     24   /* timer expires within TIMEOUT .. TIMEOUT + 24 */
 #define HANDOVER_SLACK   8    /* close to handover, beyond the one-per-cycle rate */
 #define OLD_BANK_DRAIN   40   /* last old-bank acceptance to swap completion */
-#define DISCARD_NEAR     8    /* records this close to a resync are surely discarded */
-#define DISCARD_FAR      48   /* records older than this are surely not */
 #define EXPECT_MARGIN    64   /* feedback latency and more, for zqm_expected_frame */
 #define HELD_MAX         64
 #define SWAP_LOG_MAX     8192
@@ -692,27 +690,8 @@ static void resync(uint64_t t, uint16_t last)
         rd->maybe_skipped = 1;
     }
 
-    /* abandoned rounds leave the item queue */
-    long long near = 0, far = 0;
-    for (int k = maybe; k < m.held_count; k++) {
-        round_rec_t *rd = m.held[k];
-        for (int ch = 0; ch < ZQM_CHANNELS; ch++) {
-            if (!rd->arrived[ch])
-                continue;
-            if (rd->arrival_time[ch] + DISCARD_NEAR >= t)
-                near++;
-            if (rd->arrival_time[ch] + DISCARD_FAR >= t)
-                far++;
-        }
-    }
-    for (int k = 0; k < maybe; k++) {
-        round_rec_t *rd = m.held[k];
-        for (int ch = 0; ch < ZQM_CHANNELS; ch++)
-            if (rd->arrived[ch] && rd->arrival_time[ch] + DISCARD_FAR >= t)
-                far++;
-    }
-    m.cnt_lo[ZQM_CNT_DISCARDED] += near;
-    m.cnt_hi[ZQM_CNT_DISCARDED] += far;
+    /* abandoned rounds leave the item queue; their records reach the slots ahead of the
+       delayed skip, so none of them is discarded */
     int abandon = m.held_count - maybe;
     for (int k = 0; k < abandon; k++) {
         m.item_tail--;

@@ -433,8 +433,8 @@ static void test_block_gaps(void)
     /* round 43: 1, rounds 44 .. 58: 30, round 60: 1, round 62: 1 */
     CHECK_EQ(zqm_expected_counter(ZQM_CNT_TIMEOUT), 33);
     CHECK_EQ(zqm_counter_check(ZQM_CNT_LATE, 3), 0);
-    CHECK_EQ(zqm_counter_check(ZQM_CNT_DISCARDED, 1), 0);
-    CHECK_EQ(zqm_counter_check(ZQM_CNT_DISCARDED, 2), 1);
+    CHECK_EQ(zqm_counter_check(ZQM_CNT_DISCARDED, 0), 0);
+    CHECK_EQ(zqm_counter_check(ZQM_CNT_DISCARDED, 1), 1);
 }
 
 static void test_swap(void)
