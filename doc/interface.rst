@@ -353,9 +353,14 @@ Detector frames
 Round buffer
 ~~~~~~~~~~~~
 
-The assembler keeps 128 round slots; round ``r`` uses slot ``r mod 128``. A
-NORMAL or OVERRUN record writes its entry at its frame position in its round's
-slot. A frame position is the channel's check index for a check channel and
+The assembler keeps 128 round slots, used in round order. The tagger numbers
+the slots: consecutive rounds take consecutive slots modulo 128, and after a
+resynchronisation the first new round takes the slot of the first skipped
+round, so a skipped range takes no slot however far the round number jumps.
+Records of the abandoned rounds reach those slots before any record of the new
+rounds, whose arrival masks hide them. The rounds in use then span at most
+about 86 slots. A NORMAL or OVERRUN record writes its entry at its frame
+position in its round's slot. A frame position is the channel's check index for a check channel and
 ``CHECK_COUNT`` plus its data index for a data channel. Each closed round
 arrives from the tagger with its kind and its arrival mask; positions that did
 not arrive become timeout erasures.
@@ -370,7 +375,10 @@ before the next frame, or as soon as the output has room when no frame is
 ready. Counters: ``CNT_FRAMES``, ``CNT_GAP_FRAMES``, ``CNT_DROPPED_ROUNDS``.
 
 A record that reaches the assembler for a round that has already been emitted,
-dropped or skipped is discarded and counted in ``CNT_DISCARDED``.
+dropped or skipped is discarded and counted in ``CNT_DISCARDED``. The queue of
+waiting rounds and skipped ranges holds 32 entries. When repeated
+resynchronisations fill it behind a stalled decoder, the oldest waiting round
+is dropped as under the DEPTH rule.
 
 The rule means that with ``m_axis_det`` ready every cycle, no round is dropped
 at one point per clock for any ``CHECK_COUNT`` from 1 to 256. A burst of
@@ -538,7 +546,8 @@ parameter window access while a swap is pending  SLVERR, counted, nothing change
 static write while not drained                   SLVERR, counted, nothing changes
 timeout and an entry for the same round          either order, within the timeout interval above
 counter clear and increment in one cycle         the clear wins
-record and emitter on one slot                   cannot happen: a slot is read only once its round waits
+record and emitter on one slot                   cannot happen: slots are used in round order and span
+                                                 at most 128 rounds in use
 ===============================================  =====================================================
 
 Reset

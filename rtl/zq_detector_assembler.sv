@@ -67,7 +67,7 @@ module zq_detector_assembler #(
   logic [SlotW-1:0] mask_slot;
   logic [MaskW-1:0] mask;
   zq_round_t read_round;
-  logic read_lost;
+  logic read_busy;
   logic start_valid;
 
   logic job_valid;
@@ -77,6 +77,7 @@ module zq_detector_assembler #(
   zq_round_t job_gap_last;
   logic job_frame;
   zq_round_t job_round;
+  logic [SlotW-1:0] job_slot;
   logic job_final;
   logic [ZqCountW-1:0] job_count;
   logic [BeatW-1:0] job_beats;
@@ -104,9 +105,10 @@ module zq_detector_assembler #(
       .mask_slot_i    (mask_slot),
       .mask_o         (mask),
       .read_round_i   (read_round),
-      .read_lost_o    (read_lost),
+      .read_busy_i    (read_busy),
       .start_valid_i  (start_valid),
       .start_round_i  (job_round),
+      .start_slot_i   (job_slot),
       .start_arrived_i(job_arrived),
       .restart_i      (restart_i)
   );
@@ -136,6 +138,7 @@ module zq_detector_assembler #(
       .job_gap_last_o (job_gap_last),
       .job_frame_o    (job_frame),
       .job_round_o    (job_round),
+      .job_slot_o     (job_slot),
       .job_final_o    (job_final),
       .job_count_o    (job_count),
       .job_beats_o    (job_beats),
@@ -170,6 +173,7 @@ module zq_detector_assembler #(
       .job_gap_last_i (job_gap_last),
       .job_frame_i    (job_frame),
       .job_round_i    (job_round),
+      .job_slot_i     (job_slot),
       .job_final_i    (job_final),
       .job_count_i    (job_count),
       .job_beats_i    (job_beats),
@@ -180,7 +184,7 @@ module zq_detector_assembler #(
       .mask_slot_o    (mask_slot),
       .mask_i         (mask),
       .read_round_o   (read_round),
-      .read_lost_i    (read_lost),
+      .read_busy_o    (read_busy),
       .beat_valid_o   (beat_valid),
       .beat_data_o    (beat_data),
       .beat_last_o    (beat_last),

@@ -21,6 +21,7 @@ module zq_frame_emitter #(
     input  zq_pkg::zq_round_t                        job_gap_last_i,
     input  logic                                     job_frame_i,
     input  zq_pkg::zq_round_t                        job_round_i,
+    input  logic              [           SlotW-1:0] job_slot_i,
     input  logic                                     job_final_i,
     input  logic              [zq_pkg::ZqCountW-1:0] job_count_i,
     input  logic              [           BeatW-1:0] job_beats_i,
@@ -33,7 +34,7 @@ module zq_frame_emitter #(
     output logic              [       SlotW-1:0] mask_slot_o,
     input  logic              [       MaskW-1:0] mask_i,
     output zq_pkg::zq_round_t                    read_round_o,
-    input  logic                                 read_lost_i,
+    output logic                                 read_busy_o,
 
     // beats to the output FIFO
     output logic                           beat_valid_o,
@@ -53,7 +54,6 @@ module zq_frame_emitter #(
 
   typedef struct packed {
     logic              gap;
-    logic              lost;
     logic              first;
     logic              last;
     logic              erase_after;
@@ -76,6 +76,7 @@ module zq_frame_emitter #(
   zq_round_t gap_first_q;
   zq_round_t gap_last_q;
   zq_round_t round_q;
+  logic [SlotW-1:0] slot_q;
   logic final_q;
   logic [ZqCountW-1:0] count_q;
   logic [SliceW-1:0] slice_q;
@@ -96,6 +97,7 @@ module zq_frame_emitter #(
       gap_first_q <= '0;
       gap_last_q <= '0;
       round_q <= '0;
+      slot_q <= '0;
       final_q <= 1'b0;
       count_q <= '0;
       last_slice_q <= '0;
@@ -106,6 +108,7 @@ module zq_frame_emitter #(
       gap_first_q <= job_gap_first_i;
       gap_last_q <= job_gap_last_i;
       round_q <= job_round_i;
+      slot_q <= job_slot_i;
       final_q <= job_final_i;
       count_q <= job_count_i;
       last_slice_q <= SliceW'(job_beats_i - BeatW'(1));
@@ -140,7 +143,6 @@ module zq_frame_emitter #(
       issue_slice.header.kind = ZqFrameGap;
       issue_slice.gap_last = gap_last_q;
     end else begin
-      issue_slice.lost = read_lost_i;
       issue_slice.first = slice_q == '0;
       issue_slice.last = slice_q == last_slice_q;
       issue_slice.erase_after = final_q && issue_slice.last;
@@ -156,10 +158,11 @@ module zq_frame_emitter #(
 
   assign issue_read   = issue_slice.check | issue_slice.data;
   assign word_read_o  = issue && !gap_q && (|issue_read);
-  assign word_addr_o  = {round_q[SlotW-1:0], slice_q[GroupW-1:0]};
+  assign word_addr_o  = {slot_q, slice_q[GroupW-1:0]};
   assign mask_read_o  = issue && !gap_q && slice_q == '0;
-  assign mask_slot_o  = round_q[SlotW-1:0];
+  assign mask_slot_o  = slot_q;
   assign read_round_o = round_q;
+  assign read_busy_o  = remaining_q > (BeatW + 1)'(gap_q);
 
   // STAGE 1: RAM DATA
   logic s1_valid_q;
@@ -210,8 +213,7 @@ module zq_frame_emitter #(
       zq_entry_t stored;
       /* verilator lint_on UNUSEDSIGNAL */
       stored = s2_word_q[l*EntryW+:EntryW];
-      // Entries of a slot lost to a later round read as timeout erasures.
-      if (s2_mask_q[l] && !s2_q.lost) begin
+      if (s2_mask_q[l]) begin
         current[l].leak   = stored.leak;
         current[l].erased = stored.erasure;
         current[l].value  = stored.value;
@@ -270,7 +272,7 @@ module zq_frame_emitter #(
   end
 
   // PACKING
-  // The group, lost and erase flags of a slice are spent in stage 2.
+  // The group and erase flags of a slice are spent in stage 2.
   /* verilator lint_off UNUSEDSIGNAL */
   slice_t pack_slice;
   /* verilator lint_on UNUSEDSIGNAL */

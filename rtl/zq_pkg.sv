@@ -55,6 +55,7 @@ package zq_pkg;
   localparam int unsigned ZqStates = 3;
   localparam int unsigned ZqTimeoutW = 24;
   localparam int unsigned ZqDepthW = 5;
+  localparam int unsigned ZqSlotW = 7;
 
   localparam logic signed [ZqLlrW-1:0] ZqLlrMax = 8'sd127;
   localparam logic signed [ZqLlrW-1:0] ZqLlrMin = -8'sd127;
@@ -186,6 +187,7 @@ package zq_pkg;
     logic [ZqTimeW-1:0]    timestamp;
     zq_status_e            status;
     logic                  bank;
+    logic [ZqSlotW-1:0]    slot;
   } zq_record_t;
 
   // CLASSIFIED RECORD, LANE TO FEEDBACK AND ASSEMBLER
@@ -221,6 +223,7 @@ package zq_pkg;
 
   typedef struct packed {
     zq_close_kind_e      kind;
+    logic [ZqSlotW-1:0]  slot;         // round slot of a closed round
     zq_round_t           round;        // closed round, or first skipped round
     zq_round_t           last;         // last skipped round
     logic                final_round;

@@ -1,4 +1,4 @@
-// Round slots of the detector assembler: entry RAM, arrival masks and slot tags.
+// Round slots of the detector assembler: entry RAM and arrival masks, addressed by slot.
 module zq_round_buffer #(
     parameter zq_pkg::zq_cfg_t Cfg = zq_pkg::ZqCfgIq,
     localparam int unsigned SlotW = $clog2(Cfg.round_slots),
@@ -10,7 +10,7 @@ module zq_round_buffer #(
     input logic rst_ni,
 
     // records from the lane
-    // Only the round, position, status and classification of a result are used.
+    // Only the round, slot, position, status and classification of a result are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic               res_valid_i,
     input  zq_pkg::zq_result_t res_i,
@@ -19,7 +19,7 @@ module zq_round_buffer #(
     output logic               discard_o,
     output logic               busy_o,
 
-    // arrival masks from the tagger, placed by the kind and round of the token
+    // arrival masks from the tagger, placed by the slot of a round token
     input logic                          close_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input zq_pkg::zq_close_t             close_i,
@@ -27,18 +27,21 @@ module zq_round_buffer #(
     input logic              [MaskW-1:0] close_mask_i,
 
     // emitter reads, data one cycle after the request
-    input  logic                                word_read_i,
-    input  logic              [SlotW+WordW-1:0] word_addr_i,
-    output logic              [      DataW-1:0] word_o,
-    input  logic                                mask_read_i,
-    input  logic              [      SlotW-1:0] mask_slot_i,
-    output logic              [      MaskW-1:0] mask_o,
-    input  zq_pkg::zq_round_t                   read_round_i,
-    output logic                                read_lost_o,
+    input  logic                   word_read_i,
+    input  logic [SlotW+WordW-1:0] word_addr_i,
+    output logic [      DataW-1:0] word_o,
+    input  logic                   mask_read_i,
+    input  logic [      SlotW-1:0] mask_slot_i,
+    output logic [      MaskW-1:0] mask_o,
+
+    // round the emitter reads, and whether slices of it remain, for the slot checks
+    input zq_pkg::zq_round_t read_round_i,
+    input logic              read_busy_i,
 
     // start of a frame, for the count check
     input logic                                     start_valid_i,
     input zq_pkg::zq_round_t                        start_round_i,
+    input logic              [           SlotW-1:0] start_slot_i,
     input logic              [zq_pkg::ZqCountW-1:0] start_arrived_i,
 
     input logic restart_i
@@ -51,12 +54,15 @@ module zq_round_buffer #(
   localparam int unsigned LanesPerWord = 4;
   localparam int unsigned LaneW = $clog2(LanesPerWord);
   localparam int unsigned WordsPerSlot = 2 ** WordW;
-  localparam int unsigned CycleW = ZqRoundW - SlotW;
+
+  if (SlotW != ZqSlotW) begin : g_bad_slots
+    $error("zq_round_buffer: round slots must match the slot field of %0d bits", ZqSlotW);
+  end
 
   // RECORD STAGE
   logic record_valid_q;
-  logic record_claim_q;
   zq_round_t record_round_q;
+  logic [SlotW-1:0] record_slot_q;
   logic [ZqPosW-1:0] record_position_q;
   zq_entry_t record_entry_q;
 
@@ -85,6 +91,7 @@ module zq_round_buffer #(
   always_ff @(posedge clk_i) begin
     if (in_frame) begin
       record_round_q <= res_i.rec.round;
+      record_slot_q <= res_i.rec.slot;
       record_position_q <= res_i.rec.position;
       record_entry_q <= entry;
     end
@@ -93,15 +100,13 @@ module zq_round_buffer #(
   // DISCARD AND WRITE
   logic stale;
   logic write;
-  logic [SlotW-1:0] write_slot;
   logic [LaneW-1:0] write_lane;
   logic [DataW-1:0] write_mask;
 
   assign stale = round_diff(record_round_q, next_emit_i) < 0;
   assign write = record_valid_q && !stale;
   assign discard_o = record_valid_q && stale;
-  assign busy_o = record_valid_q || record_claim_q;
-  assign write_slot = record_round_q[SlotW-1:0];
+  assign busy_o = record_valid_q;
   assign write_lane = record_position_q[LaneW-1:0];
 
   always_comb begin
@@ -115,7 +120,7 @@ module zq_round_buffer #(
   ) u_entries (
       .clk_i  (clk_i),
       .we_i   (write),
-      .waddr_i({write_slot, record_position_q[ZqPosW-1:LaneW]}),
+      .waddr_i({record_slot_q, record_position_q[ZqPosW-1:LaneW]}),
       .wdata_i({LanesPerWord{record_entry_q}}),
       .wmask_i(write_mask),
       .re_i   (word_read_i),
@@ -124,9 +129,8 @@ module zq_round_buffer #(
   );
 
   // ARRIVAL MASKS
-  // The handover is registered to keep the input path off the slot tags.
   logic mask_write;
-  zq_round_t mask_round_q;
+  logic [SlotW-1:0] mask_slot_q;
   logic [MaskW-1:0] mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -139,7 +143,7 @@ module zq_round_buffer #(
 
   always_ff @(posedge clk_i) begin
     if (close_valid_i) begin
-      mask_round_q <= close_i.round;
+      mask_slot_q <= close_i.slot;
       mask_q <= close_mask_i;
     end
   end
@@ -150,7 +154,7 @@ module zq_round_buffer #(
   ) u_masks (
       .clk_i  (clk_i),
       .we_i   (mask_write),
-      .waddr_i(mask_round_q[SlotW-1:0]),
+      .waddr_i(mask_slot_q),
       .wdata_i(mask_q),
       .wmask_i('1),
       .re_i   (mask_read_i),
@@ -158,203 +162,212 @@ module zq_round_buffer #(
       .rdata_o(mask_o)
   );
 
-  // SLOT TAGS AND COUNTS
-  // A record or a round's mask gives its slot to the later of the new round and the tag.
-  // After a long skipped range a round 128 ahead can take the slot of a round that still
-  // waits or is being read; the reader then sees the slot as lost. Late records of the
-  // older round still write the RAM, which is harmless: the later round's own records
-  // arrive after them, and its mask hides the rest. A slot is owned while its tag has not
-  // been passed by the next round to emit. A tag keeps only the bits above the slot number.
-  logic [CycleW-1:0] tag_q[Slots];
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  /* verilator lint_off SYNCASYNCNET */
+  // SLOT TAGS
+  // A round holds its slot from its first record or its mask until it is read out, dropped or
+  // reported as skipped. A record of a skipped round may still land on the slot of a later
+  // round, which is harmless while that round has no entry yet.
+  zq_round_t tag_q[Slots];
+  logic [Slots-1:0] live_q;
+  logic [Slots-1:0] masked_q;
   logic [ZqCountW-1:0] count_q[Slots];
-  logic [Slots-1:0] owned_q;
 
-  // Claims are settled a cycle after their RAM write, off the write path.
-  zq_round_t record_claim_round_q;
-  logic mask_claim_q;
-  zq_round_t mask_claim_round_q;
+  logic token_valid_q;
+  zq_close_kind_e token_kind_q;
+  zq_round_t token_round_q;
+  zq_round_t token_last_q;
+  logic reported_valid_q;
+  zq_round_t reported_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_claim_q <= 1'b0;
-      mask_claim_q   <= 1'b0;
+      token_valid_q <= 1'b0;
     end else begin
-      record_claim_q <= write;
-      mask_claim_q   <= mask_write;
+      token_valid_q <= close_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    record_claim_round_q <= record_round_q;
-    mask_claim_round_q   <= mask_round_q;
+    token_kind_q  <= close_i.kind;
+    token_round_q <= close_i.round;
+    token_last_q  <= close_i.last;
   end
 
-  logic [SlotW-1:0] record_slot;
-  logic [SlotW-1:0] mask_slot;
-  logic [CycleW-1:0] record_cycle;
-  logic [CycleW-1:0] mask_cycle;
-  logic [CycleW-1:0] record_tag;
-  logic [CycleW-1:0] mask_tag;
-  logic record_wins;
-  logic mask_wins;
-  logic record_takes;
-  logic mask_takes;
-  logic claim_record;
-  logic claim_mask;
+  logic token_skip;
+  zq_round_t token_end;
+  logic reported_valid;
+  zq_round_t reported_end;
+  logic [Slots-1:0] finished;
+  logic [Slots-1:0] released;
 
-  assign record_slot = record_claim_round_q[SlotW-1:0];
-  assign mask_slot = mask_claim_round_q[SlotW-1:0];
-  assign record_cycle = record_claim_round_q[ZqRoundW-1:SlotW];
-  assign mask_cycle = mask_claim_round_q[ZqRoundW-1:SlotW];
-  assign record_tag = tag_q[record_slot];
-  assign mask_tag = tag_q[mask_slot];
-  assign record_wins = !owned_q[record_slot] || $signed(record_cycle - record_tag) >= 0;
-  assign mask_wins = !owned_q[mask_slot] || $signed(mask_cycle - mask_tag) >= 0;
+  assign token_skip = token_valid_q && token_kind_q == ZqCloseSkip;
+  assign token_end = (token_skip ? token_last_q : token_round_q) + zq_round_t'(1);
+  assign reported_valid = reported_valid_q || token_valid_q;
+  assign reported_end = token_valid_q ? token_end : reported_end_q;
 
-  assign record_takes = record_claim_q && record_wins;
-  assign mask_takes = mask_claim_q && mask_wins;
-
-  // A record and a mask for one slot in the same cycle: the later round keeps the tag. Either
-  // claim leaves the slot owned, so the ownership skips this step.
+  // Read out or dropped, or abandoned by a resync before the round was handed over.
   always_comb begin
-    claim_record = record_takes;
-    claim_mask   = mask_takes;
-    if (claim_record && claim_mask && record_slot == mask_slot) begin
-      if ($signed(mask_cycle - record_cycle) > 0) begin
-        claim_record = 1'b0;
-      end else if (mask_cycle != record_cycle) begin
-        claim_mask = 1'b0;
-      end
+    for (int unsigned s = 0; s < Slots; s++) begin
+      finished[s] = masked_q[s] && round_diff(tag_q[s], next_emit_i) < 0 &&
+          !(read_busy_i && tag_q[s] == read_round_i);
+      released[s] = !masked_q[s] && token_skip && round_diff(tag_q[s], token_round_q) >= 0 &&
+          round_diff(token_last_q, tag_q[s]) >= 0;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owned_q <= '0;
-    end else if (restart_i) begin
-      owned_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < Slots; s++) begin
-        if ((record_takes && record_slot == SlotW'(s)) || (mask_takes && mask_slot == SlotW'(s)))
-        begin
-          owned_q[s] <= 1'b1;
-        end else if (round_diff({tag_q[s], SlotW'(s)}, next_emit_i) < 0) begin
-          owned_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
+  logic [Slots-1:0] holder;
+  logic record_own;
+  logic record_skipped;
+  logic record_takes;
+  logic record_clash;
+  logic mask_own;
+  logic mask_clash;
+  logic mask_fresh;
+
+  assign holder = live_q & ~finished & ~released;
+  assign mask_own = live_q[mask_slot_q] && tag_q[mask_slot_q] == token_round_q;
+  assign mask_clash = mask_write && holder[mask_slot_q] && !mask_own;
+  assign mask_fresh = mask_write && mask_slot_q == record_slot_q && !mask_own;
+  assign record_own = (mask_write && mask_slot_q == record_slot_q) ? token_round_q ==
+      record_round_q : live_q[record_slot_q] && tag_q[record_slot_q] == record_round_q;
+  assign record_skipped = !record_own && reported_valid && round_diff(
+      record_round_q, reported_end
+  ) < 0;
+  assign record_takes = write && !record_own && !record_skipped;
+  assign record_clash = write && !record_own && (record_skipped ?
+      holder[record_slot_q] && count_q[record_slot_q] != '0 :
+      holder[record_slot_q] || (mask_write && mask_slot_q == record_slot_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      live_q <= '0;
+      masked_q <= '0;
+      reported_valid_q <= 1'b0;
+      reported_end_q <= '0;
       for (int unsigned s = 0; s < Slots; s++) begin
         tag_q[s]   <= '0;
         count_q[s] <= '0;
       end
+    end else if (restart_i) begin
+      live_q <= '0;
+      masked_q <= '0;
+      reported_valid_q <= 1'b0;
     end else begin
-      if (claim_mask && !(claim_record && record_slot == mask_slot) &&
-          !(owned_q[mask_slot] && mask_tag == mask_cycle)) begin
-        tag_q[mask_slot]   <= mask_cycle;
-        count_q[mask_slot] <= '0;
+      live_q <= holder;
+      if (token_valid_q) begin
+        reported_valid_q <= 1'b1;
+        reported_end_q   <= token_end;
       end
-      if (claim_record) begin
-        tag_q[record_slot] <= record_cycle;
-        if (owned_q[record_slot] && record_tag == record_cycle) begin
-          count_q[record_slot] <= count_q[record_slot] + ZqCountW'(1);
-        end else begin
-          count_q[record_slot] <= ZqCountW'(1);
+      if (mask_write) begin
+        tag_q[mask_slot_q] <= token_round_q;
+        live_q[mask_slot_q] <= 1'b1;
+        masked_q[mask_slot_q] <= 1'b1;
+        if (!mask_own) begin
+          count_q[mask_slot_q] <= '0;
         end
+      end
+      if (write && record_own) begin
+        count_q[record_slot_q] <= (mask_fresh ? '0 : count_q[record_slot_q]) + ZqCountW'(1);
+      end
+      if (record_takes) begin
+        tag_q[record_slot_q] <= record_round_q;
+        live_q[record_slot_q] <= 1'b1;
+        masked_q[record_slot_q] <= 1'b0;
+        count_q[record_slot_q] <= ZqCountW'(1);
       end
     end
   end
 
-  // LOST SLOT OF THE ROUND BEING READ
-  // A claim still being settled counts too, since its RAM write is already visible.
+  // CHECKS
+  // Messages print sampled values, since the action blocks run after the registers update.
+  zq_round_t record_holder;
+  logic [SlotW-1:0] word_slot;
   logic [SlotW-1:0] read_slot;
-  logic [CycleW-1:0] read_cycle;
-  logic record_pending_lost;
-  logic mask_pending_lost;
-
-  assign read_slot = read_round_i[SlotW-1:0];
-  assign read_cycle = read_round_i[ZqRoundW-1:SlotW];
-  assign record_pending_lost = record_claim_q && record_slot == read_slot &&
-      record_cycle != read_cycle;
-  assign mask_pending_lost = mask_claim_q && mask_slot == read_slot && mask_cycle != read_cycle;
-  assign read_lost_o = tag_q[read_slot] != read_cycle || record_pending_lost || mask_pending_lost;
-
-`ifndef SYNTHESIS
-  // ASSERTIONS
-  /* verilator lint_off SYNCASYNCNET */
-  logic [SlotW-1:0] start_slot;
-  logic start_owned;
+  logic read_wrong;
   logic start_pending;
   logic [ZqCountW-1:0] start_count;
-  zq_round_t record_holder;
-  zq_round_t mask_holder;
-  zq_round_t record_later;
-  zq_round_t mask_later;
-  logic record_holder_open;
-  logic mask_holder_open;
-  logic record_meets;
-  logic mask_meets;
-  logic record_too_close;
-  logic mask_too_close;
-  logic count_wrong;
+  logic start_wrong;
   logic late_record;
 
-  assign start_slot = start_round_i[SlotW-1:0];
-  assign start_owned = owned_q[start_slot] && tag_q[start_slot] == start_round_i[ZqRoundW-1:SlotW];
-  assign start_pending = record_claim_q && record_claim_round_q == start_round_i;
-  assign start_count = (start_owned ? count_q[start_slot] : '0) + ZqCountW'(start_pending);
-
-  // Two unfinished rounds meet on a slot only when the later one is a slot cycle ahead.
-  assign record_holder = {record_tag, record_slot};
-  assign mask_holder = {mask_tag, mask_slot};
-  assign record_later = $signed(
-      record_cycle - record_tag
-  ) > 0 ? record_claim_round_q : record_holder;
-  assign mask_later = $signed(mask_cycle - mask_tag) > 0 ? mask_claim_round_q : mask_holder;
-  assign record_holder_open = round_diff(record_holder, next_emit_i) >= 0;
-  assign mask_holder_open = round_diff(mask_holder, next_emit_i) >= 0;
-  assign record_meets = record_claim_q && owned_q[record_slot] && record_holder_open &&
-      record_tag != record_cycle;
-  assign mask_meets = mask_claim_q && owned_q[mask_slot] && mask_holder_open &&
-      mask_tag != mask_cycle;
-  assign record_too_close = round_diff(record_later, next_emit_i) < $signed(ZqRoundW'(Slots - 1));
-  assign mask_too_close = round_diff(mask_later, next_emit_i) < $signed(ZqRoundW'(Slots - 1));
-
-  assign count_wrong = start_valid_i && (start_owned || start_pending) &&
-      start_count != start_arrived_i;
+  assign record_holder = (mask_write && mask_slot_q == record_slot_q) ? token_round_q :
+      tag_q[record_slot_q];
+  assign word_slot = word_addr_i[SlotW+WordW-1:WordW];
+  assign read_slot = mask_read_i ? mask_slot_i : word_slot;
+  assign read_wrong = (word_read_i || mask_read_i) &&
+      !(live_q[read_slot] && masked_q[read_slot] && tag_q[read_slot] == read_round_i);
+  assign start_pending = write && record_own && record_round_q == start_round_i;
+  assign start_count = count_q[start_slot_i] + ZqCountW'(start_pending);
+  assign start_wrong = start_valid_i && (!(live_q[start_slot_i] && tag_q[start_slot_i] ==
+      start_round_i) || start_count != start_arrived_i);
   assign late_record = write && word_read_i && record_round_q == read_round_i;
 
-  a_slot_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(record_meets && record_too_close))
+  a_record_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !record_clash)
   else
     $error(
-        "zq_round_buffer: round %0d takes slot %0d from round %0d",
-        record_claim_round_q,
-        record_slot,
-        record_holder
+        "zq_round_buffer: record of round %0d writes slot %0d held by round %0d",
+        $sampled(
+            record_round_q
+        ),
+        $sampled(
+            record_slot_q
+        ),
+        $sampled(
+            record_holder
+        )
     );
 
-  a_mask_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(mask_meets && mask_too_close))
+  a_mask_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mask_clash)
   else
     $error(
-        "zq_round_buffer: mask of round %0d takes slot %0d from round %0d",
-        mask_claim_round_q,
-        mask_slot,
-        mask_holder
+        "zq_round_buffer: mask of round %0d writes slot %0d held by round %0d",
+        $sampled(
+            token_round_q
+        ),
+        $sampled(
+            mask_slot_q
+        ),
+        $sampled(
+            tag_q[mask_slot_q]
+        )
+    );
+
+  a_read_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_wrong)
+  else
+    $error(
+        "zq_round_buffer: round %0d read from slot %0d of round %0d",
+        $sampled(
+            read_round_i
+        ),
+        $sampled(
+            read_slot
+        ),
+        $sampled(
+            tag_q[read_slot]
+        )
     );
 
   a_start_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !count_wrong)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !start_wrong)
   else
     $error(
-        "zq_round_buffer: round %0d starts with %0d entries, %0d arrived",
-        start_round_i,
-        start_count,
-        start_arrived_i
+        "zq_round_buffer: round %0d starts in slot %0d with %0d entries, %0d arrived",
+        $sampled(
+            start_round_i
+        ),
+        $sampled(
+            start_slot_i
+        ),
+        $sampled(
+            start_count
+        ),
+        $sampled(
+            start_arrived_i
+        )
     );
 
   a_no_late_record :

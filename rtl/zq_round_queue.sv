@@ -1,7 +1,8 @@
 // Handover delay, waiting rounds, drops and output credits of the detector assembler.
 module zq_round_queue #(
     parameter zq_pkg::zq_cfg_t Cfg = zq_pkg::ZqCfgIq,
-    localparam int unsigned BeatW = $clog2(Cfg.out_fifo_depth + 1)
+    localparam int unsigned BeatW = $clog2(Cfg.out_fifo_depth + 1),
+    localparam int unsigned SlotW = $clog2(Cfg.round_slots)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,6 +26,7 @@ module zq_round_queue #(
     output zq_pkg::zq_round_t                        job_gap_last_o,
     output logic                                     job_frame_o,
     output zq_pkg::zq_round_t                        job_round_o,
+    output logic              [           SlotW-1:0] job_slot_o,
     output logic                                     job_final_o,
     output logic              [zq_pkg::ZqCountW-1:0] job_count_o,
     output logic              [           BeatW-1:0] job_beats_o,
@@ -73,31 +75,84 @@ module zq_round_queue #(
   end
 
   // WAITING ROUNDS
+  // The oldest token waits in a register, so the head decision starts from flops and not from
+  // the FIFO read mux. A second register takes a token that arrives while the FIFO is empty,
+  // which keeps the FIFO push independent of the decision.
+  localparam int unsigned BodyDepth = WaitDepth - 1;
+  localparam int unsigned BodyCntW = $clog2(BodyDepth + 1);
+
   logic wait_push;
-  logic wait_push_ready;
   logic wait_pop;
-  logic head_valid;
-  zq_close_t head;
+  zq_close_t incoming;
+  logic head_valid_q;
+  zq_close_t head_q;
+  logic second_valid_q;
+  zq_close_t second_q;
   logic [WaitCntW-1:0] wait_count;
   logic [WaitCntW-1:0] wait_rounds_q;
 
+  logic body_push;
+  logic body_push_ready;
+  logic body_valid;
+  logic body_pop;
+  zq_close_t body_head;
+  logic [BodyCntW-1:0] body_count;
+  logic head_load;
+  logic second_fill;
+
   assign wait_push = delay_valid_q[DelayStages-1];
+  assign incoming = delay_token_q[DelayStages-1];
+  assign head_load = !head_valid_q || wait_pop;
+  assign second_fill = wait_push && head_valid_q && !second_valid_q && !body_valid;
+  assign body_push = wait_push && (second_valid_q || body_valid);
+  assign body_pop = head_load && !second_valid_q && body_valid;
+  assign wait_count = WaitCntW'(head_valid_q) + WaitCntW'(second_valid_q) + WaitCntW'(body_count);
 
   zq_fifo #(
       .T    (zq_close_t),
-      .Depth(WaitDepth)
+      .Depth(BodyDepth)
   ) u_waiting (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (restart_i),
-      .in_valid_i (wait_push),
-      .in_ready_o (wait_push_ready),
-      .in_data_i  (delay_token_q[DelayStages-1]),
-      .out_valid_o(head_valid),
-      .out_ready_i(wait_pop),
-      .out_data_o (head),
-      .count_o    (wait_count)
+      .in_valid_i (body_push),
+      .in_ready_o (body_push_ready),
+      .in_data_i  (incoming),
+      .out_valid_o(body_valid),
+      .out_ready_i(body_pop),
+      .out_data_o (body_head),
+      .count_o    (body_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q   <= 1'b0;
+      second_valid_q <= 1'b0;
+    end else if (restart_i) begin
+      head_valid_q   <= 1'b0;
+      second_valid_q <= 1'b0;
+    end else begin
+      if (head_load) begin
+        head_valid_q <= second_valid_q || body_valid || wait_push;
+      end
+      second_valid_q <= (second_valid_q || second_fill) && !head_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      if (second_valid_q) begin
+        head_q <= second_q;
+      end else if (body_valid) begin
+        head_q <= body_head;
+      end else begin
+        head_q <= incoming;
+      end
+    end
+    if (second_fill) begin
+      second_q <= incoming;
+    end
+  end
 
   // FRAME SIZES
   logic [ZqCountW-1:0] count_detector_q;
@@ -127,7 +182,7 @@ module zq_round_queue #(
   // when the output has credits for the whole frame and any pending gap, and otherwise a
   // round is dropped while more than depth_i rounds wait. Skips do not count toward
   // depth_i, and repeated resynchronisation can queue any number of them behind a stalled
-  // round, so the head round is also dropped when the FIFO is one token short of full.
+  // round, so the head round is also dropped when the queue is one token short of full.
   logic gap_pending_q;
   zq_round_t gap_first_q;
   zq_round_t gap_last_q;
@@ -154,7 +209,12 @@ module zq_round_queue #(
   logic extend;
   zq_round_t extend_first;
   zq_round_t extend_last;
-  logic [BeatW-1:0] credits_used;
+  logic [BeatW-1:0] credits_kept;
+  logic [BeatW-1:0] credits_after_frame;
+  logic [BeatW-1:0] credits_after_gap;
+  logic round_arrives;
+  logic [WaitCntW-1:0] wait_rounds_kept;
+  logic [WaitCntW-1:0] wait_rounds_left;
 
   // Both frame sizes are checked against the credits ahead of the head read.
   assign need_detector = {1'b0, beats_detector_q} + (BeatW + 1)'(gap_pending_q);
@@ -162,15 +222,15 @@ module zq_round_queue #(
   assign fits_detector = need_detector <= (BeatW + 1)'(credits_q);
   assign fits_final = need_final <= (BeatW + 1)'(credits_q);
 
-  assign head_round = head_valid && head.kind == ZqCloseRound;
-  assign head_skip = head_valid && head.kind == ZqCloseSkip;
-  assign head_beats = head.final_round ? beats_final_q : beats_detector_q;
-  assign head_need = BeatW'(head.final_round ? need_final : need_detector);
-  assign frame_fits = head.final_round ? fits_final : fits_detector;
+  assign head_round = head_valid_q && head_q.kind == ZqCloseRound;
+  assign head_skip = head_valid_q && head_q.kind == ZqCloseSkip;
+  assign head_beats = head_q.final_round ? beats_final_q : beats_detector_q;
+  assign head_need = BeatW'(head_q.final_round ? need_final : need_detector);
+  assign frame_fits = head_q.final_round ? fits_final : fits_detector;
   assign gap_fits = credits_q != '0;
 
   assign take_job = head_round && frame_fits;
-  assign gap_job = !head_valid && gap_pending_q && gap_fits;
+  assign gap_job = !head_valid_q && gap_pending_q && gap_fits;
   assign job_valid_o = take_job || gap_job;
   assign take = take_job && job_ready_i;
   assign gap_alone = gap_job && job_ready_i;
@@ -180,20 +240,27 @@ module zq_round_queue #(
   assign wait_pop = skip || take || drop;
 
   assign extend = skip || drop;
-  assign extend_first = head.round;
-  assign extend_last = skip ? head.last : head.round;
+  assign extend_first = head_q.round;
+  assign extend_last = skip ? head_q.last : head_q.round;
 
   assign job_gap_o = gap_pending_q;
   assign job_gap_first_o = gap_first_q;
   assign job_gap_last_o = gap_last_q;
   assign job_frame_o = take_job;
-  assign job_round_o = head.round;
-  assign job_final_o = head.final_round;
-  assign job_count_o = head.final_round ? count_final_q : count_detector_q;
+  assign job_round_o = head_q.round;
+  assign job_slot_o = head_q.slot;
+  assign job_final_o = head_q.final_round;
+  assign job_count_o = head_q.final_round ? count_final_q : count_detector_q;
   assign job_beats_o = head_beats;
-  assign job_arrived_o = head.arrived;
+  assign job_arrived_o = head_q.arrived;
 
-  assign credits_used = take ? head_need : BeatW'(gap_alone);
+  // Next counts are summed from registers, and the head decision only selects among them.
+  assign credits_kept = credits_q + BeatW'(beat_pop_i);
+  assign credits_after_frame = credits_kept - head_need;
+  assign credits_after_gap = credits_kept - BeatW'(1);
+  assign round_arrives = wait_push && incoming.kind == ZqCloseRound;
+  assign wait_rounds_kept = wait_rounds_q + WaitCntW'(round_arrives);
+  assign wait_rounds_left = wait_rounds_kept - WaitCntW'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,7 +281,7 @@ module zq_round_queue #(
         next_emit_q <= extend_last + ZqRoundW'(1);
       end else if (take) begin
         gap_pending_q <= 1'b0;
-        next_emit_q   <= head.round + ZqRoundW'(1);
+        next_emit_q   <= head_q.round + ZqRoundW'(1);
       end else if (gap_alone) begin
         gap_pending_q <= 1'b0;
       end
@@ -225,7 +292,13 @@ module zq_round_queue #(
     if (!rst_ni) begin
       credits_q <= BeatW'(OutBeats);
     end else begin
-      credits_q <= credits_q - credits_used + BeatW'(beat_pop_i);
+      if (take) begin
+        credits_q <= credits_after_frame;
+      end else if (gap_alone) begin
+        credits_q <= credits_after_gap;
+      end else begin
+        credits_q <= credits_kept;
+      end
     end
   end
 
@@ -236,23 +309,23 @@ module zq_round_queue #(
     end else if (restart_i) begin
       wait_rounds_q <= '0;
     end else begin
-      wait_rounds_q <= wait_rounds_q
-          + WaitCntW'(wait_push && delay_token_q[DelayStages-1].kind == ZqCloseRound)
-          - WaitCntW'(take || drop);
+      wait_rounds_q <= (take || drop) ? wait_rounds_left : wait_rounds_kept;
     end
   end
 
   assign next_emit_o = next_emit_q;
   assign dropped_o = drop;
-  assign busy_o = close_valid_i || (|delay_valid_q) || head_valid || gap_pending_q;
+  assign busy_o = close_valid_i || (|delay_valid_q) || head_valid_q || gap_pending_q;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   /* verilator lint_off SYNCASYNCNET */
+  logic [BeatW-1:0] credits_used;
   logic [ProgressW-1:0] stall_cycles_q;
   logic skip_reversed;
 
-  assign skip_reversed = round_diff(head.last, head.round) < 0;
+  assign credits_used  = take ? head_need : BeatW'(gap_alone);
+  assign skip_reversed = round_diff(head_q.last, head_q.round) < 0;
 
   // Cycles that a round has waited at the head while the decoder was ready.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,20 +339,25 @@ module zq_round_queue #(
   end
 
   a_wait_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wait_push && !wait_push_ready))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(body_push && !body_push_ready))
   else $error("zq_round_queue: waiting FIFO overflow");
+
+  a_head_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !((second_valid_q || body_valid) && !head_valid_q))
+  else $error("zq_round_queue: tokens wait behind an empty head");
 
   a_wait_rounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_rounds_q <= wait_count)
   else $error("zq_round_queue: %0d rounds counted, %0d tokens held", wait_rounds_q, wait_count);
 
   a_head_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wait_pop && head.round != next_emit_q))
-  else $error("zq_round_queue: token for round %0d, next round is %0d", head.round, next_emit_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wait_pop && head_q.round != next_emit_q))
+  else $error("zq_round_queue: token for round %0d, next round is %0d", head_q.round, next_emit_q);
 
   a_skip_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(skip && skip_reversed))
-  else $error("zq_round_queue: skip range %0d..%0d reversed", head.round, head.last);
+  else $error("zq_round_queue: skip range %0d..%0d reversed", head_q.round, head_q.last);
 
   a_gap_contiguous :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -311,7 +389,7 @@ module zq_round_queue #(
   else
     $error(
         "zq_round_queue: round %0d waited %0d cycles with the output ready",
-        head.round,
+        head_q.round,
         ProgressBound
     );
 

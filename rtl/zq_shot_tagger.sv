@@ -55,6 +55,7 @@ module zq_shot_tagger
   typedef logic [DeadlineW-1:0] deadline_t;
   typedef logic [Positions-1:0] row_t;
   typedef logic [ZqCountW-1:0] count_t;
+  typedef logic [ZqSlotW-1:0] slot_t;
 
   // Views of the window that the decide stage can meet, by what the previous entry did.
   localparam int unsigned BaseKept = 0;
@@ -178,6 +179,7 @@ module zq_shot_tagger
   deadline_t timeout_next_q;
   logic [ZqTimeW-1:0] time_q;
   logic [ZqShotW-1:0] shot_q;
+  slot_t slot_offset_q;
 
   span_t held_count;
   ctx_t base_ctx;
@@ -443,6 +445,23 @@ module zq_shot_tagger
 
   // WINDOW UPDATE
   zq_round_t base_d;
+  zq_round_t skip_first;
+  slot_t slot_offset_d;
+
+  assign skip_first = handover ? base_q + zq_round_t'(1) : base_q;
+
+  // Rounds abandoned by a resync leave their slots to the new rounds: their records are
+  // tagged before the resync, so they reach the round buffer ahead of every record of the
+  // new rounds, and the new rounds' masks hide what they wrote.
+  always_comb begin
+    if (restart_i) begin
+      slot_offset_d = round_start_i[ZqSlotW-1:0];
+    end else if (resync) begin
+      slot_offset_d = slot_offset_q + read_q.round_next[ZqSlotW-1:0] - skip_first[ZqSlotW-1:0];
+    end else begin
+      slot_offset_d = slot_offset_q;
+    end
+  end
 
   always_comb begin
     if (restart_i) begin
@@ -466,10 +485,12 @@ module zq_shot_tagger
       resync_q <= 1'b0;
       oor_valid_q <= 1'b0;
       oor_round_q <= '0;
+      slot_offset_q <= '0;
     end else begin
-      init_q   <= 1'b0;
+      init_q <= 1'b0;
       resync_q <= resync;
-      base_q   <= base_d;
+      base_q <= base_d;
+      slot_offset_q <= slot_offset_d;
       if (restart_i) begin
         next_q <= round_start_i;
         newest_valid_q <= 1'b0;
@@ -549,6 +570,10 @@ module zq_shot_tagger
   row_t close_mask_q;
   count_t handover_expected;
   logic base_final;
+  slot_t base_slot;
+
+  // A skip token carries the slot of the first round after its range.
+  assign base_slot = base_q[ZqSlotW-1:0] - slot_offset_q;
 
   assign base_final = kind_known_q[base_ctx] && kind_final_q[base_ctx];
   assign handover_expected = base_final ? expect_final_q : expect_check_q;
@@ -565,9 +590,10 @@ module zq_shot_tagger
 
   always_ff @(posedge clk_i) begin
     if (resync) begin
-      skip_first_q <= handover ? base_q + zq_round_t'(1) : base_q;
+      skip_first_q <= skip_first;
       skip_last_q  <= decide_round;
     end
+    close_q.slot <= base_slot;
     if (handover) begin
       close_q.kind <= ZqCloseRound;
       close_q.round <= base_q;
@@ -607,6 +633,7 @@ module zq_shot_tagger
     rec_d.timestamp = entry.timestamp;
     rec_d.status = status;
     rec_d.bank = bank;
+    rec_d.slot = entry.point.round[ZqSlotW-1:0] - slot_offset_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -700,6 +727,19 @@ module zq_shot_tagger
   assign handover_plain = handover && !restart_i && !resync;
   assign rec_overrun = rec_o.status == ZqStOverrun;
 
+  // Slot expected for the next token: one past a round, or the slot a skip names.
+  slot_t slot_expected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_expected_q <= '0;
+    end else if (restart_i) begin
+      slot_expected_q <= '0;
+    end else if (close_valid_q) begin
+      slot_expected_q <= close_q.slot + slot_t'(close_round);
+    end
+  end
+
   a_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       point_valid_i |-> ##ZqTaggerLatency rec_valid_o)
@@ -767,6 +807,14 @@ module zq_shot_tagger
       close_mask_o
   ) == int'(close_o.arrived))
   else $error("zq_shot_tagger: arrival mask and count disagree");
+
+  a_slot_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      close_valid_q |-> close_q.slot == slot_expected_q)
+  else
+    $error(
+        "zq_shot_tagger: slot %0d, expected %0d", $sampled(close_q.slot), $sampled(slot_expected_q)
+    );
 
   a_restart_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

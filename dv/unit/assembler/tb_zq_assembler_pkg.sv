@@ -80,11 +80,14 @@ package tb_zq_assembler_pkg;
     int junk_pct;
     int discard_pct;
     int lag_every;
-    int tready_mode;  // 0 always, 1 random, 2 bursts, 3 never
+    int tready_mode;   // 0 always, 1 random, 2 bursts, 3 never
     int tready_pct;
     bit no_drops;
     bit drain;
     int reset_after;
+    int resync_jump;   // directed resync behind a stalled decoder when nonzero
+    int resync_old;
+    int resync_fresh;
   } phase_t;
 
   function automatic phase_t phase_default();
@@ -110,6 +113,9 @@ package tb_zq_assembler_pkg;
     p.no_drops = 1'b1;
     p.drain = 1'b1;
     p.reset_after = 0;
+    p.resync_jump = 0;
+    p.resync_old = 0;
+    p.resync_fresh = 0;
     return p;
   endfunction
 
@@ -118,7 +124,6 @@ package tb_zq_assembler_pkg;
   int gen = 0;
   int round_kind[longint];  // 0 detector, 1 final, 2 skipped
   bit [9:0] measure[longint];  // {leak, erased, value} of an arrived position
-  bit writes_slot[longint];  // rounds with records or a mask, abandoned ones included
   int gen_check[int];
   int gen_data[int];
 
@@ -131,6 +136,19 @@ package tb_zq_assembler_pkg;
   endfunction
 
   int want_discards = 0;
+
+  // SLOT NUMBERING
+  // Consecutive rounds take consecutive slots. A skipped range takes none, and records of its
+  // abandoned rounds use the slots that the rounds after it will take.
+  localparam int unsigned Slots = 128;
+  int next_slot = 0;
+
+  function automatic int slot_after(int slot, int count);
+    return (slot + count) % Slots;
+  endfunction
+
+  // Event at which the decoder becomes ready in the directed resync case, 0 when unused.
+  int ready_at = 0;
 
   // STIMULUS IN TAGGER TIME
   typedef struct packed {
@@ -151,16 +169,18 @@ package tb_zq_assembler_pkg;
   int g_round[OpenMax];
   int g_kind[OpenMax];
   int g_last[OpenMax];
+  int g_slot[OpenMax];
   bit g_lag[OpenMax];
   int g_todo[OpenMax][$];  // position | arrives << 9, or abandoned round offset << 16 | position
   logic [Positions-1:0] g_mask[OpenMax];
   int open_order[$];
-  int free_slots[$];
+  int free_groups[$];
 
-  function automatic zq_result_t make_result(int r, int p, zq_status_e status, int llr, bit leak,
-                                             bit erasure);
+  function automatic zq_result_t make_result(int r, int slot, int p, zq_status_e status, int llr,
+                                             bit leak, bit erasure);
     zq_result_t res;
     res = '0;
+    res.rec.slot = ZqSlotW'(slot);
     res.rec.i = zq_sample_t'($urandom);
     res.rec.q = zq_sample_t'($urandom);
     res.rec.channel = ZqChannelW'($urandom);
@@ -175,6 +195,10 @@ package tb_zq_assembler_pkg;
     res.leak = leak;
     res.erasure = erasure;
     return res;
+  endfunction
+
+  function automatic void push_record(zq_result_t res);
+    rec_ev.push_back('{1'b1, res});
   endfunction
 
   function automatic int random_llr();
@@ -192,11 +216,12 @@ package tb_zq_assembler_pkg;
   // Opens the next group at round r; returns the round after it.
   function automatic int open_group(phase_t ph, int r, int index);
     int s, n;
-    s = free_slots.pop_front();
+    s = free_groups.pop_front();
     g_round[s] = r;
     g_mask[s] = '0;
     g_todo[s].delete();
-    g_lag[s] = (ph.lag_every > 0) && (index % ph.lag_every == ph.lag_every - 1);
+    g_lag[s]  = (ph.lag_every > 0) && (index % ph.lag_every == ph.lag_every - 1);
+    g_slot[s] = next_slot;
     open_order.push_back(s);
     if ($urandom_range(99) < ph.skip_pct) begin
       int len;
@@ -213,7 +238,7 @@ package tb_zq_assembler_pkg;
     g_kind[s] = ($urandom_range(99) < ph.final_pct) ? 1 : 0;
     g_last[s] = r;
     round_kind[round_key(gen, r)] = g_kind[s];
-    writes_slot[round_key(gen, r)] = 1'b1;
+    next_slot = slot_after(next_slot, 1);
     n = ph.check_count + (g_kind[s] == 1 ? ph.data_count : 0);
     for (int p = 0; p < n; p++) begin
       bit arrives;
@@ -230,11 +255,11 @@ package tb_zq_assembler_pkg;
     item = g_todo[s][pick];
     g_todo[s].delete(pick);
     if (g_kind[s] == 2) begin
-      writes_slot[round_key(gen, g_round[s]+(item>>16))] = 1'b1;
-      rec_ev.push_back(
-          '{1'b1,
-          make_result(g_round[s] + (item >> 16), item & 255, ZqStNormal, random_llr(), 1'b0, 1'b0)
-          });
+      int offset, slot;
+      offset = item >> 16;
+      slot   = slot_after(g_slot[s], offset);
+      push_record(make_result(
+                  g_round[s] + offset, slot, item & 255, ZqStNormal, random_llr(), 1'b0, 1'b0));
       return 1'b1;
     end
     if (item >> 9) begin
@@ -247,65 +272,35 @@ package tb_zq_assembler_pkg;
       g_mask[s][p] = 1'b1;
       measure[position_key(gen, g_round[s], p)] = {leak, overrun | leak,
                                                    (overrun | leak) ? 8'd0 : 8'(llr)};
-      rec_ev.push_back(
-          '{1'b1, make_result(g_round[s], p, overrun ? ZqStOverrun : ZqStNormal, llr, leak, overrun)
-          });
+      push_record(make_result(
+                  g_round[s], g_slot[s], p, overrun ? ZqStOverrun : ZqStNormal, llr, leak, overrun
+                  ));
       return 1'b1;
     end
     return 1'b0;
   endfunction
 
   // Discarded records name rounds before the phase start: those are passed for sure, while
-  // skip tokens queued behind a stalled round can hold back recent ones.
+  // skip tokens queued behind a stalled round can hold back recent ones. Their slots are
+  // random, since they are never written.
   function automatic void extra_record(phase_t ph, int newest);
     zq_status_e junk[5] = '{ZqStDuplicate, ZqStLate, ZqStOutOfRange, ZqStUnmapped, ZqStExtra};
+    zq_status_e status;
+    int round_number, slot, position;
+    slot = $urandom_range(Slots - 1);
+    position = $urandom_range(255);
     if ($urandom_range(99) < ph.discard_pct) begin
-      rec_ev.push_back('{1'b1,
-                       make_result
-                       (
-                           ph.start
-                           - 1 - $urandom_range(
-                               50
-                           ),
-                           $urandom_range(
-                               255
-                           ),
-                           $urandom_range(
-                               1
-                           ) ?
-                           ZqStNormal :
-                           ZqStOverrun,
-                           random_llr
-                           (),
-                           1'b0,
-                           1'b0
-                       )
-                       });
+      round_number = ph.start - 1 - $urandom_range(50);
+      status = $urandom_range(1) ? ZqStNormal : ZqStOverrun;
+      push_record(make_result(round_number, slot, position, status, random_llr(), 1'b0, 1'b0));
       want_discards++;
     end else if ($urandom_range(99) < ph.junk_pct) begin
-      zq_status_e status;
+      round_number = newest - 20 + $urandom_range(40);
       status = junk[$urandom_range(4)];
-      rec_ev.push_back('{1'b1,
-                       make_result
-                       (
-                           newest
-                           - 20 + $urandom_range(
-                               40
-                           ),
-                           $urandom_range(
-                               255
-                           ),
-                           status,
-                           random_llr
-                           (),
-                           1'(
-                           $urandom
-                           ),
-                           status
-                           ==
-                           ZqStUnmapped
-                       )
-                       });
+      push_record(
+          make_result(
+          round_number, slot, position, status, random_llr(), 1'($urandom), status == ZqStUnmapped
+          ));
     end else begin
       rec_ev.push_back('0);
     end
@@ -327,10 +322,12 @@ package tb_zq_assembler_pkg;
     rec_ev.delete();
     close_ev.delete();
     open_order.delete();
-    free_slots.delete();
-    for (int s = 0; s < OpenMax; s++) free_slots.push_back(s);
+    free_groups.delete();
+    for (int s = 0; s < OpenMax; s++) free_groups.push_back(s);
     gen_check[gen] = ph.check_count;
-    gen_data[gen]  = ph.data_count;
+    gen_data[gen] = ph.data_count;
+    next_slot = 0;
+    ready_at = 0;
     while (made < ph.rounds || open_order.size() != 0) begin
       int busy_groups[$];
       bit sent;
@@ -357,13 +354,14 @@ package tb_zq_assembler_pkg;
         if (g_todo[s].size() == 0 && !lag_holds(s, ph, made)) begin
           ce.valid = 1'b1;
           ce.token.kind = (g_kind[s] == 2) ? ZqCloseSkip : ZqCloseRound;
+          ce.token.slot = ZqSlotW'(g_slot[s]);
           ce.token.round = zq_round_t'(g_round[s]);
           ce.token.last = (g_kind[s] == 2) ? zq_round_t'(g_last[s]) : zq_round_t'($urandom);
           ce.token.final_round = g_kind[s] == 1;
           ce.token.arrived = ZqCountW'($countones(g_mask[s]));
           ce.mask = g_mask[s];
           void'(open_order.pop_front());
-          free_slots.push_back(s);
+          free_groups.push_back(s);
         end
       end
       close_ev.push_back(ce);
@@ -371,18 +369,104 @@ package tb_zq_assembler_pkg;
     return r;
   endfunction
 
-  // A round can lose its slot to a later round of the same slot, abandoned rounds included,
-  // only when skipped ranges bring that round close behind it; then its entries may read as
-  // timeout erasures from some slice on. Close means fewer than 64 rounds with frames between.
-  function automatic bit slot_at_risk(int g, int round);
-    int rounds_between = 0;
-    for (int i = 1; i < 1024; i++) begin
-      longint key;
-      key = round_key(g, round + i);
-      if (i % 128 == 0 && writes_slot.exists(key) && rounds_between < 64) return 1'b1;
-      if (round_kind.exists(key) && round_kind[key] != 2) rounds_between++;
+  function automatic void push_idle(int cycles);
+    repeat (cycles) begin
+      rec_ev.push_back('0);
+      close_ev.push_back('0);
     end
-    return 1'b0;
+  endfunction
+
+  function automatic void push_token(zq_close_kind_e kind, int slot, int first, int last,
+                                     bit final_round, logic [Positions-1:0] mask);
+    close_ev_t ce;
+    ce = '0;
+    ce.valid = 1'b1;
+    ce.token.kind = kind;
+    ce.token.slot = ZqSlotW'(slot);
+    ce.token.round = zq_round_t'(first);
+    ce.token.last = zq_round_t'(last);
+    ce.token.final_round = final_round;
+    ce.token.arrived = ZqCountW'($countones(mask));
+    ce.mask = mask;
+    rec_ev.push_back('0);
+    close_ev.push_back(ce);
+  endfunction
+
+  // Sends the records of one round in a random order; returns its arrival mask.
+  function automatic logic [Positions-1:0] push_round(phase_t ph, int r, int slot, int kind);
+    int order[$];
+    logic [Positions-1:0] mask;
+    mask = '0;
+    round_kind[round_key(gen, r)] = kind;
+    for (int p = 0; p < ph.check_count + (kind == 1 ? ph.data_count : 0); p++) begin
+      if ($urandom_range(99) >= ph.miss_pct) order.push_back(p);
+    end
+    order.shuffle();
+    foreach (order[i]) begin
+      int llr;
+      bit leak;
+      leak = $urandom_range(99) < ph.leak_pct;
+      llr = random_llr();
+      mask[order[i]] = 1'b1;
+      measure[position_key(gen, r, order[i])] = {leak, leak, leak ? 8'd0 : 8'(llr)};
+      push_record(make_result(r, slot, order[i], ZqStNormal, llr, leak, 1'b0));
+      close_ev.push_back('0);
+    end
+    return mask;
+  endfunction
+
+  // Directed resynchronisation behind a stalled decoder. Old rounds are handed over while the
+  // output is stalled, then a resync skips resync_jump rounds (records of three abandoned
+  // rounds still arrive), then the records of resync_fresh rounds reach their slots while the
+  // old rounds wait. The decoder becomes ready only after that, and the fresh rounds are
+  // handed over last, about one per frame time so that depth 16 drops none. By round number
+  // modulo 128 the fresh rounds would share slots with the old ones.
+  function automatic int generate_resync(phase_t ph);
+    int r, slot, kind;
+    int fresh_first, fresh_slot;
+    logic [Positions-1:0] masks[$];
+    int kinds[$];
+    rec_ev.delete();
+    close_ev.delete();
+    gen_check[gen] = ph.check_count;
+    gen_data[gen] = ph.data_count;
+    r = ph.start;
+    slot = 0;
+    for (int i = 0; i < ph.resync_old; i++) begin
+      logic [Positions-1:0] mask;
+      kind = $urandom_range(99) < ph.final_pct ? 1 : 0;
+      mask = push_round(ph, r, slot, kind);
+      push_token(ZqCloseRound, slot, r, r, kind == 1, mask);
+      r++;
+      slot = slot_after(slot, 1);
+    end
+    for (int i = 0; i < ph.resync_jump; i++) round_kind[round_key(gen, r+i)] = 2;
+    for (int i = 0; i < 3; i++) begin
+      int position;
+      position = $urandom_range(ph.check_count - 1);
+      push_record(make_result(
+                  r + i, slot_after(slot, i), position, ZqStNormal, random_llr(), 1'b0, 1'b0));
+      close_ev.push_back('0);
+    end
+    push_token(ZqCloseSkip, slot, r, r + ph.resync_jump - 1, 1'b0, '0);
+    r += ph.resync_jump;
+    fresh_first = r;
+    fresh_slot  = slot;
+    for (int i = 0; i < ph.resync_fresh; i++) begin
+      kind = $urandom_range(99) < ph.final_pct ? 1 : 0;
+      kinds.push_back(kind);
+      masks.push_back(push_round(ph, r, slot, kind));
+      r++;
+      slot = slot_after(slot, 1);
+    end
+    push_idle(ZqLaneLatency + 8);
+    ready_at = close_ev.size();
+    for (int i = 0; i < ph.resync_fresh; i++) begin
+      push_idle((ph.check_count + ph.data_count) / 4 + 4);
+      push_token(ZqCloseRound, slot_after(fresh_slot, i), fresh_first + i, fresh_first + i,
+                 kinds[i] == 1, masks[i]);
+    end
+    return r;
   endfunction
 
   int errors = 0;
@@ -398,7 +482,6 @@ package tb_zq_assembler_pkg;
   int exp_next = 0;
   bit [7:0] prev_value[Positions];
   bit prev_erased[Positions];
-  bit prev_maybe_erased[Positions];
   int boundary_end[$];
   int boundary_gen[$];
   int boundary_start[$];
@@ -412,15 +495,13 @@ package tb_zq_assembler_pkg;
   int dut_discards = 0;
   int phase_dropped = 0;
   int restarts_with_frames = 0;
-  int lost_frames = 0;
   int reset_edges = 0;
   bit initial_reset = 1'b1;
 
   function automatic void erase_prev();
     for (int p = 0; p < Positions; p++) begin
       prev_erased[p] = 1'b1;
-      prev_maybe_erased[p] = 1'b0;
-      prev_value[p] = '0;
+      prev_value[p]  = '0;
     end
   endfunction
 
@@ -459,8 +540,7 @@ package tb_zq_assembler_pkg;
 
   function automatic void check_frame();
     logic [ZqAxisDataW-1:0] head;
-    int kind, count, round, c, n, slices;
-    bit risk, lost;
+    int kind, count, round, c, n;
     longint rkey;
     bit [15:0] got[Positions+8];
     head = beats[0];
@@ -506,70 +586,25 @@ package tb_zq_assembler_pkg;
       if (got[p] != 0) fail($sformatf("round %0d: unused place %0d is %h", round, p, got[p]));
     end
 
-    // Expected entries, slice by slice. A slice of an at-risk round may read as lost, and a
-    // lost slice that looked normal leaves prev possibly erased for the next frame.
-    risk   = slot_at_risk(chk_gen, round);
-    lost   = 1'b0;
-    slices = (n + 3) / 4;
-    for (int k = 0; k < slices; k++) begin
-      bit [9:0] cur[4];
-      bit [15:0] normal[4];
-      bit [15:0] normal_alt[4];
-      bit normal_ok, lost_ok, ambiguous;
-      normal_ok = 1'b1;
-      lost_ok   = 1'b1;
-      for (int j = 0; j < 4; j++) begin
-        int p;
-        longint key;
-        p = 4 * k + j;
-        key = position_key(chk_gen, round, p);
-        cur[j] = measure.exists(key) ? measure[key] : 10'h100;
-        normal[j] = '0;
-        normal_alt[j] = '0;
-        if (p < c) begin
-          int cur_value, prev;
-          cur_value = int'($signed(cur[j][7:0]));
-          prev = int'($signed(prev_value[p]));
-          normal[j] =
-              16'(zqm_detector_entry(cur_value, cur[j][8], cur[j][9], prev, prev_erased[p]));
-          normal_alt[j] = prev_maybe_erased[p] ?
-              16'(zqm_detector_entry(cur_value, cur[j][8], cur[j][9], prev, 1)) : normal[j];
-        end else if (p < n) begin
-          normal[j] = 16'(zqm_measurement_entry(int'(cur[j][7:0]), cur[j][8], cur[j][9]));
-          normal_alt[j] = normal[j];
-        end
-        if (p < n) begin
-          normal_ok &= got[p] == normal[j] || got[p] == normal_alt[j];
-          lost_ok &= got[p] == 16'h0100;
-        end
+    // Expected entries
+    for (int p = 0; p < n; p++) begin
+      bit [9:0] cur;
+      bit [15:0] want;
+      longint key;
+      key = position_key(chk_gen, round, p);
+      cur = measure.exists(key) ? measure[key] : 10'h100;
+      if (p < c) begin
+        want = 16'(zqm_detector_entry(int'($signed(cur[7:0])), cur[8], cur[9],
+                                      int'($signed(prev_value[p])), prev_erased[p]));
+        prev_value[p] = cur[7:0];
+        prev_erased[p] = cur[8];
+      end else begin
+        want = 16'(zqm_measurement_entry(int'(cur[7:0]), cur[8], cur[9]));
       end
-      ambiguous = 1'b0;
-      if (risk && lost_ok && (lost || !normal_ok)) begin
-        lost = 1'b1;
-      end else if (risk && lost_ok && normal_ok) begin
-        ambiguous = 1'b1;
-      end else if (lost) begin
-        fail($sformatf("round %0d slice %0d reads normally after a lost slice", round, k));
-      end else if (!normal_ok) begin
-        for (int j = 0; j < 4; j++) begin
-          if (4 * k + j < n && got[4*k+j] != normal[j] && got[4*k+j] != normal_alt[j]) begin
-            fail($sformatf(
-                 "round %0d entry %0d: got %h, expected %h", round, 4 * k + j, got[4*k+j], normal[j]
-                 ));
-          end
-        end
-      end
-      for (int j = 0; j < 4; j++) begin
-        int p;
-        p = 4 * k + j;
-        if (p < c) begin
-          prev_value[p] = lost ? 8'd0 : cur[j][7:0];
-          prev_erased[p] = lost ? 1'b1 : cur[j][8];
-          prev_maybe_erased[p] = ambiguous;
-        end
+      if (got[p] != want) begin
+        fail($sformatf("round %0d entry %0d: got %h, expected %h", round, p, got[p], want));
       end
     end
-    if (lost) lost_frames++;
     if (kind == 1) erase_prev();
     exp_next = (round + 1) & 16'hFFFF;
     seen_frames++;

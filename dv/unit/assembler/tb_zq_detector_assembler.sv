@@ -291,7 +291,7 @@ module tb_zq_detector_assembler;
       restart(ph, end_round);
     end
     dropped_before = dut_dropped;
-    last_round = generate_phase(ph);
+    last_round = (ph.resync_jump != 0) ? generate_resync(ph) : generate_phase(ph);
     tready_mode = ph.tready_mode;
     tready_pct = ph.tready_pct;
     did_reset = 1'b0;
@@ -302,6 +302,7 @@ module tb_zq_detector_assembler;
         break;
       end
       @(negedge clk_i);
+      if (ready_at != 0 && t == ready_at) tready_mode = 0;
       close_valid_i = t < close_ev.size() && close_ev[t].valid;
       close_i = t < close_ev.size() ? close_ev[t].token : zq_close_t'({$urandom, $urandom});
       close_mask_i = t < close_ev.size() ? close_ev[t].mask : '1;
@@ -497,7 +498,7 @@ module tb_zq_detector_assembler;
       if (phase_dropped == 0) fail("stall phase dropped no round");
     end
 
-    // Long skipped ranges, so later rounds can take the slots of waiting rounds.
+    // Long skipped ranges while rounds wait behind a stalled output.
     ph = phase_default();
     ph.check_count = 30;
     ph.data_count = 6;
@@ -511,6 +512,28 @@ module tb_zq_detector_assembler;
     ph.no_drops = 1'b0;
     run_phase("long skips with stalls", ph, 1'b0, end_round);
     burst_low_max = 400;
+
+    // A resync jumping 1000 rounds while older rounds wait, with the decoder stalled. With
+    // depth 16 every old round is emitted; with depth 2 most are dropped into a gap frame.
+    for (int i = 0; i < 2; i++) begin
+      automatic int depths[2] = '{16, 2};
+      ph = phase_default();
+      ph.check_count = 120;
+      ph.data_count = 8;
+      ph.final_pct = 25;
+      ph.miss_pct = 5;
+      ph.depth = depths[i];
+      ph.start = 26000 + 2000 * i;
+      ph.resync_old = 18;
+      ph.resync_jump = 1000;
+      ph.resync_fresh = 16;
+      ph.rounds = ph.resync_old + ph.resync_fresh;
+      ph.tready_mode = 3;
+      ph.no_drops = depths[i] == 16;
+      run_phase($sformatf("resync behind a stalled decoder, depth %0d", depths[i]), ph, 1'b0,
+                end_round);
+      if (depths[i] == 2 && phase_dropped == 0) fail("resync with depth 2 dropped no round");
+    end
 
     // Runs of skipped ranges behind a stalled round fill the waiting FIFO.
     ph = phase_default();
@@ -566,8 +589,7 @@ module tb_zq_detector_assembler;
     wait_output_empty();
     compare_counters("end");
     if (restarts_with_frames == 0) fail("no restart found frames in the output FIFO");
-    $display("tb: %0d restarts with frames queued, %0d frames read from lost slots",
-             restarts_with_frames, lost_frames);
+    $display("tb: %0d restarts with frames queued", restarts_with_frames);
     $display("tb_zq_detector_assembler: %0d passed, %0d failed",
              checks > errors ? checks - errors : 0, errors);
     if (errors != 0) $fatal(1, "tb_zq_detector_assembler: %0d errors", errors);

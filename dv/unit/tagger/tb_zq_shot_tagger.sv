@@ -127,6 +127,7 @@ module tb_zq_shot_tagger;
     int unsigned arrived;
     bit [255:0] mask;
     int unsigned timeouts;
+    int unsigned slot;
   } close_t;
 
   round_t rounds[int unsigned];
@@ -137,6 +138,7 @@ module tb_zq_shot_tagger;
   bit m_skip_pending;
   int unsigned m_skip_first;
   int unsigned m_skip_last;
+  int unsigned m_slot_offset;  // slot(r) = (r - m_slot_offset) mod 128
 
   sent_t sent_q[$];
   longint tq = -1;  // the DUT's time counter in the current cycle
@@ -147,6 +149,7 @@ module tb_zq_shot_tagger;
   zq_status_e status_log[$];
   logic bank_log[$];
   int unsigned shot_log[$];
+  int unsigned slot_log[$];
   close_t close_log[$];
   longint inc_sum[ZqCounters];
   int unsigned swaps_done;
@@ -169,6 +172,10 @@ module tb_zq_shot_tagger;
     logic signed [15:0] d;
     d = 16'(a - b);
     return int'(d);
+  endfunction
+
+  function automatic int unsigned slot_of(int unsigned round_number);
+    return (round_number - m_slot_offset) & 32'h7F;
   endfunction
 
   function automatic int unsigned expected_count(bit final_round);
@@ -202,6 +209,7 @@ module tb_zq_shot_tagger;
     m_next = 0;
     m_oor_valid = 0;
     m_skip_pending = 0;
+    m_slot_offset = 0;
     sent_q.delete();
     shot_count = 0;
     plan_valid = 0;
@@ -213,6 +221,7 @@ module tb_zq_shot_tagger;
     m_next = start;
     m_oor_valid = 0;
     m_skip_pending = 0;
+    m_slot_offset = start;
   endtask
 
   // Status of a record as the model sees it. A timer close that the DUT reveals is taken over.
@@ -274,6 +283,8 @@ module tb_zq_shot_tagger;
         m_skip_pending = 1;
         m_skip_first = m_base;
         m_skip_last = y;
+        // The rounds after the skipped range take the slots from the window base on.
+        m_slot_offset = (m_slot_offset + y + 1 - m_base) & 32'h7F;
         m_base = r16(y + 1);
         m_next = r16(y + 1);
         m_oor_valid = 0;
@@ -323,7 +334,18 @@ module tb_zq_shot_tagger;
     c.final_round = close.final_round;
     c.arrived = int'(close.arrived);
     c.mask = close_mask;
+    c.slot = int'(close.slot);
     if (close.kind == ZqCloseSkip) begin
+      if (c.slot != slot_of(r16(m_skip_last + 1)))
+        fail($sformatf(
+             "skip token %0d..%0d in slot %0d, model %0d",
+             c.round,
+             c.last,
+             c.slot,
+             slot_of(
+                 r16(m_skip_last + 1)
+             )
+             ));
       if (!m_skip_pending) fail($sformatf("skip token %0d..%0d unexpected", c.round, c.last));
       else if (c.round != m_skip_first || c.last != m_skip_last)
         fail($sformatf(
@@ -348,6 +370,8 @@ module tb_zq_shot_tagger;
              r.count,
              r.mask
              ));
+      if (c.slot != slot_of(m_base))
+        fail($sformatf("round %0d in slot %0d, model %0d", c.round, c.slot, slot_of(m_base)));
       timeouts = expected_count(r.kind_known && r.kind_final) - r.count;
       rounds.delete(m_base);
       m_base = r16(m_base + 1);
@@ -393,6 +417,15 @@ module tb_zq_shot_tagger;
             fail($sformatf("round %0d bank %0d", rec.round, rec.bank));
           if (rec.status != ZqStUnmapped && !swap_pending && rec.bank != active_bank)
             fail($sformatf("round %0d reads the shadow bank", rec.round));
+          if (rec.slot != 7'(slot_of(int'(rec.round))))
+            fail($sformatf(
+                 "round %0d record in slot %0d, model %0d",
+                 rec.round,
+                 rec.slot,
+                 slot_of(
+                     int'(rec.round)
+                 )
+                 ));
           model_status(rec, expected_status, plan_in_range);
           if (rec.status != expected_status)
             fail($sformatf(
@@ -413,6 +446,7 @@ module tb_zq_shot_tagger;
           status_log.push_back(rec.status);
           bank_log.push_back(rec.bank);
           shot_log.push_back(rec.shot);
+          slot_log.push_back(int'(rec.slot));
           plan_valid = 1;
           plan_rec   = rec;
         end
@@ -549,6 +583,7 @@ module tb_zq_shot_tagger;
     status_log.delete();
     bank_log.delete();
     shot_log.delete();
+    slot_log.delete();
     close_log.delete();
     for (int i = 0; i < ZqCounters; i++) inc_sum[i] = 0;
   endtask
@@ -579,15 +614,30 @@ module tb_zq_shot_tagger;
     bank_log.delete();
   endtask
 
+  task automatic expect_slots(input string name, input int unsigned expected[$]);
+    if (slot_log.size() != expected.size()) begin
+      fail($sformatf("%s: %0d slots, expected %0d", name, slot_log.size(), expected.size()));
+    end
+    for (int i = 0; i < expected.size() && i < slot_log.size(); i++) begin
+      if (slot_log[i] != expected[i])
+        fail($sformatf("%s: record %0d in slot %0d, expected %0d", name, i, slot_log[i], expected[i]
+             ));
+    end
+    slot_log.delete();
+  endtask
+
   task automatic expect_close(input string name, input int unsigned round_number,
                               input bit final_round, input int unsigned arrived,
-                              input logic [255:0] mask, input int unsigned timeouts);
+                              input logic [255:0] mask, input int unsigned timeouts,
+                              input int slot = -1);
     close_t c;
     if (close_log.size() == 0) begin
       fail($sformatf("%s: no handover, expected round %0d", name, round_number));
       return;
     end
     c = close_log.pop_front();
+    if (slot >= 0 && c.slot != slot)
+      fail($sformatf("%s: round %0d in slot %0d, expected %0d", name, c.round, c.slot, slot));
     if (c.kind != ZqCloseRound || c.round != round_number || c.final_round != final_round ||
         c.arrived != arrived || c.mask != mask || c.timeouts != timeouts)
       fail($sformatf(
@@ -607,13 +657,18 @@ module tb_zq_shot_tagger;
            ));
   endtask
 
-  task automatic expect_skip(input string name, input int unsigned first, input int unsigned last);
+  task automatic expect_skip(input string name, input int unsigned first, input int unsigned last,
+                             input int slot = -1);
     close_t c;
     if (close_log.size() == 0) begin
       fail($sformatf("%s: no skip token", name));
       return;
     end
     c = close_log.pop_front();
+    if (slot >= 0 && c.slot != slot)
+      fail($sformatf(
+           "%s: skip token %0d..%0d in slot %0d, expected %0d", name, c.round, c.last, c.slot, slot
+           ));
     if (c.kind != ZqCloseSkip || c.round != first || c.last != last)
       fail($sformatf(
            "%s: token %s %0d..%0d, expected skip %0d..%0d",
@@ -878,7 +933,8 @@ module tb_zq_shot_tagger;
         "resync 40", {
         ZqStNormal, ZqStNormal, ZqStOutOfRange, ZqStUnmapped, ZqStOutOfRange, ZqStNormal, ZqStLate
         });
-    expect_skip("resync 40", 100, 140);
+    expect_slots("resync 40", {0, 1, 40, 16, 40, 0, 127});
+    expect_skip("resync 40", 100, 140, 0);
     expect_no_close("resync 40");
     expect_sum("resync 40", ZqCntResync, 1);
     expect_sum("resync 40", ZqCntSkippedRounds, 41);
@@ -888,7 +944,8 @@ module tb_zq_shot_tagger;
     send(11, 201);
     settle();
     expect_statuses("resync next", {ZqStOutOfRange, ZqStOutOfRange});
-    expect_skip("resync next", 141, 201);
+    expect_slots("resync next", {59, 60});
+    expect_skip("resync next", 141, 201, 0);
     expect_no_close("resync next");
 
     // A LATE entry breaks the chain
@@ -898,7 +955,8 @@ module tb_zq_shot_tagger;
     send(11, 301);
     settle();
     expect_statuses("resync chain", {ZqStOutOfRange, ZqStLate, ZqStOutOfRange, ZqStOutOfRange});
-    expect_skip("resync chain", 202, 301);
+    expect_slots("resync chain", {98, 76, 98, 99});
+    expect_skip("resync chain", 202, 301, 0);
     expect_no_close("resync chain");
 
     // Resync right behind a completed round
@@ -914,13 +972,14 @@ module tb_zq_shot_tagger;
         "resync handover", {
         ZqStNormal, ZqStNormal, ZqStNormal, ZqStNormal, ZqStOutOfRange, ZqStOutOfRange, ZqStNormal
         });
-    expect_close("resync handover", 302, 0, 4, 256'hF, 0);
-    expect_skip("resync handover", 303, 400);
+    expect_slots("resync handover", {0, 0, 0, 0, 98, 98, 1});
+    expect_close("resync handover", 302, 0, 4, 256'hF, 0, 0);
+    expect_skip("resync handover", 303, 400, 1);
     expect_no_close("resync handover");
     expect_sum("resync", ZqCntResync, 4);
     expect_sum("resync", ZqCntSkippedRounds, 41 + 61 + 100 + 98);
     drain();
-    expect_close("resync drain", 401, 0, 1, 256'h1, 3);
+    expect_close("resync drain", 401, 0, 1, 256'h1, 3, 1);
 
     // The top of the window, then one past it once the force-closed rounds have left
     send(10, 442);
@@ -930,9 +989,10 @@ module tb_zq_shot_tagger;
     send(13, 435);
     settle();
     expect_statuses("resync top", {ZqStOutOfRange, ZqStNormal, ZqStOutOfRange, ZqStNormal});
+    expect_slots("resync top", {42, 33, 34, 35});
     expect_sum("resync top", ZqCntResync, 4);
     drain();
-    expect_close("resync top", 402, 0, 0, '0, 4);
+    expect_close("resync top", 402, 0, 0, '0, 4, 2);
     close_log.delete();
   endtask
 
@@ -1069,8 +1129,10 @@ module tb_zq_shot_tagger;
     idle(8);
     expect_statuses("restart", {ZqStLate, ZqStOutOfRange, ZqStNormal, ZqStNormal, ZqStNormal});
     if (shot_log.size() != 5 || shot_log[0] != 0 || shot_log[4] != 4) fail("restart: shot tags");
-    expect_close("restart", 'hFFF0, 0, 1, 256'h1, 3);
-    for (int unsigned r = 'hFFF1; r <= 'hFFF5; r++) expect_close("restart", r, 0, 0, '0, 4);
+    expect_slots("restart", {127, 32, 0, 21, 21});
+    expect_close("restart", 'hFFF0, 0, 1, 256'h1, 3, 0);
+    for (int unsigned r = 'hFFF1; r <= 'hFFF5; r++)
+      expect_close("restart", r, 0, 0, '0, 4, r - 'hFFF0);
     expect_no_close("restart");
     drain();
     close_log.delete();
@@ -1093,6 +1155,7 @@ module tb_zq_shot_tagger;
     send(11, 0);
     settle();
     expect_statuses("reset", {ZqStNormal, ZqStNormal});
+    expect_slots("reset", {0, 0});
     if (shot_log.size() != 2 || shot_log[0] != 0) fail("reset: shot tags not restarted");
     if (first != 2) fail($sformatf("reset: time counter at %0d three cycles after release", first));
     drain();
