@@ -1,0 +1,244 @@
+#ifndef ZQ_REGS_H
+#define ZQ_REGS_H
+
+#include <stdint.h>
+
+/* A field is read with ZQ_GET(FIELD, word) and placed with ZQ_SET(FIELD, value). Masks are in
+ * place, not shifted down. */
+#define ZQ_GET(field, word) (((uint32_t)(word) & field##_MASK) >> field##_SHIFT)
+#define ZQ_SET(field, value) (((uint32_t)(value) << field##_SHIFT) & field##_MASK)
+
+/* BUS RESPONSES */
+#define ZQ_RESP_OKAY   0x0u
+#define ZQ_RESP_SLVERR 0x2u
+
+/* REGISTER ADDRESSES */
+#define ZQ_REG_ID          0x0000u
+#define ZQ_REG_BUILD       0x0004u
+#define ZQ_REG_CTRL        0x0008u
+#define ZQ_REG_STATUS      0x000Cu
+#define ZQ_REG_SWAP        0x0010u
+#define ZQ_REG_R_SWAP      0x0014u
+#define ZQ_REG_ROUND_START 0x0018u
+#define ZQ_REG_TIMEOUT     0x001Cu
+#define ZQ_REG_DEPTH       0x0020u
+#define ZQ_REG_MAP_COUNTS  0x0024u
+#define ZQ_REG_WINDOW      0x0028u
+#define ZQ_REG_FB_LATENCY  0x002Cu
+
+#define ZQ_REG_CNT_DUPLICATE      0x0040u
+#define ZQ_REG_CNT_LATE           0x0044u
+#define ZQ_REG_CNT_OUT_OF_RANGE   0x0048u
+#define ZQ_REG_CNT_UNMAPPED       0x004Cu
+#define ZQ_REG_CNT_EXTRA          0x0050u
+#define ZQ_REG_CNT_OVERRUN        0x0054u
+#define ZQ_REG_CNT_TIMEOUT        0x0058u
+#define ZQ_REG_CNT_LEAK           0x005Cu
+#define ZQ_REG_CNT_RESYNC         0x0060u
+#define ZQ_REG_CNT_SKIPPED_ROUNDS 0x0064u
+#define ZQ_REG_CNT_FRAMES         0x0068u
+#define ZQ_REG_CNT_GAP_FRAMES     0x006Cu
+#define ZQ_REG_CNT_DROPPED_ROUNDS 0x0070u
+#define ZQ_REG_CNT_DISCARDED      0x0074u
+#define ZQ_REG_CNT_REFUSED        0x0078u
+#define ZQ_REG_CNT_SWAPS          0x007Cu
+
+#define ZQ_REG_CNT_BASE 0x0040u
+#define ZQ_CNT_COUNT    16u
+#define ZQ_REG_CNT(i)   (ZQ_REG_CNT_BASE + 4u * (uint32_t)(i))
+
+#define ZQ_REG_CHANNEL_MAP_BASE 0x0400u
+#define ZQ_REG_CHANNEL_MAP(c)   (ZQ_REG_CHANNEL_MAP_BASE + 4u * (uint32_t)(c))
+
+#define ZQ_REG_PARAM_BASE 0x4000u
+#define ZQ_REG_PARAM(c, s, w) \
+  (ZQ_REG_PARAM_BASE + 64u * (uint32_t)(c) + 16u * (uint32_t)(s) + 4u * (uint32_t)(w))
+
+/* Channels of the IQ build and of the ADC build */
+#define ZQ_IQ_CHANNELS  256u
+#define ZQ_ADC_CHANNELS 32u
+
+/* ID */
+#define ZQ_ID_VALUE 0x5A515244u
+
+/* BUILD */
+#define ZQ_BUILD_BUILD_SHIFT    0
+#define ZQ_BUILD_BUILD_MASK     0x000000FFu
+#define ZQ_BUILD_LANES_SHIFT    8
+#define ZQ_BUILD_LANES_MASK     0x0000FF00u
+#define ZQ_BUILD_CHANNELS_SHIFT 16
+#define ZQ_BUILD_CHANNELS_MASK  0xFFFF0000u
+
+#define ZQ_BUILD_IQ  0u
+#define ZQ_BUILD_ADC 1u
+
+/* CTRL */
+#define ZQ_CTRL_ENABLE_SHIFT         0
+#define ZQ_CTRL_ENABLE_MASK          0x00000001u
+#define ZQ_CTRL_RESTART_SHIFT        1
+#define ZQ_CTRL_RESTART_MASK         0x00000002u
+#define ZQ_CTRL_CLEAR_COUNTERS_SHIFT 2
+#define ZQ_CTRL_CLEAR_COUNTERS_MASK  0x00000004u
+
+/* STATUS */
+#define ZQ_STATUS_ENABLED_SHIFT      0
+#define ZQ_STATUS_ENABLED_MASK       0x00000001u
+#define ZQ_STATUS_DRAINED_SHIFT      1
+#define ZQ_STATUS_DRAINED_MASK       0x00000002u
+#define ZQ_STATUS_SWAP_PENDING_SHIFT 2
+#define ZQ_STATUS_SWAP_PENDING_MASK  0x00000004u
+#define ZQ_STATUS_ACTIVE_BANK_SHIFT  3
+#define ZQ_STATUS_ACTIVE_BANK_MASK   0x00000008u
+
+/* SWAP */
+#define ZQ_SWAP_REQUEST_SHIFT 0
+#define ZQ_SWAP_REQUEST_MASK  0x00000001u
+
+/* R_SWAP */
+#define ZQ_R_SWAP_ROUND_SHIFT 0
+#define ZQ_R_SWAP_ROUND_MASK  0x0000FFFFu
+
+/* ROUND_START */
+#define ZQ_ROUND_START_ROUND_SHIFT 0
+#define ZQ_ROUND_START_ROUND_MASK  0x0000FFFFu
+
+/* TIMEOUT, in cycles, 0 refused */
+#define ZQ_TIMEOUT_CYCLES_SHIFT 0
+#define ZQ_TIMEOUT_CYCLES_MASK  0x00FFFFFFu
+#define ZQ_TIMEOUT_RESET        0x00010000u
+
+/* DEPTH, 1 to 16 */
+#define ZQ_DEPTH_ROUNDS_SHIFT 0
+#define ZQ_DEPTH_ROUNDS_MASK  0x0000001Fu
+#define ZQ_DEPTH_MIN          1u
+#define ZQ_DEPTH_MAX          16u
+
+/* MAP_COUNTS */
+#define ZQ_MAP_COUNTS_CHECK_COUNT_SHIFT 0
+#define ZQ_MAP_COUNTS_CHECK_COUNT_MASK  0x000001FFu
+#define ZQ_MAP_COUNTS_DATA_COUNT_SHIFT  16
+#define ZQ_MAP_COUNTS_DATA_COUNT_MASK   0x01FF0000u
+
+/* WINDOW */
+#define ZQ_WINDOW_BASE_SHIFT 0
+#define ZQ_WINDOW_BASE_MASK  0x0000FFFFu
+#define ZQ_WINDOW_EMIT_SHIFT 16
+#define ZQ_WINDOW_EMIT_MASK  0xFFFF0000u
+
+/* FB_LATENCY */
+#define ZQ_FB_LATENCY_CYCLES_SHIFT 0
+#define ZQ_FB_LATENCY_CYCLES_MASK  0x000000FFu
+
+/* CHANNEL_MAP ENTRY */
+#define ZQ_MAP_QUBIT_SHIFT  0
+#define ZQ_MAP_QUBIT_MASK   0x000000FFu
+#define ZQ_MAP_INDEX_SHIFT  8
+#define ZQ_MAP_INDEX_MASK   0x0000FF00u
+#define ZQ_MAP_ROLE_SHIFT   16
+#define ZQ_MAP_ROLE_MASK    0x00010000u
+#define ZQ_MAP_ENABLE_SHIFT 31
+#define ZQ_MAP_ENABLE_MASK  0x80000000u
+
+#define ZQ_ROLE_CHECK 0u
+#define ZQ_ROLE_DATA  1u
+
+/* PARAMETER WINDOW */
+#define ZQ_PARAM_WORDS  4u
+#define ZQ_PARAM_STATES 3u
+
+/* Word 0 */
+#define ZQ_PARAM_MU_I_SHIFT 0
+#define ZQ_PARAM_MU_I_MASK  0x0000FFFFu
+#define ZQ_PARAM_MU_Q_SHIFT 16
+#define ZQ_PARAM_MU_Q_MASK  0xFFFF0000u
+
+/* Word 1 */
+#define ZQ_PARAM_M11_SHIFT 0
+#define ZQ_PARAM_M11_MASK  0x0000FFFFu
+#define ZQ_PARAM_M21_SHIFT 16
+#define ZQ_PARAM_M21_MASK  0xFFFF0000u
+
+/* Word 2 */
+#define ZQ_PARAM_M22_SHIFT     0
+#define ZQ_PARAM_M22_MASK      0x0000FFFFu
+#define ZQ_PARAM_SHIFT_SHIFT   16
+#define ZQ_PARAM_SHIFT_MASK    0x001F0000u
+#define ZQ_PARAM_FIELD_A_SHIFT 21
+#define ZQ_PARAM_FIELD_A_MASK  0xFFE00000u
+
+/* Word 3 */
+#define ZQ_PARAM_K_SHIFT       0
+#define ZQ_PARAM_K_MASK        0x000FFFFFu
+#define ZQ_PARAM_FIELD_B_SHIFT 20
+#define ZQ_PARAM_FIELD_B_MASK  0xFFF00000u
+
+/* Channel fields in field A of state 0 */
+#define ZQ_PARAM_A_THREE_STATES_SHIFT 0
+#define ZQ_PARAM_A_THREE_STATES_MASK  0x001u
+#define ZQ_PARAM_A_LEAK_ENABLE_SHIFT  1
+#define ZQ_PARAM_A_LEAK_ENABLE_MASK   0x002u
+#define ZQ_PARAM_A_BIT_VALUE_SHIFT    2
+#define ZQ_PARAM_A_BIT_VALUE_MASK     0x01Cu
+
+/* Channel fields in field B: llr_scale in state 0, leak_threshold in state 2 */
+#define ZQ_PARAM_B_LLR_SCALE_SHIFT      0
+#define ZQ_PARAM_B_LLR_SCALE_MASK       0x3FFu
+#define ZQ_PARAM_B_LEAK_THRESHOLD_SHIFT 0
+#define ZQ_PARAM_B_LEAK_THRESHOLD_MASK  0xFFFu
+
+/* FRAME HEADER, bits [31:0] of beat 0 */
+#define ZQ_HEADER_KIND_SHIFT  0
+#define ZQ_HEADER_KIND_MASK   0x00000003u
+#define ZQ_HEADER_COUNT_SHIFT 2
+#define ZQ_HEADER_COUNT_MASK  0x000007FCu
+#define ZQ_HEADER_ROUND_SHIFT 16
+#define ZQ_HEADER_ROUND_MASK  0xFFFF0000u
+
+#define ZQ_FRAME_DETECTOR 0u
+#define ZQ_FRAME_FINAL    1u
+#define ZQ_FRAME_GAP      2u
+
+/* Entries per beat, and entries beside the header in beat 0. A gap frame carries its last round
+ * in the place of entry 0. */
+#define ZQ_FRAME_ENTRIES_PER_BEAT 4u
+#define ZQ_FRAME_ENTRIES_BEAT0    2u
+#define ZQ_FRAME_ENTRY_BITS       16u
+
+/* FRAME ENTRY */
+#define ZQ_ENTRY_VALUE_SHIFT   0
+#define ZQ_ENTRY_VALUE_MASK    0x00FFu
+#define ZQ_ENTRY_ERASURE_SHIFT 8
+#define ZQ_ENTRY_ERASURE_MASK  0x0100u
+#define ZQ_ENTRY_LEAK_SHIFT    9
+#define ZQ_ENTRY_LEAK_MASK     0x0200u
+
+/* RECORD STATUS */
+#define ZQ_RECORD_NORMAL       0u
+#define ZQ_RECORD_DUPLICATE    1u
+#define ZQ_RECORD_LATE         2u
+#define ZQ_RECORD_OUT_OF_RANGE 3u
+#define ZQ_RECORD_UNMAPPED     4u
+#define ZQ_RECORD_EXTRA        5u
+#define ZQ_RECORD_OVERRUN      6u
+
+/* ACCESSORS */
+static inline uint32_t zq_frame_beats(uint32_t entries)
+{
+  return (entries + ZQ_FRAME_ENTRIES_BEAT0 + ZQ_FRAME_ENTRIES_PER_BEAT - 1u) /
+         ZQ_FRAME_ENTRIES_PER_BEAT;
+}
+
+static inline int8_t zq_entry_value(uint16_t entry)
+{
+  return (int8_t)(uint8_t)(entry & ZQ_ENTRY_VALUE_MASK);
+}
+
+/* Signed fields (mu, m, k, leak_threshold) of 1 to 31 bits */
+static inline int32_t zq_sign_extend(uint32_t value, unsigned bits)
+{
+  uint32_t sign = 1u << (bits - 1u);
+  uint32_t field = value & ((sign << 1) - 1u);
+  return (int32_t)(field ^ sign) - (int32_t)sign;
+}
+
+#endif
