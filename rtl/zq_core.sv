@@ -1,0 +1,276 @@
+// Classifier core shared by both builds: tagger, lane, assembler and registers.
+module zq_core
+  import zq_pkg::*;
+#(
+    parameter zq_cfg_t Cfg = ZqCfgIq,
+    parameter type axil_req_t = zq_axil_req_t,
+    parameter type axil_rsp_t = zq_axil_rsp_t,
+    parameter type axis_req_t = zq_axis_req_t,
+    parameter type axis_rsp_t = zq_axis_rsp_t,
+    parameter type feedback_t = zq_feedback_t
+) (
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  axil_req_t s_axil_req_i,
+    output axil_rsp_t s_axil_rsp_o,
+    input  logic      point_valid_i,
+    input  zq_point_t point_i,
+    output logic      enable_o,
+    output axis_req_t m_axis_det_req_o,
+    input  axis_rsp_t m_axis_det_rsp_i,
+    output feedback_t fb_o
+);
+
+  localparam int unsigned MaskW = 2 ** ZqPosW;
+
+  // CONFIGURATION
+  logic enable;
+  logic restart;
+  logic swap_req;
+  zq_round_t round_start;
+  logic [ZqTimeoutW-1:0] timeout;
+  logic [ZqDepthW-1:0] depth;
+  zq_map_entry_t [Cfg.channels-1:0] channel_map;
+  logic [ZqCountW-1:0] check_count;
+  logic [ZqCountW-1:0] data_count;
+
+  // EPOCH
+  logic active_bank;
+  logic swap_pending;
+  zq_round_t r_swap;
+  logic swap_done;
+
+  // TAGGER
+  logic rec_valid;
+  zq_record_t rec;
+  logic close_valid;
+  zq_close_t close_token;
+  logic [MaskW-1:0] close_mask;
+  zq_round_t base;
+  logic newest_valid;
+  zq_round_t newest_round;
+  logic tagger_held;
+  logic tagger_busy;
+  logic bank_select_valid;
+  logic bank_select;
+
+  // LANE AND PARAMETERS
+  logic param_rd_valid;
+  logic param_rd_bank;
+  logic [ZqChannelW-1:0] param_rd_channel;
+  zq_param_set_t param;
+  logic [1:0] bank_busy;
+  logic lane_busy;
+  logic res_valid;
+  zq_result_t res;
+  logic fw_req;
+  logic fw_we;
+  logic [ZqChannelW-1:0] fw_channel;
+  logic [1:0] fw_state;
+  logic [ZqParamW-1:0] fw_wdata;
+  logic [ZqParamW-1:0] fw_rdata;
+
+  // ASSEMBLER
+  zq_round_t emit_round;
+  logic assembler_busy;
+
+  // STATUS AND COUNTERS
+  logic drained_q;
+  zq_counter_inc_t tagger_inc;
+  zq_counter_inc_t epoch_inc;
+  zq_counter_inc_t assembler_inc;
+  zq_counter_inc_t lane_inc;
+  zq_counter_inc_t counter_inc;
+
+  assign enable_o = enable;
+
+  zq_regfile #(
+      .Cfg(Cfg),
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t)
+  ) u_regfile (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .axil_req_i    (s_axil_req_i),
+      .axil_rsp_o    (s_axil_rsp_o),
+      .drained_i     (drained_q),
+      .swap_pending_i(swap_pending),
+      .active_bank_i (active_bank),
+      .r_swap_i      (r_swap),
+      .base_i        (base),
+      .emit_round_i  (emit_round),
+      .counter_inc_i (counter_inc),
+      .fw_req_o      (fw_req),
+      .fw_we_o       (fw_we),
+      .fw_channel_o  (fw_channel),
+      .fw_state_o    (fw_state),
+      .fw_wdata_o    (fw_wdata),
+      .fw_rdata_i    (fw_rdata),
+      .enable_o      (enable),
+      .restart_o     (restart),
+      .swap_req_o    (swap_req),
+      .round_start_o (round_start),
+      .timeout_o     (timeout),
+      .depth_o       (depth),
+      .map_o         (channel_map),
+      .check_count_o (check_count),
+      .data_count_o  (data_count)
+  );
+
+  zq_shot_tagger #(
+      .Cfg(Cfg)
+  ) u_tagger (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .point_valid_i      (point_valid_i),
+      .point_i            (point_i),
+      .map_i              (channel_map),
+      .check_count_i      (check_count),
+      .data_count_i       (data_count),
+      .timeout_i          (timeout),
+      .round_start_i      (round_start),
+      .restart_i          (restart),
+      .active_bank_i      (active_bank),
+      .swap_pending_i     (swap_pending),
+      .r_swap_i           (r_swap),
+      .rec_valid_o        (rec_valid),
+      .rec_o              (rec),
+      .close_valid_o      (close_valid),
+      .close_o            (close_token),
+      .close_mask_o       (close_mask),
+      .base_o             (base),
+      .newest_valid_o     (newest_valid),
+      .newest_round_o     (newest_round),
+      .held_o             (tagger_held),
+      .busy_o             (tagger_busy),
+      .bank_select_valid_o(bank_select_valid),
+      .bank_select_o      (bank_select),
+      .counter_inc_o      (tagger_inc)
+  );
+
+  zq_epoch #(
+      .Cfg(Cfg)
+  ) u_epoch (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .swap_req_i         (swap_req),
+      .restart_i          (restart),
+      .newest_valid_i     (newest_valid),
+      .newest_round_i     (newest_round),
+      .base_i             (base),
+      .bank_select_valid_i(bank_select_valid),
+      .bank_select_i      (bank_select),
+      .bank_busy_i        (bank_busy),
+      .active_bank_o      (active_bank),
+      .swap_pending_o     (swap_pending),
+      .r_swap_o           (r_swap),
+      .swap_done_o        (swap_done),
+      .counter_inc_o      (epoch_inc)
+  );
+
+  zq_param_bank #(
+      .Cfg(Cfg)
+  ) u_param_bank (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .active_bank_i(active_bank),
+      .rd_valid_i   (param_rd_valid),
+      .rd_bank_i    (param_rd_bank),
+      .rd_channel_i (param_rd_channel),
+      .rd_param_o   (param),
+      .fw_req_i     (fw_req),
+      .fw_we_i      (fw_we),
+      .fw_channel_i (fw_channel),
+      .fw_state_i   (fw_state),
+      .fw_wdata_i   (fw_wdata),
+      .fw_rdata_o   (fw_rdata)
+  );
+
+  zq_lane #(
+      .Cfg(Cfg)
+  ) u_lane (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rec_valid_i       (rec_valid),
+      .rec_i             (rec),
+      .param_rd_valid_o  (param_rd_valid),
+      .param_rd_bank_o   (param_rd_bank),
+      .param_rd_channel_o(param_rd_channel),
+      .param_i           (param),
+      .res_valid_o       (res_valid),
+      .res_o             (res),
+      .bank_busy_o       (bank_busy),
+      .busy_o            (lane_busy)
+  );
+
+  zq_feedback #(
+      .Cfg(Cfg)
+  ) u_feedback (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .res_valid_i(res_valid),
+      .res_i      (res),
+      .fb_o       (fb_o)
+  );
+
+  zq_detector_assembler #(
+      .Cfg(Cfg)
+  ) u_assembler (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .res_valid_i     (res_valid),
+      .res_i           (res),
+      .close_valid_i   (close_valid),
+      .close_i         (close_token),
+      .close_mask_i    (close_mask),
+      .check_count_i   (check_count),
+      .data_count_i    (data_count),
+      .depth_i         (depth),
+      .round_start_i   (round_start),
+      .restart_i       (restart),
+      .m_axis_det_req_o(m_axis_det_req_o),
+      .m_axis_det_rsp_i(m_axis_det_rsp_i),
+      .emit_round_o    (emit_round),
+      .busy_o          (assembler_busy),
+      .counter_inc_o   (assembler_inc)
+  );
+
+  // LEAK COUNTER
+  always_comb begin
+    lane_inc = '0;
+    lane_inc[ZqCntLeak] = zq_inc_t'(res_valid && res.leak);
+  end
+
+  // COUNTER SUM
+  // The sum is registered so the counter adders in the register file start from flops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_inc <= '0;
+    end else begin
+      for (int unsigned counter = 0; counter < ZqCounters; counter++) begin
+        counter_inc[counter] <= tagger_inc[counter] + epoch_inc[counter] + assembler_inc[counter]
+            + lane_inc[counter];
+      end
+    end
+  end
+
+  // DRAIN STATUS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= 1'b1;
+    end else begin
+      drained_q <= !enable && !point_valid_i && !tagger_busy && !tagger_held && !lane_busy
+          && !assembler_busy;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart |-> drained_q)
+  else $error("round state restarted while not drained");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) swap_done |-> !fw_req)
+  else $error("firmware parameter access in the cycle a swap completes");
+`endif
+
+endmodule

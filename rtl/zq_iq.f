@@ -1,0 +1,28 @@
+rtl/zq_pkg.sv
+rtl/zq_sync_cell.sv
+rtl/zq_reset_sync.sv
+rtl/zq_ram_1p.sv
+rtl/zq_ram_1r1w.sv
+rtl/zq_fifo.sv
+rtl/zq_regfile.sv
+rtl/zq_channel_map.sv
+rtl/zq_counters.sv
+rtl/zq_iq_ingress.sv
+rtl/zq_time_counter.sv
+rtl/zq_shot_tagger.sv
+rtl/zq_epoch.sv
+rtl/zq_param_bank.sv
+rtl/zq_maxstar_table.sv
+rtl/zq_likelihood.sv
+rtl/zq_llr.sv
+rtl/zq_lane.sv
+rtl/zq_feedback.sv
+rtl/zq_boxplus_table.sv
+rtl/zq_boxplus.sv
+rtl/zq_prev_store.sv
+rtl/zq_round_buffer.sv
+rtl/zq_round_queue.sv
+rtl/zq_frame_emitter.sv
+rtl/zq_detector_assembler.sv
+rtl/zq_core.sv
+rtl/zq_iq_top.sv

@@ -1,0 +1,57 @@
+// Input register for the AXI4-Stream of integrated IQ points.
+module zq_iq_ingress
+  import zq_pkg::*;
+#(
+    parameter zq_cfg_t Cfg = ZqCfgIq,
+    parameter type axis_req_t = zq_axis_req_t,
+    parameter type axis_rsp_t = zq_axis_rsp_t
+) (
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      enable_i,
+    input  axis_req_t s_axis_req_i,
+    output axis_rsp_t s_axis_rsp_o,
+    output logic      point_valid_o,
+    output zq_point_t point_o
+);
+
+  logic accept;
+  logic unused_tlast;
+
+  assign unused_tlast = s_axis_req_i.tlast;
+
+  // tready follows the registered enable, so the port refuses points from the
+  // cycle the enable write is performed and stays low through reset.
+  assign s_axis_rsp_o.tready = enable_i;
+  assign accept = s_axis_req_i.tvalid && enable_i;
+
+  // POINT REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      point_valid_o <= 1'b0;
+    end else begin
+      point_valid_o <= accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      point_o <= zq_point_t'(s_axis_req_i.tdata);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (Cfg.build == ZqBuildIq)
+    else $fatal(1, "IQ ingress used in a non-IQ build");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) point_valid_o |-> $past(enable_i))
+  else $error("point taken while disabled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) point_valid_o |-> !$isunknown(point_o))
+  else $error("unknown point data");
+`endif
+
+endmodule
