@@ -82,7 +82,7 @@ test-model:
 
 test: test-model
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_TEST=$(SIM_TEST) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
-	  dv/tests/run_tests.sh $(TESTS)
+	  PYTHON=$(PYTHON) dv/tests/run_tests.sh $(TESTS)
 
 # coverage
 coverage: $(COV_F)

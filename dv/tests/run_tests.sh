@@ -18,6 +18,15 @@ fi
 
 xargs -d '\n' -n 1 -P "${JOBS:-$(nproc)}" "$SIM_TEST" <<<"$tests"
 
+# independent LLR check of every shot dump
+while read -r name _; do
+  dir=build/test/$name
+  for dump in "$dir"/llr_dump_*.txt; do
+    [[ -e $dump ]] || continue
+    "${PYTHON:-python3}" dv/tests/check_llr_scipy.py "$dump" >>"$dir/sim.log" 2>&1 || echo FAIL >"$dir/result"
+  done
+done <<<"$tests"
+
 pass=0 fail=0 kfail=0 hard=0
 while read -r name _; do
   result=$(cat "build/test/$name/result" 2>/dev/null || echo FAIL)

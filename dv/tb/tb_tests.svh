@@ -1,0 +1,372 @@
+  // POINT GENERATION
+  function automatic logic [63:0] shot_point(input int channel, input logic [15:0] round,
+                                             input bit final_round);
+    int i, q, prepared;
+    if (zqm_gen_shot(channel, i, q, prepared) != 0) begin
+      i = $urandom_range(65535, 0) - 32768;
+      q = $urandom_range(65535, 0) - 32768;
+      prepared = 3;
+    end
+    if ($urandom_range(3, 0) == 0) prepared = 3;
+    return make_point(channel, round, final_round, i, q, prepared);
+  endfunction
+
+  // Every expected channel of a round once, in random order.
+  function automatic void round_points(input logic [15:0] round, input bit final_round,
+                                       ref logic [63:0] points[$]);
+    logic [63:0] batch[$];
+    for (int i = 0; i < check_count; i++)
+      batch.push_back(shot_point(check_channel[i], round, final_round));
+    if (final_round)
+      for (int d = 0; d < data_count; d++)
+        batch.push_back(shot_point(data_channel[d], round, final_round));
+    batch.shuffle();
+    foreach (batch[k]) points.push_back(batch[k]);
+  endfunction
+
+  // Keeps the source queue short so that stimulus follows the block.
+  task automatic push_points(ref logic [63:0] points[$], input int unsigned backlog = 256);
+    foreach (points[k]) begin
+      while (u_source.todo.size() >= backlog) @(posedge clk);
+      u_source.push(points[k]);
+    end
+    points.delete();
+  endtask
+
+  task automatic send_rounds(input logic [15:0] first, input int count,
+                             input int final_every = 0);
+    logic [63:0] points[$];
+    for (int k = 0; k < count; k++) begin
+      round_points(first + 16'(k), final_every != 0 && (k % final_every) == final_every - 1,
+                   points);
+      push_points(points);
+    end
+  endtask
+
+  function automatic longint unsigned plusarg_or(input string name, input longint unsigned value);
+    longint unsigned given;
+    if ($value$plusargs({name, "=%d"}, given)) return given;
+    return value;
+  endfunction
+
+  // SMOKE
+  task automatic test_smoke();
+    logic [15:0] start;
+    reset_block();
+    start = 16'($urandom_range(1000, 0));
+    bring_up(8, 2, 4096, 16, start, 64'($urandom), 0, 0.0);
+    u_source.gap_percent = 20;
+    send_rounds(start, 40, 10);
+    finish_run();
+    expect_activity(40 * 8, 40);
+    if (gap_frame_tally != 0) fail("gap frame in the smoke test");
+  endtask
+
+  // RANDOM TRAFFIC WITH ERRORS
+  // Rates are in parts per thousand of points.
+  task automatic set_random_sink();
+    case ($urandom_range(3, 0))
+      0: u_sink.set_mode(SinkAlways);
+      1: begin
+        u_sink.ready_percent = $urandom_range(90, 20);
+        u_sink.set_mode(SinkRandom);
+      end
+      2: begin
+        u_sink.max_on = $urandom_range(64, 4);
+        u_sink.max_off = $urandom_range(300, 4);
+        u_sink.set_mode(SinkBursts);
+      end
+      default: begin
+        u_sink.stall_cycles = $urandom_range(3000, 500);
+        u_sink.set_mode(SinkStall);
+      end
+    endcase
+  endtask
+
+  task automatic random_swap();
+    logic [31:0] status;
+    logic [1:0] resp;
+    logic [15:0] r_swap;
+    read_status(status);
+    if (status[2]) return;
+    load_generated(64'($urandom), 0, 0.0);
+    request_swap(resp, r_swap);
+    if (resp != ZqRespOkay) fail("swap refused with none pending");
+  endtask
+
+  task automatic test_random();
+    int rounds;
+    int checks, data;
+    logic [15:0] round;
+    logic [63:0] points[$];
+    logic [63:0] batch[$];
+    logic [63:0] copy;
+    int unsigned drop_rate, dup_rate, unmapped_rate, extra_rate, late_rate, oor_rate;
+    int channel;
+    bit final_round;
+
+    rounds = int'(plusarg_or("rounds", 400));
+    checks = $urandom_range(40, 1);
+    data = $urandom_range(8, 0);
+    drop_rate = $urandom_range(30, 3);
+    dup_rate = $urandom_range(30, 3);
+    unmapped_rate = $urandom_range(30, 3);
+    extra_rate = $urandom_range(30, 3);
+    late_rate = $urandom_range(15, 3);
+    oor_rate = $urandom_range(10, 2);
+    reset_block();
+    round = 16'($urandom);
+    $display("random: %0d rounds, %0d checks, %0d data, first round %0d", rounds, checks, data,
+             round);
+    bring_up(checks, data, $urandom_range(3000, 300), $urandom_range(16, 1), round,
+             64'($urandom), 0, 0.0);
+    u_source.gap_percent = $urandom_range(60, 0);
+    u_source.max_gap = $urandom_range(6, 1);
+    u_axil.max_delay = $urandom_range(4, 0);
+
+    for (int k = 0; k < rounds; k++) begin
+      if (k % 50 == 0) set_random_sink();
+      final_round = $urandom_range(99, 0) < 8;
+      batch.delete();
+      round_points(round, final_round, batch);
+
+      foreach (batch[j]) begin
+        if ($urandom_range(999, 0) < oor_rate) begin
+          // an out-of-range point is always followed by a mapped one
+          points.push_back(shot_point(check_channel[$urandom_range(check_count - 1, 0)],
+                                      round + 16'($urandom_range(800, 40)), final_round));
+        end
+        if ($urandom_range(999, 0) < unmapped_rate) begin
+          channel = unmapped_channel();
+          if (channel >= 0) points.push_back(shot_point(channel, round, final_round));
+        end
+        if ($urandom_range(999, 0) < late_rate)
+          points.push_back(shot_point(check_channel[$urandom_range(check_count - 1, 0)],
+                                      round - 16'($urandom_range(40, 1)), 1'b0));
+        if (!final_round && data != 0 && $urandom_range(999, 0) < extra_rate)
+          points.push_back(shot_point(data_channel[$urandom_range(data - 1, 0)], round, 1'b0));
+        if ($urandom_range(999, 0) >= drop_rate) points.push_back(batch[j]);
+        if ($urandom_range(999, 0) < dup_rate) begin
+          copy = batch[j];
+          copy[15:0] = 16'($urandom);
+          points.push_back(copy);
+        end
+      end
+
+      // sometimes the next round overlaps this one
+      if ($urandom_range(99, 0) < 20) begin
+        round_points(round + 16'd1, 1'b0, points);
+        points.shuffle();
+        k++;
+        round++;
+      end
+      push_points(points);
+      round++;
+
+      // a link outage long enough for a resynchronisation
+      if ($urandom_range(199, 0) == 0) round += 16'($urandom_range(60, 33));
+
+      // a pause long enough for every open round to time out
+      if ($urandom_range(99, 0) < 2) begin
+        u_source.wait_idle();
+        wait_cycles(cfg_timeout + 200);
+      end
+      if ($urandom_range(99, 0) < 2) random_swap();
+    end
+    finish_run();
+    expect_activity(longint'(rounds) * longint'(checks) / 2, rounds / 4);
+  endtask
+
+  // ACCURACY
+  // Conditions spread from 1 to 100 over the channels; a tenth of the points
+  // are far from every state.
+  task automatic test_accuracy(input int nstates);
+    int unsigned words[12];
+    int shots, checks, rounds, misses;
+    int i, q;
+    logic [15:0] round;
+    logic [63:0] points[$];
+    logic [63:0] batch[$];
+    longint unsigned seed;
+    string path;
+    real cond;
+
+    shots = int'(plusarg_or("shots", 100000));
+    checks = 64;
+    rounds = (shots + checks - 1) / checks;
+    seed = 64'($urandom);
+    if (!$value$plusargs("dump=%s", path)) path = $sformatf("llr_dump_%s.txt", test_name);
+    reset_block();
+    round = 16'($urandom);
+    plan_map(checks, 0);
+    set_static(1 << 20, 16, round);
+    for (int k = 0; k < checks; k++) begin
+      cond = 1.0 + 99.0 * real'(k) / real'(checks - 1);
+      if (zqm_gen_channel(seed, check_channel[k], nstates, cond, words) != 0)
+        fail($sformatf("generator refused channel %0d", check_channel[k]));
+      load_params(check_channel[k], words);
+    end
+    swap_now();
+    restart_enable();
+
+    if (zqm_dump_open(path) != 0) fail($sformatf("cannot open %s", path));
+    dump_on = 1;
+    accuracy_on = 1;
+    zqm_accuracy_reset();
+    u_source.gap_percent = 0;
+    u_sink.set_mode(SinkAlways);
+    for (int r = 0; r < rounds; r++) begin
+      batch.delete();
+      for (int k = 0; k < checks; k++) begin
+        if ($urandom_range(9, 0) == 0 && zqm_gen_wide_point(check_channel[k], i, q) == 0)
+          batch.push_back(make_point(check_channel[k], round, 1'b0, i, q, 3));
+        else batch.push_back(shot_point(check_channel[k], round, 1'b0));
+      end
+      batch.shuffle();
+      foreach (batch[k]) points.push_back(batch[k]);
+      push_points(points);
+      round++;
+    end
+    finish_run();
+    accuracy_on = 0;
+    dump_on = 0;
+    zqm_dump_close();
+    misses = zqm_accuracy_summary();
+    if (misses != 0) fail($sformatf("%0d LLRs outside the error budget", misses));
+    expect_activity(longint'(rounds) * longint'(checks), rounds);
+  endtask
+
+  // BACKPRESSURE WITH EACH DEPTH
+  task automatic test_backpressure_depth();
+    int depths[3] = '{1, 4, 16};
+    logic [15:0] start;
+    foreach (depths[d]) begin
+      reset_block();
+      start = 16'($urandom);
+      bring_up($urandom_range(16, 6), 2, 2000, depths[d], start, 64'($urandom), 2, 0.0);
+      u_source.gap_percent = 0;
+      u_sink.max_on = 200;
+      u_sink.max_off = 2500;
+      u_sink.set_mode(SinkBursts);
+      send_rounds(start, 700, 25);
+      finish_run();
+      $display("depth %0d: %0d frames, %0d gap frames naming %0d rounds", depths[d], frame_tally,
+               gap_frame_tally, gap_round_tally);
+      expect_activity(700, 100);
+      if (gap_round_tally == 0) fail($sformatf("no round dropped with DEPTH %0d", depths[d]));
+    end
+  endtask
+
+  // FEW CHECKS AT ONE POINT PER CLOCK
+  task automatic test_few_checks();
+    int depths[2] = '{1, 16};
+    logic [15:0] start;
+    foreach (depths[d]) begin
+      for (int checks = 1; checks <= 3; checks++) begin
+        reset_block();
+        start = 16'($urandom);
+        bring_up(checks, 0, 1000, depths[d], start, 64'($urandom), 0, 0.0);
+        u_source.gap_percent = 0;
+        u_sink.set_mode(SinkAlways);
+        send_rounds(start, 1500);
+        finish_run();
+        expect_activity(1500 * checks, 1500);
+        if (gap_frame_tally != 0)
+          fail($sformatf("%0d gap frames with %0d checks and DEPTH %0d", gap_frame_tally, checks,
+                         depths[d]));
+      end
+    end
+  endtask
+
+  // LAGGING CHANNEL AND INTERLEAVED ROUNDS
+  // Apart from the first frame after a restart, no detector may be erased.
+  task automatic check_no_erasure(input int skip_first);
+    foreach (frames[f]) begin
+      if (f < skip_first || frames[f].kind == ZqFrameGap) continue;
+      foreach (frames[f].entries[e])
+        if (frames[f].entries[e][8])
+          fail($sformatf("frame %0d entry %0d erased", frames[f].round, e));
+    end
+  endtask
+
+  task automatic test_lagging_channel();
+    logic [15:0] start;
+    logic [63:0] points[$];
+    int lagging;
+    int rounds = 200;
+    int channels[$];
+    logic [31:0] value;
+
+    // one check 15 rounds behind the others
+    reset_block();
+    start = 16'($urandom);
+    bring_up(12, 0, 50000, 16, start, 64'($urandom), 2, 0.0);
+    u_source.gap_percent = 0;
+    u_sink.set_mode(SinkAlways);
+    lagging = $urandom_range(check_count - 1, 0);
+    for (int r = 0; r < rounds + 15; r++) begin
+      logic [63:0] batch[$];
+      if (r < rounds)
+        for (int i = 0; i < check_count; i++)
+          if (i != lagging) batch.push_back(shot_point(check_channel[i], start + 16'(r), 1'b0));
+      if (r >= 15) batch.push_back(shot_point(check_channel[lagging], start + 16'(r - 15), 1'b0));
+      batch.shuffle();
+      foreach (batch[k]) points.push_back(batch[k]);
+      push_points(points);
+    end
+    finish_run();
+    expect_activity(rounds * check_count, rounds);
+    if (gap_frame_tally != 0) fail("gap frame with a lagging channel");
+    reg_read(ZqRegCounterBase + 4 * ZqCntTimeout, value);
+    if (value != 0) fail($sformatf("%0d timeout erasures with a lagging channel", value));
+    check_no_erasure(1);
+
+    // sixteen rounds at a time, channel by channel
+    reset_block();
+    start = 16'($urandom);
+    bring_up(10, 0, 50000, 16, start, 64'($urandom), 2, 0.0);
+    u_source.gap_percent = 0;
+    u_sink.set_mode(SinkAlways);
+    for (int block = 0; block < 12; block++) begin
+      channels.delete();
+      for (int i = 0; i < check_count; i++) channels.push_back(check_channel[i]);
+      channels.shuffle();
+      foreach (channels[c])
+        for (int r = 0; r < 16; r++)
+          points.push_back(shot_point(channels[c], start + 16'(16 * block + r), 1'b0));
+      push_points(points);
+    end
+    finish_run();
+    expect_activity(12 * 16 * check_count, 12 * 16);
+    if (gap_frame_tally != 0) fail("gap frame with interleaved rounds");
+    reg_read(ZqRegCounterBase + 4 * ZqCntTimeout, value);
+    if (value != 0) fail($sformatf("%0d timeout erasures with interleaved rounds", value));
+    check_no_erasure(1);
+  endtask
+
+  // DISPATCH
+  task automatic run_test(input string name);
+    case (name)
+      "smoke": test_smoke();
+      "random": test_random();
+      "random_init": test_random();
+      "accuracy2": test_accuracy(2);
+      "accuracy3": test_accuracy(3);
+      "ties": test_ties();
+      "boxplus_erasure": test_boxplus_erasure();
+      "backpressure_depth": test_backpressure_depth();
+      "lagging_channel": test_lagging_channel();
+      "few_checks": test_few_checks();
+      "swap_after_run": test_swap_after_run();
+      "swap_race": test_swap_race();
+      "swap_mid_round": test_swap_mid_round();
+      "resync": test_resync();
+      "data_in_regular": test_data_in_regular();
+      "shadow_read_pending": test_shadow_read_pending();
+      "restart_prev": test_restart_prev();
+      "final_frames": test_final_frames();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "registers": test_registers();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
