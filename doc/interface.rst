@@ -440,8 +440,13 @@ AXI4-Lite with 32-bit data and 16-bit byte addresses. One transaction is
 served at a time; when a write (address and data both present) and a read
 are waiting in the same cycle, the write is served first. A write with
 ``w_strb`` other than ``4'b1111``, or to an address not listed, or to a
-read-only register, is refused with SLVERR and changes nothing. A read of an
-address not listed returns 0 with SLVERR. "Static" registers may only be
+read-only register, is refused with SLVERR and changes nothing. An address
+that is not a multiple of 4 is not listed. A read of an address not listed,
+and every refused read, returns 0 with SLVERR. Only refusals for the state of
+the block are counted in ``CNT_REFUSED``: a static write while not drained, a
+parameter-window access while a swap is pending, and a swap request while
+pending. A bad strobe, address or value is checked first and is not counted.
+Reserved bits are not stored and read as 0. "Static" registers may only be
 written while ``STATUS.DRAINED`` is 1; other writes to them are refused with
 SLVERR and counted in ``CNT_REFUSED``.
 
@@ -600,19 +605,21 @@ unit                          inputs                                      output
                               ``round_start_i``, ``restart_i``, epoch     (``zq_close_t``), ``close_mask_o`` (256-bit
                               state (``active_bank_i``,                   arrival mask by frame position);
                               ``swap_pending_i``, ``r_swap_i``)           ``base_o``, ``newest_valid_o``,
-                                                                          ``newest_round_o``, ``held_o``, counter
-                                                                          increments
+                                                                          ``newest_round_o``, ``held_o``, ``busy_o``,
+                                                                          ``bank_select_valid_o``,
+                                                                          ``bank_select_o``, counter increments
 ``zq_epoch``                  ``swap_req_i``, ``restart_i``,              ``active_bank_o``, ``swap_pending_o``,
                               ``newest_valid_i``, ``newest_round_i``,     ``r_swap_o``, ``swap_done_o``
-                              ``base_i``, ``old_bank_busy_i``
+                              ``base_i``, ``bank_select_valid_i``,
+                              ``bank_select_i``, ``bank_busy_i[1:0]``
 ``zq_param_bank``             datapath read (``rd_valid_i``,              ``rd_param_o`` (``zq_param_set_t``) two cycles
                               ``rd_bank_i``, ``rd_channel_i``); firmware  after the read; ``fw_rdata_o`` two cycles after
-                              port to the shadow bank (``fw_req_i``,      a firmware read
-                              ``fw_we_i``, ``fw_channel_i``,
+                              port to the shadow bank (``fw_req_i``,      a firmware read, held until the
+                              ``fw_we_i``, ``fw_channel_i``,              next firmware read
                               ``fw_state_i``, ``fw_wdata_i``)
 ``zq_lane``                   ``rec_valid_i``, ``rec_i``, parameter       ``res_valid_o``, ``res_o`` (``zq_result_t``)
                               read data                                   exactly ``ZqLaneLatency`` cycles later;
-                                                                          ``old_bank_busy_o``, ``busy_o``
+                                                                          ``bank_busy_o[1:0]``, ``busy_o``
 ``zq_feedback``               ``res_valid_i``, ``res_i``                  ``fb_o``, one register
 ``zq_detector_assembler``     ``res_valid_i``, ``res_i``,                 ``m_axis_det`` request, ``emit_round_o``,
                               ``close_valid_i``, ``close_i``,             ``busy_o``, counter increments
