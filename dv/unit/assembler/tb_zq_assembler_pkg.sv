@@ -88,6 +88,8 @@ package tb_zq_assembler_pkg;
     int resync_jump;   // directed resync behind a stalled decoder when nonzero
     int resync_old;
     int resync_fresh;
+    int exact_fit;     // directed exact fit when nonzero: 1 detector frame, 2 final frame
+    bit fit_gap;
   } phase_t;
 
   function automatic phase_t phase_default();
@@ -116,6 +118,8 @@ package tb_zq_assembler_pkg;
     p.resync_jump = 0;
     p.resync_old = 0;
     p.resync_fresh = 0;
+    p.exact_fit = 0;
+    p.fit_gap = 1'b0;
     return p;
   endfunction
 
@@ -466,6 +470,76 @@ package tb_zq_assembler_pkg;
       push_token(ZqCloseRound, slot_after(fresh_slot, i), fresh_first + i, fresh_first + i,
                  kinds[i] == 1, masks[i]);
     end
+    return r;
+  endfunction
+
+  // Directed exact fit behind a stalled decoder. Frames fill the output FIFO until its free
+  // beats are exactly those of the next frame, one more when a skipped range comes just
+  // before it. That frame must be taken at once. One more round is then handed over, which
+  // with depth 1 would drop the first had it been left waiting, and the decoder becomes ready.
+  localparam int unsigned OutBeats = ZqCfgIq.out_fifo_depth;
+
+  function automatic int frame_beats(int entries);
+    return (entries + 5) / 4;
+  endfunction
+
+  function automatic int generate_fit(phase_t ph);
+    int r, slot, target, fill, finals, detectors;
+    int beats_detector, beats_final;
+    int kinds[$];
+    logic [Positions-1:0] mask;
+    rec_ev.delete();
+    close_ev.delete();
+    gen_check[gen] = ph.check_count;
+    gen_data[gen] = ph.data_count;
+    ready_at = 0;
+    beats_detector = frame_beats(ph.check_count);
+    beats_final = frame_beats(ph.check_count + ph.data_count);
+    target = (ph.exact_fit == 2) ? beats_final : beats_detector;
+    fill = OutBeats - target - int'(ph.fit_gap);
+
+    // fillers: the fewest final frames that leave a whole number of detector frames
+    finals = 0;
+    while (finals * beats_final <= fill && (fill - finals * beats_final) % beats_detector != 0) begin
+      finals++;
+    end
+    if (finals * beats_final > fill) begin
+      $fatal(1, "exact fit: %0d beats cannot be filled with frames of %0d and %0d beats", fill,
+             beats_detector, beats_final);
+    end
+    detectors = (fill - finals * beats_final) / beats_detector;
+    repeat (finals) kinds.push_back(1);
+    repeat (detectors) kinds.push_back(0);
+    kinds.shuffle();
+
+    r = ph.start;
+    slot = 0;
+    foreach (kinds[i]) begin
+      mask = push_round(ph, r, slot, kinds[i]);
+      push_token(ZqCloseRound, slot, r, r, kinds[i] == 1, mask);
+      r++;
+      slot = slot_after(slot, 1);
+    end
+
+    // The skip token and the round follow each other, so the gap frame and the frame leave as
+    // one job.
+    if (ph.fit_gap) begin
+      for (int i = 0; i < 3; i++) round_kind[round_key(gen, r+i)] = 2;
+      mask = push_round(ph, r + 3, slot, ph.exact_fit - 1);
+      push_token(ZqCloseSkip, slot, r, r + 2, 1'b0, '0);
+      r += 3;
+    end else begin
+      mask = push_round(ph, r, slot, ph.exact_fit - 1);
+    end
+    push_token(ZqCloseRound, slot, r, r, ph.exact_fit == 2, mask);
+    r++;
+    slot = slot_after(slot, 1);
+
+    mask = push_round(ph, r, slot, 0);
+    push_token(ZqCloseRound, slot, r, r, 1'b0, mask);
+    r++;
+    push_idle(ZqLaneLatency + 8);
+    ready_at = close_ev.size();
     return r;
   endfunction
 

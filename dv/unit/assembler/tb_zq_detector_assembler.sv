@@ -291,10 +291,17 @@ module tb_zq_detector_assembler;
       restart(ph, end_round);
     end
     dropped_before = dut_dropped;
-    last_round = (ph.resync_jump != 0) ? generate_resync(ph) : generate_phase(ph);
+    if (ph.exact_fit != 0) begin
+      last_round = generate_fit(ph);
+      ph.rounds  = last_round - ph.start;
+    end else if (ph.resync_jump != 0) begin
+      last_round = generate_resync(ph);
+    end else begin
+      last_round = generate_phase(ph);
+    end
     tready_mode = ph.tready_mode;
-    tready_pct = ph.tready_pct;
-    did_reset = 1'b0;
+    tready_pct  = ph.tready_pct;
+    did_reset   = 1'b0;
     for (int t = 0; t < close_ev.size() + Lat; t++) begin
       if (ph.reset_after > 0 && t >= ph.reset_after && mid_frame) begin
         do_reset();
@@ -336,6 +343,10 @@ module tb_zq_detector_assembler;
            "%s: %0d rounds dropped with the output ready", name, dut_dropped - dropped_before));
     end
     phase_dropped = dut_dropped - dropped_before;
+    if (ph.exact_fit != 0 && phase_dropped != 0) begin
+      fail($sformatf(
+           "%s: %0d rounds dropped, the frame that fits was not taken", name, phase_dropped));
+    end
     $display("tb: %s, %0d rounds to %0d, %0d dropped, %0d frames, %0d gaps so far", name,
              ph.rounds, last_round & 16'hFFFF, phase_dropped, seen_frames, seen_gaps);
   endtask
@@ -585,6 +596,23 @@ module tb_zq_detector_assembler;
     ph.start = 100;
     ph.discard_pct = 10;
     run_phase("discards", ph, 1'b0, end_round);
+
+    // A frame that needs exactly the free beats of the output FIFO, a detector or a final
+    // frame, with or without a gap frame ahead of it.
+    for (int i = 0; i < 4; i++) begin
+      string name;
+      ph = phase_default();
+      ph.check_count = 26;
+      ph.data_count = 8;
+      ph.depth = 1;
+      ph.start = 50000 + 100 * i;
+      ph.exact_fit = 1 + i % 2;
+      ph.fit_gap = i >= 2;
+      ph.tready_mode = 3;
+      ph.no_drops = 1'b0;
+      name = {"exact fit, ", ph.exact_fit == 2 ? "final" : "detector", " frame"};
+      run_phase(ph.fit_gap ? {name, " after a gap"} : name, ph, 1'b0, end_round);
+    end
 
     wait_output_empty();
     compare_counters("end");

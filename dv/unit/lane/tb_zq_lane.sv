@@ -172,6 +172,7 @@ module tb_zq_lane;
 
   flight_t flights[int unsigned];
   logic [ZqParamW-1:0] fw_expect[int unsigned];
+  logic fw_expect_bank[int unsigned];
   zq_result_t last_res;
   logic last_res_valid = 1'b0;
   bit case_seen[NumCases];
@@ -182,6 +183,7 @@ module tb_zq_lane;
   int unsigned errors = 0;
   int unsigned results = 0, unclassified = 0, fw_reads = 0, param_checks = 0;
   int unsigned case_checks = 0, model_checks = 0, accuracy_checks = 0;
+  int unsigned fw_holds = 0, fw_holds_over_writes = 0, fw_holds_over_reads = 0;
   int unsigned kind_count[NumKinds];
   int unsigned llr_max = 0, llr_min = 0, llr_zero = 0, leaks = 0, three_states = 0;
 
@@ -196,6 +198,9 @@ module tb_zq_lane;
 
   // CHECKS, ON THE VALUES OF THE CYCLE THAT ENDS
   logic [Latency:0] sent_history = '0;
+  logic fw_held_valid = 1'b0;
+  logic fw_held_bank;
+  logic [ZqParamW-1:0] fw_held;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -216,13 +221,24 @@ module tb_zq_lane;
       fail($sformatf("bank_busy_o %b, expected %b", bank_busy, bank_busy_expect));
     end
 
-    // firmware read data, two cycles after the read
+    // firmware read data, two cycles after the read, then held until the next read
     if (fw_expect.exists(cycle - ParamLatency)) begin
       fw_reads++;
       if (fw_rdata !== fw_expect[cycle-ParamLatency]) begin
         fail($sformatf("fw_rdata_o %h, expected %h", fw_rdata, fw_expect[cycle-ParamLatency]));
       end
+      fw_held_valid = 1'b1;
+      fw_held = fw_expect[cycle-ParamLatency];
+      fw_held_bank = fw_expect_bank[cycle-ParamLatency];
       fw_expect.delete(cycle - ParamLatency);
+      fw_expect_bank.delete(cycle - ParamLatency);
+    end else if (fw_held_valid) begin
+      fw_holds++;
+      fw_holds_over_writes += (fw_req && fw_we);
+      fw_holds_over_reads += (param_rd_valid && param_rd_bank == fw_held_bank);
+      if (fw_rdata !== fw_held) begin
+        fail($sformatf("fw_rdata_o %h without a firmware read, held %h", fw_rdata, fw_held));
+      end
     end
 
     if (flights.exists(cycle - ParamLatency)) check_param(flights[cycle-ParamLatency]);
@@ -447,8 +463,18 @@ module tb_zq_lane;
       fw_channel = ZqChannelW'(op.channel);
       fw_state = 2'(op.state);
       fw_wdata = op.write ? op.data : ZqParamW'({$urandom, $urandom, $urandom, $urandom});
-      if (op.write) bank_word[!active_bank][op.channel][op.state] = op.data;
-      else fw_expect[cycle] = bank_word[!active_bank][op.channel][op.state];
+      if (op.write) begin
+        bank_word[!active_bank][op.channel][op.state] = op.data;
+      end else begin
+        fw_expect[cycle] = bank_word[!active_bank][op.channel][op.state];
+        fw_expect_bank[cycle] = !active_bank;
+      end
+    end else begin
+      // the qualifiers are don't-care without a request
+      fw_we = 1'($urandom);
+      fw_channel = ZqChannelW'($urandom);
+      fw_state = 2'($urandom);
+      fw_wdata = ZqParamW'({$urandom, $urandom, $urandom, $urandom});
     end
 
     rec_valid = ($urandom_range(99) < load);
@@ -564,6 +590,31 @@ module tb_zq_lane;
     swap(100);
   endtask
 
+  // Firmware reads and writes of the shadow bank mixed with idle cycles, while the datapath
+  // reads the active bank. A written channel is marked random, since its words no longer
+  // come from the generator.
+  task automatic firmware_mix(int unsigned cycles);
+    logic [1:0] active_only;
+    active_only = active_bank ? 2'b10 : 2'b01;
+    for (int unsigned n = 0; n < cycles; n++) begin
+      int unsigned channel = $urandom_range(Channels - 1);
+      int unsigned state = $urandom_range(ZqStates - 1);
+      unique case ($urandom_range(
+          3
+      ))
+        0: queue_read(channel, state);
+        1: begin
+          queue_write(channel, state, random_entry());
+          if (bank_source[!active_bank][channel] != SrcNone) begin
+            bank_source[!active_bank][channel] = SrcRandom;
+          end
+        end
+        default: ;
+      endcase
+      drive_cycle(70, active_only);
+    end
+  endtask
+
   // MAIN SEQUENCE
   int unsigned next_case = 0;
   int unsigned model_batches;
@@ -648,6 +699,12 @@ module tb_zq_lane;
       run_batch(n % 2 == 1 ? 70 : 100);
     end
 
+    // Firmware read data must hold across firmware writes, and across datapath reads of the
+    // bank it came from once that bank is read as in a pending swap and made active.
+    firmware_mix(400);
+    repeat (PendingCycles) drive_cycle(100, 2'b11);
+    swap(100);
+
     // every channel of the last batch, then drain
     active_only = active_bank ? 2'b10 : 2'b01;
     while (walked[active_bank] < Channels) drive_cycle(100, active_only);
@@ -663,6 +720,11 @@ module tb_zq_lane;
     $display("lane: %0d checked against the model, %0d against the vectors", model_checks,
              case_checks);
     $display("lane: %0d parameter reads and %0d firmware reads checked", param_checks, fw_reads);
+    $display("lane: firmware read data held %0d cycles, %0d over writes, %0d over datapath reads",
+             fw_holds, fw_holds_over_writes, fw_holds_over_reads);
+    if (fw_holds_over_writes == 0 || fw_holds_over_reads == 0) begin
+      fail("firmware read data never held over a write or a datapath read of its bank");
+    end
     $display("lane: LLR +127 %0d, -127 %0d, 0 %0d, leak %0d, three states %0d", llr_max, llr_min,
              llr_zero, leaks, three_states);
     for (int k = 0; k < NumKinds; k++) begin
