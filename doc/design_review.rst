@@ -1,0 +1,145 @@
+Design review
+=============
+
+The plan was reviewed before design work by readers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second reading of the plan added further cases.
+Each row below gives the failing case, its severity, the fix now in the
+specification (or the reason for none) and the test that covers it. Top-level
+tests are named by their ``+test=`` name, unit tests by their testbench.
+
+Faults found in the plan
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 34 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - One channel of round r lags while rounds r+1 to r+15 complete. With 16
+       slots and a drop test at the emit pointer plus DEPTH, the round opened
+       next is dropped or overwrites slot r during its read. Sixteen rounds
+       interleaved channel by channel do the same.
+     - high
+     - Round slots indexed by round modulo 128 with a stored tag. DEPTH counts
+       only rounds that have been handed over and whose records have all
+       reached their slots.
+     - ``lagging_channel``; slot-tag assertion in the assembler
+   * - DEPTH 4 with a bursty decoder. A drop, an accepted round and a second
+       drop cannot be kept in one dropped range, so a round is swallowed or
+       half dropped and the emitter hangs.
+     - high
+     - Head drop. The oldest waiting round is dropped whole, so dropped rounds
+       are contiguous behind the last frame and one range suffices.
+     - ``backpressure_depth``; ``tb_zq_detector_assembler``
+   * - A swap requested after the last round of a run waits for a window base
+       that never moves, so the next run uses the old set and every later
+       shadow write is refused.
+     - high
+     - The swap completes when the base reaches ``R_swap`` and no old-bank
+       record is in flight, at once when no round has opened, and on restart.
+     - ``swap_after_run``; ``tb_zq_shot_tagger``
+   * - ADC build. A silent feedline or a 15-round jump puts up to 480 timeout
+       erasures into the lanes at once, a lane FIFO overflows and a round
+       never completes.
+     - high
+     - Timeout erasures are no longer records. Each closed round is handed to
+       the assembler with its arrival mask, and missing positions become
+       erasures when the frame is read, so nothing enters the lanes.
+     - ``lagging_channel``, ``random`` (IQ build); the ADC build is not built
+   * - D 4, B 60. Window A ends at lane 0 of a word and window B starts at lane
+       2 or 3, so one split lane puts a gap sample into a window.
+     - medium
+     - Per-word close lane, start lane and lane-valid mask in the ingress.
+     - not built yet (ADC build)
+   * - ADC build. Feedline 0 takes the old bank for round 40, and a swap
+       request before the tagger opens round 40 sets ``R_swap`` to 40, so
+       feedline 1's trigger for round 40 takes the new bank.
+     - medium
+     - ``R_swap`` is taken at the entry points from the newest round opened,
+       counting an entry of the request cycle, and the bank is a function of
+       the round alone.
+     - ``swap_race``; ``tb_zq_shot_tagger``
+   * - With one or two checks per round, a header beat plus a payload beat per
+       frame leaves more slowly than one record per clock arrives, so rounds
+       are dropped with the decoder ready.
+     - medium
+     - The first beat carries the header and two entries, so a frame of N
+       entries takes ``ceil((N + 2) / 4)`` beats, never more than N.
+     - ``few_checks``
+   * - The histogram channel can receive one record per clock, but a
+       single-port read-modify-write updates only every second cycle.
+     - medium
+     - 1R1W histogram RAM with forwarding.
+     - not built yet (calibration statistics)
+   * - DEPTH 16 allowed 17 rounds in 16 slots, so a record wrote the slot being
+       emitted.
+     - medium
+     - Covered by the first row. A slot is released only after its last read.
+     - slot-tag assertion, run in every test
+
+Cases from the second reading
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 34 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - After a link outage the source resumes 40 rounds past the window base.
+       Every entry is out of range, only an opened round moves the base, so no
+       frame ever leaves, and a swap requested meanwhile never completes.
+     - high
+     - Two consecutive out-of-range entries with equal or neighbouring rounds
+       resynchronise the tagger: held rounds are abandoned, the range up to the
+       new round is reported in a gap frame and the window restarts behind it.
+       Only in-range entries move the newest-opened round used for ``R_swap``.
+     - ``resync``; ``tb_zq_shot_tagger``
+   * - 8 checks, DEPTH 1, decoder always ready. A round closes at the tagger
+       16 cycles before its records reach the assembler, so counting closed
+       rounds as waiting drops every round.
+     - high
+     - A handed-over round waits only after a delay equal to the lane latency,
+       when all its records are in its slot. DEPTH counts waiting rounds only.
+     - ``few_checks`` at DEPTH 1
+   * - A data qubit measured in a regular round counts toward the frame, so the
+       frame leaves before the last check arrives, with a stale entry.
+     - high
+     - A data channel in a regular round has status EXTRA: classified and on
+       the feedback port, but not in the frame and not counted.
+     - ``data_in_regular``; ``tb_zq_shot_tagger``
+   * - A shadow-window read during a pending swap takes the single port of a
+       bank that the datapath is reading.
+     - medium
+     - Reads and writes of the parameter window are refused with SLVERR while
+       a swap is pending, and counted.
+     - ``shadow_read_pending``; ``tb_zq_regfile``
+   * - Erasure records without an IQ point would enter the calibration
+       moments with I and Q of 0.
+     - medium
+     - Only classified records with a prepared label update the statistics.
+       Timeout erasures are not records.
+     - rule in the specification; statistics not built yet
+   * - The first round of a run combines its LLRs with the last round of the
+       previous run.
+     - medium
+     - Reset, restart, a gap frame and every final frame erase every stored
+       previous-round value, so the next detectors are erasures.
+     - ``restart_prev``; ``tb_zq_detector_assembler``
+
+Changes made during design
+--------------------------
+
+* The plan injected timeout erasures as records, which needed idle cycles on
+  the input stream and bounded queues. Handing the arrival mask over with each
+  closed round removes the injection and its bubbles, and the input accepts a
+  point on every clock while enabled.
+* The round buffer has 128 slots. The tagger holds at most 32 rounds, up to
+  ``ZqLaneLatency + 1`` closed rounds can be on their way to the assembler,
+  and up to ``DEPTH + 1`` wait for the decoder, so 64 slots could collide.

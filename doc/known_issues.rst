@@ -1,0 +1,78 @@
+Known issues
+============
+
+This list holds every failing test, missed target and feature not yet built,
+and the weaknesses we know of, each with its reason. Work lands with these
+open; a release closes them.
+
+Features not built
+------------------
+
+* The ADC build (sample ingress, NCO and mixer bank, decimating integrator and
+  kernel filter, four lanes and their merge) is not built. Its configuration
+  values are defined in the package, and the trace generator of the C model
+  already produces raw samples for it.
+* Calibration statistics (moments, histogram, capture buffer) are not built.
+  The specification gives the rule for which records they take.
+* ``make coverage``, ``make equiv`` and ``make pnr`` exist as scripts but have
+  not been run on the block, and CI does not run them. No SymbiYosys proof of
+  the round buffer or the swap has been written yet. The properties are
+  written as concurrent assertions in the RTL and run in every simulation.
+
+Missed targets
+--------------
+
+* Setup timing at 600 MHz on the ASAP7 slow corner. ``make synth`` meets the
+  clock by 36 ps on its layout estimate, but its ideal-clock timing with
+  fan-out wire loads misses by 121.8 ps, in the square partial products of
+  ``zq_likelihood`` (high fan-out of the ``y`` registers). Two RTL attempts
+  were made and measured on the lane alone (duplicating the ``y`` and ``d2``
+  registers per product, and splitting the 14x15 cross product): neither
+  improved the lane's worst slack of -66 ps, because synthesis spends any
+  margin on smaller cells. Routing (``make pnr``) has not been run to settle
+  which estimate holds.
+
+Failing tests
+-------------
+
+None at present.
+
+Mutants
+-------
+
+* m019 and m025 (reset values of two assembler registers that are reloaded
+  before use) are the two waivers, each with its reason in the table.
+* m028 changes the reset value of the channel map's read register, which is
+  reloaded every cycle before the register file can commit a map write. It
+  survives the register-file test. Until it is proved equivalent, the
+  register file's share of the mutants is not in the CI run.
+
+Weaknesses
+----------
+
+* The tagger checks only the oldest open round against its timer each cycle,
+  so rounds opened together close on consecutive cycles. This stays inside
+  the specified interval of ``TIMEOUT`` to ``TIMEOUT + 24`` cycles.
+* Inside that interval the reference model follows the design's outcome, so a
+  fault that closes a round early but still inside the interval would not be
+  seen.
+* A swap completes only when no old-bank record is choosing or reading its
+  bank. A stream of LATE records for rounds below ``R_swap`` on every cycle
+  would hold it pending.
+* Reuse of a skipped range's slots relies on records reaching the assembler in
+  order at a fixed latency, which holds for the single lane of the IQ build.
+  The four lanes of the ADC build need another look, and so does the single
+  port of the parameter banks, which four lanes cannot share.
+* A classified record whose channel's parameters were never written gives an
+  unknown LLR in simulation. Firmware must load the bank before enabling.
+* The DEPTH drop rule is checked by the testbench only as "no drop while the
+  decoder is ready" in directed tests; the model follows the gap frames and
+  does not predict drops.
+* The random top-level test never clears counters in mid-traffic and never
+  requests a second swap while one is pending (a directed test does).
+* The testbench checks only that the timestamp offset from acceptance is
+  constant, because the specification does not fix it.
+* A counter read in the same cycle as an increment is not truly tested at the
+  unit level.
+* The two RAM wrappers each carry their own copy of the macro selection
+  function.
