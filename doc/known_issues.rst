@@ -22,15 +22,17 @@ Features not built
 Missed targets
 --------------
 
-* Setup timing at 600 MHz on the ASAP7 slow corner. ``make synth`` meets the
-  clock by 36 ps on its layout estimate, but its ideal-clock timing with
-  fan-out wire loads misses by 121.8 ps, in the square partial products of
-  ``zq_likelihood`` (high fan-out of the ``y`` registers). Two RTL attempts
-  were made and measured on the lane alone (duplicating the ``y`` and ``d2``
-  registers per product, and splitting the 14x15 cross product): neither
-  improved the lane's worst slack of -66 ps, because synthesis spends any
-  margin on smaller cells. Routing (``make pnr``) has not been run to settle
-  which estimate holds.
+* Setup timing at 600 MHz on the ASAP7 slow corner after synthesis.
+  ``make synth`` meets the clock by 36 ps on its layout estimate, but its
+  ideal-clock timing with fan-out wire loads misses by 153.8 ps, in the square
+  partial products of ``zq_likelihood`` (high fan-out of the ``y``
+  registers). Two RTL attempts were made and measured on the lane alone
+  (duplicating the ``y`` and ``d2`` registers per product, and splitting the
+  14x15 cross product), and neither improved the lane's worst slack of -66 ps,
+  because synthesis spends any margin on smaller cells. One trial of
+  ``make pnr`` met setup timing after placement, clock tree and global route
+  (worst slack +152 ps at the slow corner), but its detailed routing stopped
+  with unrouted nets, so no routed figure, hold check or fast corner exists.
 
 Failing tests
 -------------
@@ -43,9 +45,12 @@ Mutants
 * m019 and m025 (reset values of two assembler registers that are reloaded
   before use) are the two waivers, each with its reason in the table.
 * m028 changes the reset value of the channel map's read register, which is
-  reloaded every cycle before the register file can commit a map write. It
-  survives the register-file test. Until it is proved equivalent, the
-  register file's share of the mutants is not in the CI run.
+  reloaded every cycle before the register file can commit a map write, so no
+  test can see it. eqy cannot prove it, because the proof needs the register
+  file's state machine and the reset state, which eqy's partitions drop, and a
+  SymbiYosys miter reached only a bounded check of 4 cycles from reset. With
+  both waivers taken, the register file's share of the mutants (4 of its 5
+  killed) is not in the CI run, although its unit test passes.
 
 Weaknesses
 ----------

@@ -66,7 +66,9 @@ mutants. The tools behind each step, and their versions, are listed in
 | the same LLRs checked independently with SciPy | at most 1 LSB | worst 0.56 LSB, no miss | `make test` |
 | hard decision against LLR sign | always agrees | agrees on every record | `make test` |
 | unit and top-level tests | all pass | 30 passed, 0 failed | `make test` |
-| mutants of units whose tests pass | every one killed, at most two waived | 23 killed, 2 waived of 25 | `make mutants` |
+| mutants of the wrappers, lane, tagger and assembler | every one killed, at most two waived | 23 killed, 2 waived of 25 | `make mutants` |
+| mutants of the register file | every one killed | 4 killed, 1 survivor of 5 (not in CI, see known issues) | `make mutants MUTANTS_UNITS=...` |
 | setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +36 ps | `make synth` |
-| setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | -121.8 ps (missed, see known issues) | `make synth` |
-| cells, registers, area | none set | 128,420 cells, 31,486 registers, 47,224 um2 | `make synth` |
+| setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | -153.8 ps (missed, see known issues) | `make synth` |
+| setup slack at 600 MHz, slow corner, after placement, clock tree and global route | no negative slack | +152 ps (detailed routing did not complete) | `make pnr` |
+| cells, registers, area | none set | 128,818 cells, 31,523 registers, 47,242 um2 | `make synth` |
