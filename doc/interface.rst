@@ -148,8 +148,9 @@ keeps up to 32 held rounds, of which at most 16 are open.
 * A round **closes** when every channel of its expected set has arrived
   (completion), when its timer expires (timeout), or when it is forced out of
   the open window (force-close). Channels of the expected set that have not
-  arrived when the round closes become timeout erasures in its frame and are
-  counted in ``CNT_TIMEOUT`` (one per channel).
+  arrived when the round closes become timeout erasures in its frame. They are
+  counted in ``CNT_TIMEOUT`` (one per channel) when the round is handed over,
+  so a round abandoned by a resynchronisation counts none.
 * A round's timer expires no earlier than ``TIMEOUT`` cycles and no later than
   ``TIMEOUT + 24`` cycles after its opening time. An entry for that round
   accepted inside this interval may find it open or closed; the record, the

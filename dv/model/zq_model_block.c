@@ -677,10 +677,21 @@ static void resync(uint64_t t, uint16_t last)
     int maybe = h_pos_count(t);
     uint16_t first_skip = maybe < m.held_count ? m.held[maybe]->number : m.next_open;
 
+    /* timeout erasures count at handover, so abandoned rounds never count them */
+    for (int k = maybe; k < m.held_count; k++) {
+        round_rec_t *rd = m.held[k];
+        if (rd->state == ROUND_CLOSED) {
+            m.cnt_lo[ZQM_CNT_TIMEOUT] -= rd->count - rd->arrived_count;
+            m.cnt_hi[ZQM_CNT_TIMEOUT] -= rd->count - rd->arrived_count;
+        }
+    }
+
     /* closed rounds that may have been handed over stay, flagged */
     for (int k = 0; k < maybe; k++) {
         round_rec_t *rd = m.held[k];
-        if (rd->state == ROUND_OPEN) {
+        if (rd->state == ROUND_CLOSED)
+            m.cnt_lo[ZQM_CNT_TIMEOUT] -= rd->count - rd->arrived_count;
+        else {
             /* timer may or may not have fired: timeout count uncertain */
             long long missing = expected_size(rd->kind == KIND_UNSET ? KIND_REGULAR : rd->kind) -
                                 rd->arrived_count;
