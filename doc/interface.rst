@@ -180,7 +180,8 @@ its status. ``d`` is ``diff(round, h)`` at the entry.
 between them) with rounds ``y1`` and ``y2`` where ``diff(y2, y1)`` is 0 or 1
 make the tagger resynchronise. Every held round is abandoned, the range of
 rounds from ``h`` to ``y2`` is reported to the assembler as skipped, and the
-window restarts empty with ``h = y2 + 1``. Both entries keep the status
+window restarts empty with ``h = y2 + 1``. Round ``y2`` then counts as the
+newest round opened, so a swap requested next takes ``R_swap = y2 + 1``. Both entries keep the status
 OUT_OF_RANGE. The skipped range leaves the block inside a gap frame and is
 counted in ``CNT_SKIPPED_ROUNDS``; each resynchronisation is counted in
 ``CNT_RESYNC``. This recovers from a link outage of 32 or more rounds, which

@@ -718,6 +718,8 @@ static void resync(uint64_t t, uint16_t last)
 
     m.held_count = 0;
     m.next_open = (uint16_t)(last + 1);
+    m.newest = last;
+    m.newest_valid = 1;
     m.last_hand_hi = t;
     m.oor_armed = 0;
 }

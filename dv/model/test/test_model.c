@@ -555,6 +555,7 @@ static void test_random(unsigned long long seed)
     unsigned long long t = 1000;
     int round = 65500, errors = 0, points = 0, normal = 0, swaps = 0;
     int newest = 0, newest_valid = 0;
+    int oor_round = 0, oor_valid = 0;
     for (int step = 0; step < 3000; step++) {
         int kind = rnd(100);
         int ch, r = round, final_bit = round % 5 == 0;
@@ -577,6 +578,8 @@ static void test_random(unsigned long long seed)
             errors += p.errors;
             points++;
             normal += p.status == 0;
+            oor_valid = p.status == 3;
+            oor_round = far & 0xffff;
             t += 1;
             ch = checks[1];
             r = far + rnd(2);
@@ -606,6 +609,20 @@ static void test_random(unsigned long long seed)
             (!newest_valid || (short)(unsigned short)(r - newest) > 0)) {
             newest = r & 0xffff;
             newest_valid = 1;
+        }
+        /* a resynchronisation makes its second entry's round the newest */
+        if (p.status == 3) {
+            unsigned short step = (unsigned short)(r - oor_round);
+            if (oor_valid && step <= 1) {
+                newest = r & 0xffff;
+                newest_valid = 1;
+                oor_valid = 0;
+            } else {
+                oor_round = r & 0xffff;
+                oor_valid = 1;
+            }
+        } else if (p.status != 4) {
+            oor_valid = 0;
         }
         t += 1 + rnd(2);
         zqm_cycle(t + 24);
