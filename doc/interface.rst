@@ -156,7 +156,10 @@ keeps up to 32 held rounds, of which at most 16 are open.
   accepted inside this interval may find it open or closed; the record, the
   frame and the counters then agree with whichever it found.
 * Closed rounds are **handed over** to the assembler in round order, at most
-  one per cycle, once every older held round has been handed over.
+  one per cycle, once every older held round has been handed over. The window
+  base advances only with the handovers, so an entry that follows a
+  force-close within a few cycles may still be measured against the old base
+  and be OUT_OF_RANGE.
 
 Each entry is checked in this order, and the first rule that applies gives
 its status. ``d`` is ``diff(round, h)`` at the entry.
@@ -342,8 +345,10 @@ not open or join a round (LATE, OUT_OF_RANGE) follow the same rule.
 
 The swap completes, and the old bank becomes the shadow bank, when
 ``diff(h, R_swap) >= 0`` and no old-bank record is still waiting for its
-parameter read. It completes at once when no round has been opened since the
-last reset or restart, and ``CTRL.RESTART`` completes a pending swap. While a
+parameter read. When no round has been opened since the last reset or
+restart, ``R_swap`` is ``h`` and the swap completes as soon as no old-bank
+record is waiting, which is at once unless LATE records are passing.
+``CTRL.RESTART`` completes a pending swap. While a
 swap is pending, reads and writes of the parameter window and a second swap
 request are refused with SLVERR, change nothing, and are counted in
 ``CNT_REFUSED``. Both banks can be read by the datapath then, and each bank is
@@ -537,7 +542,8 @@ not hold it off.
 ``CTRL.RESTART`` is accepted only while ``STATUS.DRAINED`` is 1 (otherwise
 SLVERR). It sets the window base and the next round to emit to
 ``ROUND_START``, clears the shot tag, erases every stored ``prev``, clears the
-newest-opened round and completes a pending swap. A write of 1 to both
+newest-opened round and any pending out-of-range entry of a
+resynchronisation, and completes a pending swap. A write of 1 to both
 ``ENABLE`` and ``RESTART`` restarts first, then enables.
 
 Requests that meet
