@@ -62,8 +62,9 @@ Weaknesses
   fault that closes a round early but still inside the interval would not be
   seen.
 * A swap completes only when no old-bank record is choosing or reading its
-  bank. A stream of LATE records for rounds below ``R_swap`` on every cycle
-  would hold it pending.
+  bank. LATE records for rounds below ``R_swap`` arriving every second cycle
+  or faster hold it pending for as long as they come, also when no round has
+  been opened (seen in a directed unit simulation).
 * Reuse of a skipped range's slots relies on records reaching the assembler in
   order at a fixed latency, which holds for the single lane of the IQ build.
   The four lanes of the ADC build need another look, and so does the single
