@@ -382,10 +382,18 @@ before the next frame, or as soon as the output has room when no frame is
 ready. Counters: ``CNT_FRAMES``, ``CNT_GAP_FRAMES``, ``CNT_DROPPED_ROUNDS``.
 
 A record that reaches the assembler for a round that has already been emitted,
-dropped or skipped is discarded and counted in ``CNT_DISCARDED``. The queue of
-waiting rounds and skipped ranges holds 32 entries. When repeated
-resynchronisations fill it behind a stalled decoder, the oldest waiting round
-is dropped as under the DEPTH rule.
+dropped or skipped is discarded and counted in ``CNT_DISCARDED``. Such a round
+is behind both the next round to emit and the end of the newest handover. A
+record of a round that has not been handed over is never discarded, however
+far the round number has jumped. Records of abandoned rounds are written and
+then hidden, as above, and are not counted. The queue of waiting rounds and
+skipped ranges holds 32 entries. When repeated resynchronisations fill 31 of
+them behind a stalled decoder, the oldest waiting round is dropped as under
+the DEPTH rule.
+
+A gap frame names its range by its first and last round, so a range of
+2^15 rounds or more cannot be read with serial arithmetic. Only several long
+resynchronisations behind a stalled decoder make one.
 
 The rule means that with ``m_axis_det`` ready every cycle, no round is dropped
 at one point per clock for any ``CHECK_COUNT`` from 1 to 256. A burst of

@@ -55,6 +55,10 @@ Mutants
 Weaknesses
 ----------
 
+* A gap frame that merges the skipped ranges of several long
+  resynchronisations behind a stalled decoder can span 2^15 rounds or more,
+  which its first and last round cannot express. The design's own assertion
+  reports it, and no fix is in place.
 * The tagger checks only the oldest open round against its timer each cycle,
   so rounds opened together close on consecutive cycles. This stays inside
   the specified interval of ``TIMEOUT`` to ``TIMEOUT + 24`` cycles.

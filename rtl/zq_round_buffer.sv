@@ -98,12 +98,34 @@ module zq_round_buffer #(
   end
 
   // DISCARD AND WRITE
+  // A record is stale when its round is behind the next round to emit and also behind the
+  // end of the newest handover. The second test keeps the records of a new round after a long
+  // resynchronisation, which can look far behind while a waiting round holds next_emit_i back.
+  logic handed_valid_q;
+  zq_round_t handed_end_q;
   logic stale;
   logic write;
   logic [LaneW-1:0] write_lane;
   logic [DataW-1:0] write_mask;
 
-  assign stale = round_diff(record_round_q, next_emit_i) < 0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handed_valid_q <= 1'b0;
+      handed_end_q   <= '0;
+    end else if (restart_i) begin
+      handed_valid_q <= 1'b0;
+    end else if (close_valid_i) begin
+      handed_valid_q <= 1'b1;
+      handed_end_q <= ((close_i.kind == ZqCloseSkip) ? close_i.last : close_i.round) +
+          zq_round_t'(1);
+    end
+  end
+
+  assign stale = round_diff(
+      record_round_q, next_emit_i
+  ) < 0 && !(handed_valid_q && round_diff(
+      record_round_q, handed_end_q
+  ) >= 0);
   assign write = record_valid_q && !stale;
   assign discard_o = record_valid_q && stale;
   assign busy_o = record_valid_q;
@@ -207,11 +229,13 @@ module zq_round_buffer #(
   assign reported_valid = reported_valid_q || token_valid_q;
   assign reported_end = token_valid_q ? token_end : reported_end_q;
 
-  // Read out or dropped, or abandoned by a resync before the round was handed over.
+  // Read out or dropped, or abandoned by a resync before the round was handed over. Rounds
+  // still pending lie from next_emit_i up to the newest handover in queue order, which an
+  // unsigned distance follows across resynchronisations longer than half the round range.
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      finished[s] = masked_q[s] && round_diff(tag_q[s], next_emit_i) < 0 &&
-          !(read_busy_i && tag_q[s] == read_round_i);
+      finished[s] = masked_q[s] && !(reported_valid && zq_round_t'(tag_q[s] - next_emit_i) <
+          zq_round_t'(reported_end - next_emit_i)) && !(read_busy_i && tag_q[s] == read_round_i);
       released[s] = !masked_q[s] && token_skip && round_diff(tag_q[s], token_round_q) >= 0 &&
           round_diff(token_last_q, tag_q[s]) >= 0;
     end
