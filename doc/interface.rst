@@ -382,11 +382,13 @@ before the next frame, or as soon as the output has room when no frame is
 ready. Counters: ``CNT_FRAMES``, ``CNT_GAP_FRAMES``, ``CNT_DROPPED_ROUNDS``.
 
 A record that reaches the assembler for a round that has already been emitted,
-dropped or skipped is discarded and counted in ``CNT_DISCARDED``. Such a round
-is behind both the next round to emit and the end of the newest handover. A
-record of a round that has not been handed over is never discarded, however
-far the round number has jumped. Records of abandoned rounds are written and
-then hidden, as above, and are not counted. The queue of waiting rounds and
+dropped or skipped is discarded and counted in ``CNT_DISCARDED``. The rounds
+that are kept run, in queue order, from the next round to emit to the end of
+the newest handover and 64 rounds beyond it, which covers every round the
+tagger can still hold. The distance is taken as an unsigned 16-bit difference,
+so a record of a round that has not been emitted is kept however far a
+resynchronisation has moved the round number. Records of abandoned rounds are
+written and then hidden, as above, and are not counted. The queue of waiting rounds and
 skipped ranges holds 32 entries. When repeated resynchronisations fill 31 of
 them behind a stalled decoder, the oldest waiting round is dropped as under
 the DEPTH rule.

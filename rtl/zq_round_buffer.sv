@@ -98,11 +98,16 @@ module zq_round_buffer #(
   end
 
   // DISCARD AND WRITE
-  // A record is stale when its round is behind the next round to emit and also behind the
-  // end of the newest handover. The second test keeps the records of a new round after a long
-  // resynchronisation, which can look far behind while a waiting round holds next_emit_i back.
+  // Rounds from next_emit_i to the end of the newest handover are pending, in queue order, and
+  // the held rounds of the tagger follow them. A record is stale when its round lies outside
+  // that reach. The distances are unsigned, so the reach follows the queue across a
+  // resynchronisation that jumps more than half the round range.
+  localparam int unsigned FutureReach = 2 * Cfg.held_rounds;
+
   logic handed_valid_q;
   zq_round_t handed_end_q;
+  zq_round_t handed_end;
+  logic [ZqRoundW:0] reach;
   logic stale;
   logic write;
   logic [LaneW-1:0] write_lane;
@@ -121,11 +126,9 @@ module zq_round_buffer #(
     end
   end
 
-  assign stale = round_diff(
-      record_round_q, next_emit_i
-  ) < 0 && !(handed_valid_q && round_diff(
-      record_round_q, handed_end_q
-  ) >= 0);
+  assign handed_end = handed_valid_q ? handed_end_q : next_emit_i;
+  assign reach = {1'b0, zq_round_t'(handed_end - next_emit_i)} + (ZqRoundW + 1)'(FutureReach);
+  assign stale = {1'b0, zq_round_t'(record_round_q - next_emit_i)} > reach;
   assign write = record_valid_q && !stale;
   assign discard_o = record_valid_q && stale;
   assign busy_o = record_valid_q;

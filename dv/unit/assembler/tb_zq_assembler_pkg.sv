@@ -88,6 +88,7 @@ package tb_zq_assembler_pkg;
     int resync_jump;   // directed resync behind a stalled decoder when nonzero
     int resync_old;
     int resync_fresh;
+    int far_jump;      // directed resync of nearly 2^15 rounds, handed over in full, when nonzero
     int exact_fit;     // directed exact fit when nonzero: 1 detector frame, 2 final frame
     bit fit_gap;
   } phase_t;
@@ -118,6 +119,7 @@ package tb_zq_assembler_pkg;
     p.resync_jump = 0;
     p.resync_old = 0;
     p.resync_fresh = 0;
+    p.far_jump = 0;
     p.exact_fit = 0;
     p.fit_gap = 1'b0;
     return p;
@@ -470,6 +472,45 @@ package tb_zq_assembler_pkg;
       push_token(ZqCloseRound, slot_after(fresh_slot, i), fresh_first + i, fresh_first + i,
                  kinds[i] == 1, masks[i]);
     end
+    return r;
+  endfunction
+
+  // Directed resync far ahead behind a stalled decoder. The old rounds and a skip token for
+  // far_jump rounds are handed over, then a final round in the slot the range would have
+  // taken, all before the decoder becomes ready. While an old round holds the next round to
+  // emit back, the final round is behind it by serial arithmetic but still ahead of the newest
+  // handover, so its records must be kept. Send every position so that a frame read from the
+  // previous contents of the slot cannot match by chance.
+  function automatic int generate_far_resync(phase_t ph);
+    int r, slot;
+    logic [Positions-1:0] mask;
+    rec_ev.delete();
+    close_ev.delete();
+    gen_check[gen] = ph.check_count;
+    gen_data[gen] = ph.data_count;
+    r = ph.start;
+    slot = 0;
+    for (int i = 0; i < ph.resync_old; i++) begin
+      mask = push_round(ph, r, slot, 0);
+      push_token(ZqCloseRound, slot, r, r, 1'b0, mask);
+      r++;
+      slot = slot_after(slot, 1);
+    end
+
+    for (int i = 0; i < ph.far_jump; i++) round_kind[round_key(gen, r+i)] = 2;
+    push_token(ZqCloseSkip, slot, r, r + ph.far_jump - 1, 1'b0, '0);
+    r += ph.far_jump;
+
+    mask = push_round(ph, r, slot, 1);
+    if ($countones(mask) != ph.check_count + ph.data_count) begin
+      $fatal(1, "far resync: the final round must arrive in full, set miss_pct to 0");
+    end
+
+    // Records trail the handover by the lane latency, as from the tagger.
+    push_token(ZqCloseRound, slot, r, r, 1'b1, mask);
+    r++;
+    push_idle(ZqLaneLatency + 8);
+    ready_at = close_ev.size();
     return r;
   endfunction
 

@@ -274,6 +274,8 @@ module tb_zq_detector_assembler;
     if (emit_round_o != zq_round_t'(ph.start)) fail("next round to emit not set by restart");
   endtask
 
+  zq_round_t emit_at_ready;  // next round to emit when the decoder becomes ready
+
   // Plays one phase; returns the round after its last group.
   task automatic run_phase(string name, phase_t ph, bit first_after_reset, ref int end_round);
     int last_round;
@@ -296,6 +298,8 @@ module tb_zq_detector_assembler;
       ph.rounds  = last_round - ph.start;
     end else if (ph.resync_jump != 0) begin
       last_round = generate_resync(ph);
+    end else if (ph.far_jump != 0) begin
+      last_round = generate_far_resync(ph);
     end else begin
       last_round = generate_phase(ph);
     end
@@ -309,7 +313,10 @@ module tb_zq_detector_assembler;
         break;
       end
       @(negedge clk_i);
-      if (ready_at != 0 && t == ready_at) tready_mode = 0;
+      if (ready_at != 0 && t == ready_at) begin
+        tready_mode   = 0;
+        emit_at_ready = emit_round_o;
+      end
       close_valid_i = t < close_ev.size() && close_ev[t].valid;
       close_i = t < close_ev.size() ? close_ev[t].token : zq_close_t'({$urandom, $urandom});
       close_mask_i = t < close_ev.size() ? close_ev[t].mask : '1;
@@ -612,6 +619,38 @@ module tb_zq_detector_assembler;
       ph.no_drops = 1'b0;
       name = {"exact fit, ", ph.exact_fit == 2 ? "final" : "detector", " frame"};
       run_phase(ph.fit_gap ? {name, " after a gap"} : name, ph, 1'b0, end_round);
+    end
+
+    // A resync of 2^15 - 1 rounds behind three stalled rounds, the final round after it
+    // handed over before the decoder resumes. A phase of final rounds fills its slot first.
+    ph = phase_default();
+    ph.check_count = 250;
+    ph.data_count = 6;
+    ph.final_pct = 100;
+    ph.miss_pct = 0;
+    ph.rounds = 4;
+    run_phase("far resync, slots filled", ph, 1'b0, end_round);
+
+    begin
+      int frames_before, gaps_before, far_round;
+      ph.resync_old = 3;
+      ph.far_jump = 32767;
+      ph.rounds = ph.resync_old + 1;
+      ph.tready_mode = 3;
+      far_round = ph.resync_old + ph.far_jump;
+      frames_before = seen_frames;
+      gaps_before = seen_gaps;
+      run_phase("far resync behind a stalled decoder", ph, 1'b0, end_round);
+      if (seen_frames - frames_before != ph.rounds || seen_gaps - gaps_before != 1) begin
+        fail($sformatf("far resync: %0d frames and %0d gap frames, expected %0d and 1",
+                       seen_frames - frames_before, seen_gaps - gaps_before, ph.rounds));
+      end
+
+      // The case needs the final round to look behind the next round to emit.
+      if ($signed(16'(far_round - int'(emit_at_ready))) >= 0) begin
+        fail($sformatf("far resync: next round %0d when the decoder resumed, round %0d not behind",
+                       emit_at_ready, far_round));
+      end
     end
 
     wait_output_empty();
