@@ -462,7 +462,10 @@ that is not a multiple of 4 is not listed. A read of an address not listed,
 and every refused read, returns 0 with SLVERR. Only refusals for the state of
 the block are counted in ``CNT_REFUSED``: a static write while not drained, a
 parameter-window access while a swap is pending, and a swap request while
-pending. A bad strobe, address or value is checked first and is not counted.
+pending. A bad strobe or address, a ``TIMEOUT`` of 0, a ``DEPTH`` outside 1
+to 16 and a parameter-window state of 3 are checked first and are not
+counted. A channel-map index collision is checked only for a map write that is
+otherwise allowed.
 Reserved bits are not stored and read as 0. "Static" registers may only be
 written while ``STATUS.DRAINED`` is 1; other writes to them are refused with
 SLVERR and counted in ``CNT_REFUSED``.

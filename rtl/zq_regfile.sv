@@ -312,7 +312,7 @@ module zq_regfile #(
   assign bad_access = (dec_q.sel == SelNone) || (write_q && (!full_strobe_q || dec_q.read_only));
 
   // Refusals counted in CNT_REFUSED
-  assign counted = !bad_access && (
+  assign counted = !bad_access && !dec_q.bad_value && (
       (write_q && dec_q.static_reg && !drained_i) ||
       ((dec_q.sel == SelParam) && swap_pending_i) ||
       (write_q && (dec_q.sel == SelSwap) && wdata_q[SwapRequest] && swap_pending_i));

@@ -172,7 +172,7 @@
 #define ZQ_PARAM_FIELD_B_SHIFT 20
 #define ZQ_PARAM_FIELD_B_MASK  0xFFF00000u
 
-/* Channel fields in field A of state 0 */
+/* Channel fields within field A of state 0, placed with ZQ_SET(ZQ_PARAM_FIELD_A, ...) */
 #define ZQ_PARAM_A_THREE_STATES_SHIFT 0
 #define ZQ_PARAM_A_THREE_STATES_MASK  0x001u
 #define ZQ_PARAM_A_LEAK_ENABLE_SHIFT  1
@@ -180,7 +180,8 @@
 #define ZQ_PARAM_A_BIT_VALUE_SHIFT    2
 #define ZQ_PARAM_A_BIT_VALUE_MASK     0x01Cu
 
-/* Channel fields in field B: llr_scale in state 0, leak_threshold in state 2 */
+/* Channel fields within field B, placed with ZQ_SET(ZQ_PARAM_FIELD_B, ...):
+   llr_scale in state 0, leak_threshold in state 2 */
 #define ZQ_PARAM_B_LLR_SCALE_SHIFT      0
 #define ZQ_PARAM_B_LLR_SCALE_MASK       0x3FFu
 #define ZQ_PARAM_B_LEAK_THRESHOLD_SHIFT 0

@@ -375,6 +375,11 @@ module tb_zq_regfile;
                                                AddrDepth}))
       return e;
 
+    // Values that need only the written word, checked before the counted refusals
+    if (kind == KindParam && pstate == 3) return e;
+    if (addr == AddrTimeout && data[23:0] == 0) return e;
+    if (addr == AddrDepth && (data[4:0] < 1 || data[4:0] > 16)) return e;
+
     // Counted refusals
     is_static = kind == KindMap || addr inside {AddrRoundStart, AddrTimeout, AddrDepth};
     if ((is_static && !drained) || (kind == KindParam && swap_pending) ||
@@ -384,12 +389,9 @@ module tb_zq_regfile;
       return e;
     end
 
-    // Values
+    // Values that depend on the block
     refuse = 1'b0;
     if (kind == KindMap) refuse = index_taken(channel, data);
-    else if (kind == KindParam) refuse = pstate == 3;
-    else if (addr == AddrTimeout) refuse = data[23:0] == 0;
-    else if (addr == AddrDepth) refuse = data[4:0] < 1 || data[4:0] > 16;
     else if (addr == AddrCtrl) refuse = (data[0] && !indices_dense()) || (data[1] && !drained);
     if (refuse) return e;
 
@@ -441,12 +443,12 @@ module tb_zq_regfile;
       KindCounter: e.data = counter_value((int'(addr) - int'(AddrCounter)) / 4);
       KindMap: e.data = m_map[(int'(addr)-int'(AddrMap))/4];
       KindParam: begin
-        if (swap_pending) begin
+        if (pstate == 3) begin
+          e.resp = Slverr;
+        end else if (swap_pending) begin
           e.resp = Slverr;
           e.counted = 1'b1;
           m_refused++;
-        end else if (pstate == 3) begin
-          e.resp = Slverr;
         end else begin
           e.fw_read = 1'b1;
           entry = shadow_read(pchannel * 4 + pstate);
