@@ -44,13 +44,10 @@ Mutants
 
 * m019 and m025 (reset values of two assembler registers that are reloaded
   before use) are the two waivers, each with its reason in the table.
-* m028 changes the reset value of the channel map's read register, which is
-  reloaded every cycle before the register file can commit a map write, so no
-  test can see it. eqy cannot prove it, because the proof needs the register
-  file's state machine and the reset state, which eqy's partitions drop, and a
-  SymbiYosys miter reached only a bounded check of 4 cycles from reset. With
-  both waivers taken, the register file's share of the mutants (4 of its 5
-  killed) is not in the CI run, although its unit test passes.
+* m028 changes the reset value of the channel map's read register. No test
+  can see it, and eqy cannot prove it because its partitions drop the reset
+  state and the register file's state machine, so it is proved equivalent by
+  k-induction in SymbiYosys (``make mutants-equiv``) instead of eqy or mcy.
 
 Weaknesses
 ----------

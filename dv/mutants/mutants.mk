@@ -4,7 +4,7 @@ MUTANTS_TABLE ?= dv/mutants/mutants.tsv
 MUTANTS_UNITS ?= dv/mutants/units.list
 MUTANTS_ARGS ?=
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-draw mutants-equiv
 
 # mutants of the units whose own tests pass
 mutants:
@@ -16,3 +16,9 @@ mutants:
 mutants-draw:
 	dv/mutants/draw.sh -t $(MUTANTS_TABLE) -s $(SEED) -c $(N_CONTROL) -d $(N_DATA) $(if $(TEST),-T $(TEST)) \
 	  $(UNIT) $(FILES)
+
+# proofs of the mutants recorded as equivalent
+mutants-equiv:
+	for proof in dv/mutants/equiv/*.sby; do \
+	  sby -f -d build/equiv/$$(basename $$proof .sby) $$proof || exit 1; \
+	done

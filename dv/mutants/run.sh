@@ -102,7 +102,7 @@ export SIM SIM_FLAGS SIM_TEST MUTANT_LOG_NO_BUILD MUTANT_LOG_TIMEOUT TEST_TIMEOU
 # table checks
 rows=$(awk -F'\t' '!/^#/ && $1 != "id"' "$table")
 bad=$(awk -F'\t' 'NF != 9 || $1 !~ /^[A-Za-z0-9_][A-Za-z0-9_-]*$/ || $8 !~ /^[A-Za-z0-9_][A-Za-z0-9_.-]*$/ || $4 !~ /^[0-9]+$/ || $5 !~ /^(control|data)$/ || $6 == "" || $7 == "" || $8 == "" ||
-  ($9 != "" && $9 !~ /^(killed|survived)$/ && $9 !~ /^(waived|removed): *[^ ]/)' <<<"$rows")
+  ($9 != "" && $9 !~ /^(killed|survived)$/ && $9 !~ /^(waived|removed|equivalent): *[^ ]/)' <<<"$rows")
 [[ -z $bad ]] || { echo "mutants: malformed row in $table: $bad" >&2; exit 1; }
 dup=$(cut -f1 <<<"$rows" | sort | uniq -d)
 [[ -z $dup ]] || { echo "mutants: id used twice in $table: $dup" >&2; exit 1; }
@@ -126,7 +126,7 @@ mkdir -p "$out"
 } | xargs -d '\n' -n 1 -P "${JOBS:-$(nproc)}" "$0" --one "$table" || true
 
 # report
-killed=0 survived=0 nobuild=0 waived=0 timeout=0 gone=0 other=0
+killed=0 survived=0 nobuild=0 waived=0 equivalent=0 timeout=0 gone=0 other=0
 declare -A result
 while IFS=$'\t' read -r id unit file line kind old new test status; do
   outcome=$(cat "$out/$id/outcome" 2>/dev/null || echo "not run")
@@ -136,10 +136,13 @@ while IFS=$'\t' read -r id unit file line kind old new test status; do
   case $outcome in
     killed)
       killed=$((killed + 1))
-      [[ $status == waived* ]] && note="$note (drop the waiver)" ;;
+      [[ $status == waived* ]] && note="$note (drop the waiver)"
+      [[ $status == equivalent* ]] && note="$note (recheck the equivalence proof)" ;;
     survived)
       if [[ $status == waived* ]]; then
         waived=$((waived + 1)) result[$id]=$status note=" ($status)"
+      elif [[ $status == equivalent* ]]; then
+        equivalent=$((equivalent + 1)) result[$id]=$status outcome=$status
       else
         survived=$((survived + 1))
       fi ;;
@@ -157,7 +160,7 @@ awk -F'\t' -v OFS='\t' 'FILENAME == ARGV[1] { split($0, kv, "\t"); r[kv[1]] = kv
   <(for id in "${!result[@]}"; do printf '%s\t%s\n' "$id" "${result[$id]}"; done) "$table" >"$out/results.tsv"
 if [[ $update -eq 1 ]]; then
   awk -F'\t' -v OFS='\t' 'FILENAME == ARGV[1] { split($0, kv, "\t"); r[kv[1]] = kv[2]; next }
-    !/^#/ && ($1 in r) && $9 !~ /^(waived|removed)/ {
+    !/^#/ && ($1 in r) && $9 !~ /^(waived|removed|equivalent)/ {
       if (r[$1] == "killed" || r[$1] == "survived") $9 = r[$1]
       else if (r[$1] ~ /^no build/) $9 = "removed: does not build"
       else if (r[$1] ~ /^line gone/) $9 = "removed: line gone"
@@ -165,5 +168,5 @@ if [[ $update -eq 1 ]]; then
   mv "$out/table.new" "$table"
 fi
 
-echo "$killed killed, $survived survived, $nobuild no-build, $waived waived, $timeout timeout, $gone line gone, $other not run"
+echo "$killed killed, $survived survived, $nobuild no-build, $waived waived, $equivalent equivalent, $timeout timeout, $gone line gone, $other not run"
 [[ $survived -eq 0 && $nobuild -eq 0 && $timeout -eq 0 && $gone -eq 0 && $other -eq 0 ]]

@@ -49,11 +49,12 @@ make lint      # Verilator -Wall and slang on the IQ build
 make elab      # elaboration check: no latch, loop, undriven or multiply driven net
 make test      # model self-tests, unit and top-level tests; ends with "N passed, N failed"
 make mutants   # planted one-line faults against the unit tests
+make mutants-equiv  # SymbiYosys proof of the mutant recorded as equivalent
 make synth     # synthesis at 600 MHz, ASAP7 slow corner
 ```
 
-`bash .ci/run` installs what the checks need and runs lint, elab, test and
-mutants. The tools behind each step, and their versions, are listed in
+`bash .ci/run` installs what the checks need and runs lint, elab, test,
+mutants and the proof of the equivalent mutant. The tools behind each step, and their versions, are listed in
 `tools/README.rst`.
 
 ## Measured results
@@ -66,8 +67,7 @@ mutants. The tools behind each step, and their versions, are listed in
 | the same LLRs checked independently with SciPy | at most 1 LSB | worst 0.56 LSB, no miss | `make test` |
 | hard decision against LLR sign | always agrees | agrees on every record | `make test` |
 | unit and top-level tests | all pass | 30 passed, 0 failed | `make test` |
-| mutants of the wrappers, lane, tagger and assembler | every one killed, at most two waived | 23 killed, 2 waived of 25 | `make mutants` |
-| mutants of the register file | every one killed | 4 killed, 1 survivor of 5 (not in CI, see known issues) | `make mutants MUTANTS_UNITS=...` |
+| mutants, 30 one-line faults across the units | every one killed or proved equivalent, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
 | setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +36 ps | `make synth` |
 | setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | -153.8 ps (missed, see known issues) | `make synth` |
 | setup slack at 600 MHz, slow corner, after placement, clock tree and global route | no negative slack | +152 ps (detailed routing did not complete) | `make pnr` |

@@ -16,12 +16,12 @@ A mutant is a deliberate one-line fault. `run.sh` plants it in a copy of `rtl/` 
 | kind | `control` or `data` |
 | old, new | the whole line before and after the fault, without indentation |
 | test | test name in `dv/tests/tests.list` that must catch it |
-| status | blank until run, then `killed`, `survived`, `waived: REASON` or `removed: REASON` |
+| status | blank until run, then `killed`, `survived`, `waived: REASON`, `equivalent: REASON` or `removed: REASON` |
 
 The table is committed before any run. Later draws only append rows. A row is marked
 `removed: does not build` or `removed: line gone` when that happens, and no other row leaves the
-table. At most two rows may be waived, each with its reason; a survivor otherwise needs a new test
-or a proof by eqy or mcy that it is equivalent.
+table. At most two rows may be waived, each with its reason. A survivor otherwise needs a new test
+or a proof that it is equivalent.
 
 ## Drawing
 
@@ -66,8 +66,23 @@ also run once on a clean copy, and a row whose test fails there is reported as n
 | line gone | the old text is neither on its line nor exactly once elsewhere in the file |
 
 When the old text has moved but appears exactly once in the file, the fault is planted there and
-the new line number is shown. The run fails on any survivor that is not waived, and on every
-no build, timeout, line gone or not-run row, so the table is kept current. `run.sh -u` writes
-`killed`, `survived` and the `removed:` states back into the table; `build/mutants/results.tsv`
+the new line number is shown. A survivor whose status is `equivalent:` is reported as
+equivalent with its reason and counted apart from the waivers. The run fails on any other survivor
+that is not waived, and on every no build, timeout, line gone or not-run row, so the table is kept
+current. `run.sh -u` writes `killed`, `survived` and the `removed:` states back into the table and
+leaves `waived:` and `equivalent:` rows alone; `build/mutants/results.tsv`
 always gets a copy of the table with the outcomes of the run. The log patterns that tell a build
 error and a time-out from a kill are kept in `tools/mutants.mk`.
+
+## Equivalent mutants
+
+We prove an equivalent mutant with SymbiYosys and record it in the table as
+`equivalent: proved by SymbiYosys (dv/mutants/equiv/ID.sby)`. The script `equiv/ID.sby` plants
+the fault with `sed` in its own copy of the RTL, builds a miter of the clean and the faulty unit
+with the reset free, starts it from the reset state and proves it by induction.
+Every register except the one the fault touches is compared along with the ports, which keeps the
+induction short. The file paths in the script are relative to the top of the repository:
+
+```
+sby -f -d build/equiv/m028 dv/mutants/equiv/m028.sby
+```
