@@ -143,3 +143,47 @@ Changes made during design
 * The round buffer has 128 slots. The tagger holds at most 32 rounds, up to
   ``ZqLaneLatency + 1`` closed rounds can be on their way to the assembler,
   and up to ``DEPTH + 1`` wait for the decoder, so 64 slots could collide.
+
+Faults found in the RTL
+-----------------------
+
+The built units were read against the specification in the same way, and
+long random runs were added on further seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 34 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A resynchronisation that jumps nearly half the round range while an
+       older round waits for output space makes the new round look behind the
+       next round to emit, so its records are discarded and its frame carries
+       the slot's old contents.
+     - high
+     - A record is kept while its unsigned distance from the next round to
+       emit lies within the pending rounds and the tagger's held window.
+     - ``tb_zq_detector_assembler`` (far resynchronisation phases)
+   * - A TIMEOUT of 0, a DEPTH out of range or a parameter state of 3 was
+       counted in ``CNT_REFUSED`` while not drained or while a swap was
+       pending.
+     - medium
+     - Bad values are checked before the counted refusals.
+     - ``tb_zq_regfile``
+   * - Several long resynchronisations behind a stalled decoder merge into one
+       gap frame of 2^15 rounds or more, which its first and last round cannot
+       express.
+     - medium
+     - None yet; listed in the known issues.
+     - assertion in the assembler
+   * - LATE records below ``R_swap`` every second cycle hold a swap pending,
+       also when no round has been opened.
+     - low
+     - None; the rule waits for every old-bank record. Listed.
+     - directed unit simulation only
+   * - The waiting queue drops a round at 31 entries, not 32.
+     - low
+     - The specification now gives 31.
+     - ``tb_zq_detector_assembler``

@@ -219,15 +219,15 @@ of its covariance), ``P = L L^T``, with ``L[i][j] = m_ij * 2^-(16 + shift)``.
 
 The per-channel fields are stored in spare bits of the state entries.
 
-=====================  ==============  ==============================================
-field                  where           meaning
-=====================  ==============  ==============================================
-``three_states``       state 0, A[0]   1: states 0, 1 and 2 are used; 0: states 0 and 1
-``leak_enable``        state 0, A[1]   1: state 2 is a leakage state (needs three_states)
-``bit_value[2:0]``     state 0, A[4:2] bit value of states 0, 1, 2 (bit ``s`` for state ``s``)
-``llr_scale``          state 0, B[9:0] u10, LSB 2^-8 (0 to 3.996)
-``leak_threshold``     state 2, B      s12, LSB 2^-4 nat
-=====================  ==============  ==============================================
+==================  ===============  =======================================================
+field               where            meaning
+==================  ===============  =======================================================
+``three_states``    state 0, A[0]    1: states 0, 1 and 2 are used; 0: states 0 and 1
+``leak_enable``     state 0, A[1]    1: state 2 is a leakage state (needs three_states)
+``bit_value[2:0]``  state 0, A[4:2]  bit value of states 0, 1, 2 (bit ``s`` for state ``s``)
+``llr_scale``       state 0, B[9:0]  u10, LSB 2^-8 (0 to 3.996)
+``leak_threshold``  state 2, B       s12, LSB 2^-4 nat
+==================  ===============  =======================================================
 
 Likelihood
 ~~~~~~~~~~
@@ -470,42 +470,42 @@ Reserved bits are not stored and read as 0. "Static" registers may only be
 written while ``STATUS.DRAINED`` is 1; other writes to them are refused with
 SLVERR and counted in ``CNT_REFUSED``.
 
-==========  =====================  ======  =======================================================
-address     name                   access  fields
-==========  =====================  ======  =======================================================
-0x0000      ``ID``                 RO      0x5A515244
-0x0004      ``BUILD``              RO      [7:0] build (0 IQ, 1 ADC), [15:8] lanes, [31:16] channels
-0x0008      ``CTRL``               RW      [0] ENABLE; [1] RESTART (write 1, reads 0);
-                                           [2] CLEAR_COUNTERS (write 1, reads 0)
-0x000C      ``STATUS``             RO      [0] ENABLED, [1] DRAINED, [2] SWAP_PENDING,
-                                           [3] ACTIVE_BANK
-0x0010      ``SWAP``               RW      [0] REQUEST (write 1; reads SWAP_PENDING)
-0x0014      ``R_SWAP``             RO      [15:0] R_swap of the last accepted request
-0x0018      ``ROUND_START``        static  [15:0]
-0x001C      ``TIMEOUT``            static  [23:0] cycles, 1 to 2^24 - 1 (0 refused); reset 0x10000
-0x0020      ``DEPTH``              static  [4:0] 1 to 16 (others refused); reset 16
-0x0024      ``MAP_COUNTS``         RO      [8:0] CHECK_COUNT, [24:16] DATA_COUNT
-0x0028      ``WINDOW``             RO      [15:0] window base h, [31:16] next round to emit
-0x002C      ``FB_LATENCY``         RO      [7:0] feedback latency in cycles
-0x0040      ``CNT_DUPLICATE``      RO      records with status DUPLICATE
-0x0044      ``CNT_LATE``           RO      LATE
-0x0048      ``CNT_OUT_OF_RANGE``   RO      OUT_OF_RANGE
-0x004C      ``CNT_UNMAPPED``       RO      UNMAPPED
-0x0050      ``CNT_EXTRA``          RO      EXTRA
-0x0054      ``CNT_OVERRUN``        RO      OVERRUN
-0x0058      ``CNT_TIMEOUT``        RO      timeout erasures
-0x005C      ``CNT_LEAK``           RO      classified records with the leak flag
-0x0060      ``CNT_RESYNC``         RO      resynchronisations
-0x0064      ``CNT_SKIPPED_ROUNDS`` RO      rounds skipped by resynchronisation
-0x0068      ``CNT_FRAMES``         RO      detector and final frames written
-0x006C      ``CNT_GAP_FRAMES``     RO      gap frames written
-0x0070      ``CNT_DROPPED_ROUNDS`` RO      rounds dropped by the DEPTH rule
-0x0074      ``CNT_DISCARDED``      RO      records discarded by the assembler
-0x0078      ``CNT_REFUSED``        RO      refused static writes, parameter accesses and swaps
-0x007C      ``CNT_SWAPS``          RO      completed swaps
-0x0400      ``CHANNEL_MAP[256]``   static  one word per channel at 0x0400 + 4c, see below
-0x4000      ``PARAM``              shadow  channel c, state s, word w at 0x4000 + 64c + 16s + 4w
-==========  =====================  ======  =======================================================
+==========  =======================  ======  =======================================================
+address     name                     access  fields
+==========  =======================  ======  =======================================================
+0x0000      ``ID``                   RO      0x5A515244
+0x0004      ``BUILD``                RO      [7:0] build (0 IQ, 1 ADC), [15:8] lanes, [31:16] channels
+0x0008      ``CTRL``                 RW      [0] ENABLE; [1] RESTART (write 1, reads 0);
+                                             [2] CLEAR_COUNTERS (write 1, reads 0)
+0x000C      ``STATUS``               RO      [0] ENABLED, [1] DRAINED, [2] SWAP_PENDING,
+                                             [3] ACTIVE_BANK
+0x0010      ``SWAP``                 RW      [0] REQUEST (write 1; reads SWAP_PENDING)
+0x0014      ``R_SWAP``               RO      [15:0] R_swap of the last accepted request
+0x0018      ``ROUND_START``          static  [15:0]
+0x001C      ``TIMEOUT``              static  [23:0] cycles, 1 to 2^24 - 1 (0 refused); reset 0x10000
+0x0020      ``DEPTH``                static  [4:0] 1 to 16 (others refused); reset 16
+0x0024      ``MAP_COUNTS``           RO      [8:0] CHECK_COUNT, [24:16] DATA_COUNT
+0x0028      ``WINDOW``               RO      [15:0] window base h, [31:16] next round to emit
+0x002C      ``FB_LATENCY``           RO      [7:0] feedback latency in cycles
+0x0040      ``CNT_DUPLICATE``        RO      records with status DUPLICATE
+0x0044      ``CNT_LATE``             RO      LATE
+0x0048      ``CNT_OUT_OF_RANGE``     RO      OUT_OF_RANGE
+0x004C      ``CNT_UNMAPPED``         RO      UNMAPPED
+0x0050      ``CNT_EXTRA``            RO      EXTRA
+0x0054      ``CNT_OVERRUN``          RO      OVERRUN
+0x0058      ``CNT_TIMEOUT``          RO      timeout erasures
+0x005C      ``CNT_LEAK``             RO      classified records with the leak flag
+0x0060      ``CNT_RESYNC``           RO      resynchronisations
+0x0064      ``CNT_SKIPPED_ROUNDS``   RO      rounds skipped by resynchronisation
+0x0068      ``CNT_FRAMES``           RO      detector and final frames written
+0x006C      ``CNT_GAP_FRAMES``       RO      gap frames written
+0x0070      ``CNT_DROPPED_ROUNDS``   RO      rounds dropped by the DEPTH rule
+0x0074      ``CNT_DISCARDED``        RO      records discarded by the assembler
+0x0078      ``CNT_REFUSED``          RO      refused static writes, parameter accesses and swaps
+0x007C      ``CNT_SWAPS``            RO      completed swaps
+0x0400      ``CHANNEL_MAP[256]``     static  one word per channel at 0x0400 + 4c, see below
+0x4000      ``PARAM``                shadow  channel c, state s, word w at 0x4000 + 64c + 16s + 4w
+==========  =======================  ======  =======================================================
 
 Counters are 32 bits and wrap. ``CTRL.CLEAR_COUNTERS`` clears them all; an
 increment in the same cycle as the clear is lost. A read returns the value
