@@ -393,9 +393,11 @@ skipped ranges holds 32 entries. When repeated resynchronisations fill 31 of
 them behind a stalled decoder, the oldest waiting round is dropped as under
 the DEPTH rule.
 
-A gap frame names its range by its first and last round, so a range of
-2^15 rounds or more cannot be read with serial arithmetic. Only several long
-resynchronisations behind a stalled decoder make one.
+A gap frame names its range by its first and last round and also carries
+the number of rounds in it, because several long resynchronisations behind a
+stalled decoder can merge into a range of 2^15 rounds or more, which serial
+arithmetic cannot read. The count is the sum of the dropped rounds and the
+skipped rounds merged into the range, and it saturates at 65,535.
 
 The rule means that with ``m_axis_det`` ready every cycle, no round is dropped
 at one point per clock for any ``CHECK_COUNT`` from 1 to 256. A burst of
@@ -448,7 +450,8 @@ header bits   field          meaning
 * A final frame has ``N = CHECK_COUNT + DATA_COUNT``: the detectors, then the
   data channels' measurements in data-index order.
 * A gap frame is one beat with ``N = 0``, the first skipped or dropped round
-  in the header and the last one in ``[47:32]``; ``[63:48]`` is 0.
+  in the header, the last one in ``[47:32]`` and the number of rounds in the
+  range in ``[63:48]``.
 
 Register map
 ------------
