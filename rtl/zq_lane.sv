@@ -23,7 +23,7 @@ module zq_lane
 
   localparam int unsigned LlW = 32;
   localparam int unsigned ReadLatency = 2;
-  localparam int unsigned LikelihoodLatency = 8;
+  localparam int unsigned LikelihoodLatency = 9;
   localparam int unsigned LlrLatency = 8;
   localparam int unsigned Latency = ReadLatency + LikelihoodLatency + LlrLatency;
   localparam int unsigned LlrStart = ReadLatency + LikelihoodLatency;

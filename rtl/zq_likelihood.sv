@@ -1,4 +1,4 @@
-// Log-likelihood of one state for an IQ point, eight register stages.
+// Log-likelihood of one state for an IQ point, nine register stages.
 module zq_likelihood
   import zq_pkg::*;
 #(
@@ -13,22 +13,36 @@ module zq_likelihood
 
   localparam int unsigned MantW = 16;
   localparam int unsigned DiffW = ZqSampleW + 1;  // d1, d2
-  localparam int unsigned LowW = 8;  // low, unsigned part of d
-  localparam int unsigned HighW = DiffW - LowW;  // high, signed part of d
-  localparam int unsigned PartW = MantW + HighW;  // m * d part, either half
+  localparam int unsigned LowW = 8;  // low, unsigned part of m and of d
+  localparam int unsigned FactorW = DiffW - LowW;  // either part as a signed factor
+  localparam int unsigned PieceW = 2 * FactorW;
+  localparam int unsigned Pieces = 4;
   localparam int unsigned RawW = 35;  // y_raw plus rounding, one guard bit
+  localparam int unsigned RawTerms = 2 * Pieces + 1;
+  localparam int unsigned RawCut1 = 12;  // y_raw is summed in three columns
+  localparam int unsigned RawCut2 = 24;
+  localparam int unsigned GuardW = 4;  // carries out of a column of up to nine terms
   localparam int unsigned YW = 28;
-  localparam int unsigned SqLowW = 14;  // low, unsigned part of y
-  localparam int unsigned SqHighW = YW - SqLowW;  // high, signed part of y
-  localparam int unsigned SquareW = 57;  // y^2, one guard bit
-  localparam int unsigned QHalfW = 34;
+  localparam int unsigned YLowW = 9;  // y = high * 2^18 + mid * 2^9 + low
+  localparam int unsigned YMidW = 9;
+  localparam int unsigned YHighW = YW - YLowW - YMidW;
+  localparam int unsigned DiagW = 2 * YHighW - 1 + 2 * YMidW + 2 * YLowW;
+  localparam int unsigned CrossW = YHighW + YMidW;
+  localparam int unsigned Crosses = 3;
+  localparam int unsigned SquareW = 57;  // y1^2 + y2^2, one guard bit
+  localparam int unsigned SquareTerms = 8;
+  localparam int unsigned QHalfDrop = 23;
+  localparam int unsigned QHalfCut = QHalfDrop + 15;  // q_half is summed in two columns
   localparam int unsigned KW = 20;
   localparam int unsigned ShiftW = 5;
-  localparam int unsigned QHalfDrop = 23;
+  localparam int unsigned WideW = LlW + 3;
+  localparam int unsigned WideCut = QHalfCut - QHalfDrop;
+
+  localparam int unsigned PieceShift[Pieces] = '{0, LowW, LowW, 2 * LowW};
 
   localparam logic signed [RawW-1:0] YMax = RawW'((64'sd1 <<< (YW - 1)) - 1);
   localparam logic signed [RawW-1:0] YMin = -RawW'(64'sd1 <<< (YW - 1));
-  localparam logic signed [LlW+2:0] LlMin = -(35'sd1 <<< (LlW - 1));
+  localparam logic signed [WideW-1:0] LlMin = -(35'sd1 <<< (LlW - 1));
 
   // Channel fields share the entry and are decoded elsewhere.
   logic unused_fields;
@@ -41,73 +55,131 @@ module zq_likelihood
   logic signed [KW-1:0] k1_q;
   logic signed [RawW-1:0] rnd1_q;
 
+  // y2 reads a copy of d2 that synthesis must not join with d2_q, so that the products of m21
+  // and m22 do not share the load of one register and of its Booth digits.
+  (* keep *) logic signed [DiffW-1:0] d2_copy_q;
+
+  // Products with the high part of m read copies of m of their own, for the same reason.
+  (* keep *) logic signed [MantW-1:0] m11_copy_q, m21_copy_q, m22_copy_q;
+
   always_ff @(posedge clk_i) begin
     d1_q <= DiffW'(i_i) - DiffW'(param_i.mu_i);
     d2_q <= DiffW'(q_i) - DiffW'(param_i.mu_q);
+    d2_copy_q <= DiffW'(q_i) - DiffW'(param_i.mu_q);
     m11_q <= param_i.m11;
     m21_q <= param_i.m21;
     m22_q <= param_i.m22;
+    m11_copy_q <= param_i.m11;
+    m21_copy_q <= param_i.m21;
+    m22_copy_q <= param_i.m22;
     shift1_q <= param_i.shift;
     k1_q <= param_i.k;
     rnd1_q <= (param_i.shift == '0) ? '0 : RawW'(1) << (param_i.shift - 1'b1);
   end
 
   // STAGE 2: PARTIAL PRODUCTS
-  // Every m * d product is split on d into a signed high and an unsigned low part, so that no
-  // multiplier is wider than 16 x 9 and the sum of the parts gets a stage of its own.
-  logic signed [PartW-1:0] p11_high_q, p11_low_q, p21_high_q, p21_low_q, p22_high_q, p22_low_q;
+  // m and d are each split into a signed high and an unsigned low part, so that every product
+  // is at most 9 x 9 and its carry chain stays short.
+  logic signed [PieceW-1:0] p11_q[Pieces], p21_q[Pieces], p22_q[Pieces];
   logic [ShiftW-1:0] shift2_q;
   logic signed [KW-1:0] k2_q;
   logic signed [RawW-1:0] rnd2_q;
 
-  logic signed [HighW-1:0] d1_high, d2_high;
-  logic [LowW-1:0] d1_low, d2_low;
-
-  assign {d1_high, d1_low} = d1_q;
-  assign {d2_high, d2_low} = d2_q;
-
-  function automatic logic signed [PartW-1:0] mul_high(logic signed [MantW-1:0] m,
-                                                       logic signed [HighW-1:0] high);
-    return PartW'(m * high);
+  function automatic logic signed [FactorW-1:0] mant_part(logic signed [MantW-1:0] m, logic high);
+    return high ? FactorW'($signed(m[MantW-1:LowW])) : $signed({1'b0, m[LowW-1:0]});
   endfunction
 
-  function automatic logic signed [PartW-1:0] mul_low(logic signed [MantW-1:0] m,
-                                                      logic [LowW-1:0] low);
-    return PartW'(m * $signed({1'b0, low}));
+  function automatic logic signed [FactorW-1:0] diff_part(logic signed [DiffW-1:0] d, logic high);
+    return high ? d[DiffW-1:LowW] : $signed({1'b0, d[LowW-1:0]});
+  endfunction
+
+  // Bit 1 of the select takes the high part of m, bit 0 the high part of d.
+  function automatic logic signed [PieceW-1:0] piece(
+      logic signed [MantW-1:0] m, logic signed [DiffW-1:0] d, logic [1:0] select);
+    return mant_part(m, select[1]) * diff_part(d, select[0]);
   endfunction
 
   always_ff @(posedge clk_i) begin
-    p11_high_q <= mul_high(m11_q, d1_high);
-    p11_low_q <= mul_low(m11_q, d1_low);
-    p21_high_q <= mul_high(m21_q, d2_high);
-    p21_low_q <= mul_low(m21_q, d2_low);
-    p22_high_q <= mul_high(m22_q, d2_high);
-    p22_low_q <= mul_low(m22_q, d2_low);
+    for (int n = 0; n < Pieces; n++) begin
+      p11_q[n] <= piece((n < 2) ? m11_q : m11_copy_q, d1_q, 2'(n));
+      p21_q[n] <= piece((n < 2) ? m21_q : m21_copy_q, d2_q, 2'(n));
+      p22_q[n] <= piece((n < 2) ? m22_q : m22_copy_q, d2_copy_q, 2'(n));
+    end
     shift2_q <= shift1_q;
     k2_q <= k1_q;
     rnd2_q <= rnd1_q;
   end
 
-  // STAGE 3: Y_RAW PLUS ROUNDING
-  logic signed [RawW-1:0] y1_raw_q, y2_raw_q;
+  // STAGE 3: Y_RAW IN COLUMNS
+  // Each column is summed on its own and hands its carries to the next stage.
+  localparam int unsigned LowColW = RawCut1 + GuardW;
+  localparam int unsigned MidColW = RawCut2 - RawCut1 + GuardW;
+  localparam int unsigned HighColW = RawW - RawCut2;
+
+  logic [RawW-1:0] raw1_terms[RawTerms], raw2_terms[RawTerms];
+
+  always_comb begin
+    for (int n = 0; n < Pieces; n++) begin
+      raw1_terms[n] = RawW'(p11_q[n]) << PieceShift[n];
+      raw1_terms[Pieces+n] = RawW'(p21_q[n]) << PieceShift[n];
+      raw2_terms[n] = RawW'(p22_q[n]) << PieceShift[n];
+      raw2_terms[Pieces+n] = '0;
+    end
+    raw1_terms[2*Pieces] = rnd2_q;
+    raw2_terms[2*Pieces] = rnd2_q;
+  end
+
+  typedef struct packed {
+    logic [HighColW-1:0] high;
+    logic [MidColW-1:0]  mid;
+    logic [LowColW-1:0]  low;
+  } raw_columns_t;
+
+  function automatic raw_columns_t raw_columns(logic [RawW-1:0] terms[RawTerms]);
+    raw_columns_t sum;
+    sum = '0;
+    for (int n = 0; n < RawTerms; n++) begin
+      sum.low += LowColW'(terms[n][RawCut1-1:0]);
+      sum.mid += MidColW'(terms[n][RawCut2-1:RawCut1]);
+      sum.high += terms[n][RawW-1:RawCut2];
+    end
+    return sum;
+  endfunction
+
+  raw_columns_t raw1_q, raw2_q;
   logic [ShiftW-1:0] shift3_q;
   logic signed [KW-1:0] k3_q;
 
-  function automatic logic signed [RawW-1:0] join_parts(logic signed [PartW-1:0] high,
-                                                        logic signed [PartW-1:0] low);
-    return (RawW'(high) <<< LowW) + RawW'(low);
-  endfunction
-
   always_ff @(posedge clk_i) begin
-    y1_raw_q <= join_parts(p11_high_q, p11_low_q) + join_parts(p21_high_q, p21_low_q) + rnd2_q;
-    y2_raw_q <= join_parts(p22_high_q, p22_low_q) + rnd2_q;
+    raw1_q <= raw_columns(raw1_terms);
+    raw2_q <= raw_columns(raw2_terms);
     shift3_q <= shift2_q;
     k3_q <= k2_q;
   end
 
-  // STAGE 4: SHIFT AND SATURATE
-  logic signed [YW-1:0] y1_q, y2_q;
+  // STAGE 4: Y_RAW PLUS ROUNDING
+  logic signed [RawW-1:0] y1_raw_q, y2_raw_q;
+  logic [ShiftW-1:0] shift4_q;
   logic signed [KW-1:0] k4_q;
+
+  function automatic logic signed [RawW-1:0] join_columns(raw_columns_t sum);
+    logic [ MidColW-1:0] mid;
+    logic [HighColW-1:0] high;
+    mid  = sum.mid + MidColW'(sum.low[LowColW-1:RawCut1]);
+    high = sum.high + HighColW'(mid[MidColW-1:RawCut2-RawCut1]);
+    return {high, mid[RawCut2-RawCut1-1:0], sum.low[RawCut1-1:0]};
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    y1_raw_q <= join_columns(raw1_q);
+    y2_raw_q <= join_columns(raw2_q);
+    shift4_q <= shift3_q;
+    k4_q <= k3_q;
+  end
+
+  // STAGE 5: SHIFT AND SATURATE
+  logic signed [YW-1:0] y1_q, y2_q;
+  logic signed [KW-1:0] k5_q;
 
   function automatic logic signed [YW-1:0] scale_y(logic signed [RawW-1:0] raw,
                                                    logic [ShiftW-1:0] shift);
@@ -118,78 +190,124 @@ module zq_likelihood
     return YW'(shifted);
   endfunction
 
-  always_ff @(posedge clk_i) begin
-    y1_q <= scale_y(y1_raw_q, shift3_q);
-    y2_q <= scale_y(y2_raw_q, shift3_q);
-    k4_q <= k3_q;
-  end
+  logic signed [YW-1:0] y1, y2;
 
-  // STAGE 5: SQUARE PARTIAL PRODUCTS
-  // y = high * 2^14 + low, so y^2 = high^2 * 2^28 + low^2 + 2 * high * low * 2^14.
-  logic [2*SqHighW-1:0] sq1_high_q, sq2_high_q;
-  logic [2*SqLowW-1:0] sq1_low_q, sq2_low_q;
-  logic signed [2*SqLowW:0] sq1_cross_q, sq2_cross_q;
-  logic signed [KW-1:0] k5_q;
+  assign y1 = scale_y(y1_raw_q, shift4_q);
+  assign y2 = scale_y(y2_raw_q, shift4_q);
 
-  logic signed [SqHighW-1:0] y1_high, y2_high;
-  logic [SqLowW-1:0] y1_low, y2_low;
-
-  assign {y1_high, y1_low} = y1_q;
-  assign {y2_high, y2_low} = y2_q;
-
-  function automatic logic [2*SqHighW-1:0] square_high(logic signed [SqHighW-1:0] high);
-    return (2 * SqHighW)'(high * high);
-  endfunction
-
-  function automatic logic signed [2*SqLowW:0] square_cross(logic signed [SqHighW-1:0] high,
-                                                            logic [SqLowW-1:0] low);
-    return (2 * SqLowW + 1)'(high * $signed({1'b0, low}));
-  endfunction
+  // Each cross product reads a copy of y of its own, which synthesis must not join with the
+  // others, to keep the load on each register and on the Booth digits low.
+  (* keep *) logic signed [YW-1:0] y1_cross_q[Crosses], y2_cross_q[Crosses];
 
   always_ff @(posedge clk_i) begin
-    sq1_high_q <= square_high(y1_high);
-    sq1_low_q <= y1_low * y1_low;
-    sq1_cross_q <= square_cross(y1_high, y1_low);
-    sq2_high_q <= square_high(y2_high);
-    sq2_low_q <= y2_low * y2_low;
-    sq2_cross_q <= square_cross(y2_high, y2_low);
+    y1_q <= y1;
+    y2_q <= y2;
+    for (int n = 0; n < Crosses; n++) begin
+      y1_cross_q[n] <= y1;
+      y2_cross_q[n] <= y2;
+    end
     k5_q <= k4_q;
   end
 
-  // STAGE 6: SQUARES
-  logic [SquareW-1:0] square1_q, square2_q;
-  logic signed [KW-1:0] k6_q;
+  // STAGE 6: SQUARE PARTIAL PRODUCTS
+  // y^2 = high^2 * 2^36 + mid^2 * 2^18 + low^2 + 2 * (high * mid * 2^27 + high * low * 2^18
+  // + mid * low * 2^9). The three squares do not overlap and are kept as one word.
+  typedef struct packed {
+    logic [DiagW-1:0]         diag;
+    logic [CrossW-1:0]        mid_low;
+    logic signed [CrossW-1:0] high_low;
+    logic signed [CrossW-1:0] high_mid;
+  } square_parts_t;
 
-  function automatic logic [SquareW-1:0] join_square(
-      logic [2*SqHighW-1:0] high, logic [2*SqLowW-1:0] low, logic signed [2*SqLowW:0] mixed);
-    logic signed [SquareW-1:0] cross_wide;
-    cross_wide = SquareW'(mixed);
-    return SquareW'({high, low}) + SquareW'(cross_wide <<< (SqLowW + 1));
+  function automatic square_parts_t square_parts(logic signed [YW-1:0] y,
+                                                 logic signed [YW-1:0] copy[Crosses]);
+    logic signed [YHighW-1:0] high;
+    logic [YMidW-1:0] mid;
+    logic [YLowW-1:0] low;
+    square_parts_t parts;
+    {high, mid, low} = y;
+    parts.diag = {(2 * YHighW - 1)'(high * high), (2 * YMidW)'(mid * mid), (2 * YLowW)'(low * low)};
+    parts.mid_low = CrossW'(copy[0][YMidW+YLowW-1:YLowW] * copy[0][YLowW-1:0]);
+    parts.high_low =
+        CrossW'($signed(copy[1][YW-1:YMidW+YLowW]) * $signed({1'b0, copy[1][YLowW-1:0]}));
+    parts.high_mid =
+        CrossW'($signed(copy[2][YW-1:YMidW+YLowW]) * $signed({1'b0, copy[2][YMidW+YLowW-1:YLowW]}));
+    return parts;
   endfunction
 
+  square_parts_t sq1_q, sq2_q;
+  logic signed [KW-1:0] k6_q;
+
   always_ff @(posedge clk_i) begin
-    square1_q <= join_square(sq1_high_q, sq1_low_q, sq1_cross_q);
-    square2_q <= join_square(sq2_high_q, sq2_low_q, sq2_cross_q);
-    k6_q <= k5_q;
+    sq1_q <= square_parts(y1_q, y1_cross_q);
+    sq2_q <= square_parts(y2_q, y2_cross_q);
+    k6_q  <= k5_q;
   end
 
-  // STAGE 7: HALF THE QUADRATIC FORM
-  logic [QHalfW-1:0] q_half_q;
+  // STAGE 7: SUM OF SQUARES IN COLUMNS
+  // Below 2^23 only the carry is kept, with the rounding term.
+  localparam int unsigned QLowW = QHalfCut - QHalfDrop + GuardW;
+  localparam int unsigned QHighW = WideW - WideCut;
+  localparam int unsigned RoundColW = QHalfDrop + GuardW;
+
+  logic [SquareW-1:0] square_terms[SquareTerms];
+
+  always_comb begin
+    square_terms[0] = SquareW'(sq1_q.diag);
+    square_terms[1] = SquareW'(sq1_q.mid_low) << (YLowW + 1);
+    square_terms[2] = SquareW'(sq1_q.high_low) << (YMidW + YLowW + 1);
+    square_terms[3] = SquareW'(sq1_q.high_mid) << (YMidW + 2 * YLowW + 1);
+    square_terms[4] = SquareW'(sq2_q.diag);
+    square_terms[5] = SquareW'(sq2_q.mid_low) << (YLowW + 1);
+    square_terms[6] = SquareW'(sq2_q.high_low) << (YMidW + YLowW + 1);
+    square_terms[7] = SquareW'(sq2_q.high_mid) << (YMidW + 2 * YLowW + 1);
+  end
+
+  logic [RoundColW-1:0] q_round;
+  logic [QLowW-1:0] q_low;
+  logic [QHighW-1:0] q_high;
+
+  always_comb begin
+    q_round = RoundColW'(1) << (QHalfDrop - 1);
+    q_low   = '0;
+    q_high  = '0;
+    for (int n = 0; n < SquareTerms; n++) begin
+      q_round += RoundColW'(square_terms[n][QHalfDrop-1:0]);
+      q_low += QLowW'(square_terms[n][QHalfCut-1:QHalfDrop]);
+      q_high += QHighW'($signed(square_terms[n][SquareW-1:QHalfCut]));
+    end
+  end
+
+  logic [GuardW-1:0] q_carry_q;
+  logic [QLowW-1:0] q_low_q;
+  logic [QHighW-1:0] q_high_q;
   logic signed [KW-1:0] k7_q;
 
-  logic [SquareW-1:0] square_sum;
-  assign square_sum = square1_q + square2_q + (SquareW'(1) << (QHalfDrop - 1));
-
   always_ff @(posedge clk_i) begin
-    q_half_q <= QHalfW'(square_sum >> QHalfDrop);
+    q_carry_q <= q_round[RoundColW-1:QHalfDrop];
+    q_low_q <= q_low;
+    q_high_q <= q_high;
     k7_q <= k6_q;
   end
 
-  // STAGE 8: LIKELIHOOD
-  logic signed [LlW+2:0] l_wide;
-  logic signed [LlW-1:0] l_q;
+  // STAGE 8: LIKELIHOOD IN COLUMNS
+  // q_half = q_high * 2^15 + q_low + q_carry. The low column of k - q_half carries a bias of
+  // 2^18, taken off the high column, so that its carry into the high column is never negative.
+  localparam logic [QLowW-1:0] LowBias = QLowW'(1) << (QLowW - 1);
 
-  assign l_wide = (LlW + 3)'(k7_q) - $signed({1'b0, q_half_q});
+  logic [ QLowW-1:0] l_low_q;
+  logic [QHighW-1:0] l_high_q;
+
+  always_ff @(posedge clk_i) begin
+    l_low_q  <= QLowW'(k7_q[WideCut-1:0]) - q_low_q - QLowW'(q_carry_q) + LowBias;
+    l_high_q <= QHighW'(k7_q >>> WideCut) - q_high_q - QHighW'(LowBias >> WideCut);
+  end
+
+  // STAGE 9: LIKELIHOOD
+  logic signed [WideW-1:0] l_wide;
+  logic signed [  LlW-1:0] l_q;
+
+  assign l_wide = {l_high_q + QHighW'(l_low_q[QLowW-1:WideCut]), l_low_q[WideCut-1:0]};
 
   always_ff @(posedge clk_i) begin
     l_q <= (l_wide < LlMin) ? LlW'(LlMin) : LlW'(l_wide);

@@ -299,7 +299,7 @@ package zq_pkg;
   // PIPELINE LATENCIES OF THE IQ BUILD
   localparam int unsigned ZqIngressLatency = 1;
   localparam int unsigned ZqTaggerLatency = 3;
-  localparam int unsigned ZqLaneLatency = 18;
+  localparam int unsigned ZqLaneLatency = 19;
   localparam int unsigned ZqFbLatency = ZqIngressLatency + ZqTaggerLatency + ZqLaneLatency + 1;
 
   // SERIAL-NUMBER ROUND ARITHMETIC

@@ -44,7 +44,7 @@ module tb_zq_lane;
 
   localparam int unsigned Latency = ZqLaneLatency;
   localparam int unsigned ParamLatency = 2;
-  localparam int unsigned LikelihoodDone = 10;  // cycle of l after the record
+  localparam int unsigned LikelihoodDone = 11;  // cycle of l after the record
   localparam int unsigned Channels = ZqCfgIq.channels;
   localparam int unsigned Banks = 2;
   localparam int unsigned PendingCycles = 300;
