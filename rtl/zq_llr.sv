@@ -15,6 +15,8 @@ module zq_llr
   localparam int unsigned Pairs = 3;
   localparam int unsigned Sources = 6;  // l0, l1, l2, then max-star of pairs 01, 02, 12
   localparam int unsigned DiffW = LlW + 1;
+  localparam int unsigned HalfW = LlW / 2;
+  localparam int unsigned SignCopies = 4;
   localparam int unsigned IndexW = 9;
   localparam int unsigned IndexDrop = 4;
   localparam int unsigned CorrW = 10;
@@ -83,10 +85,21 @@ module zq_llr
   logic signed [DiffW-1:0] diff_q[Pairs], rdiff_q[Pairs];
   group_t group1_q;
 
+  logic signed [DiffW-1:0] diff[Pairs];
+
+  for (genvar p = 0; p < Pairs; p++) begin : g_diff
+    assign diff[p] = DiffW'(l_i[PairA[p]]) - DiffW'(l_i[PairB[p]]);
+  end
+
+  // The sign of each difference steers about 65 multiplexers in the next stage. It is held in
+  // copies that synthesis must not join, each for half a word of the distance or the maximum.
+  (* keep *) logic [SignCopies-1:0] negative_q[Pairs];
+
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Pairs; p++) begin
-      diff_q[p]  <= DiffW'(l_i[PairA[p]]) - DiffW'(l_i[PairB[p]]);
+      diff_q[p] <= diff[p];
       rdiff_q[p] <= DiffW'(l_i[PairB[p]]) - DiffW'(l_i[PairA[p]]);
+      negative_q[p] <= {SignCopies{diff[p][DiffW-1]}};
     end
     l1_q <= l_i;
     group1_q <= group_in;
@@ -99,7 +112,9 @@ module zq_llr
   logic in_table[Pairs];
 
   for (genvar p = 0; p < Pairs; p++) begin : g_lookup
-    assign distance[p] = diff_q[p][DiffW-1] ? rdiff_q[p] : diff_q[p];
+    assign distance[p][DiffW-1:HalfW] = negative_q[p][1] ? rdiff_q[p][DiffW-1:HalfW] :
+        diff_q[p][DiffW-1:HalfW];
+    assign distance[p][HalfW-1:0] = negative_q[p][0] ? rdiff_q[p][HalfW-1:0] : diff_q[p][HalfW-1:0];
     assign index[p] = distance[p][IndexDrop+:IndexW];
     assign in_table[p] = (distance[p][DiffW-1:IndexDrop+IndexW] == '0);
 
@@ -116,7 +131,9 @@ module zq_llr
   // Ties keep the lower state, as the value is the same either way.
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Pairs; p++) begin
-      max_q[p]  <= diff_q[p][DiffW-1] ? l1_q[PairB[p]] : l1_q[PairA[p]];
+      max_q[p][LlW-1:HalfW] <= negative_q[p][3] ? l1_q[PairB[p]][LlW-1:HalfW] :
+          l1_q[PairA[p]][LlW-1:HalfW];
+      max_q[p][HalfW-1:0] <= negative_q[p][2] ? l1_q[PairB[p]][HalfW-1:0] : l1_q[PairA[p]][HalfW-1:0];
       corr_q[p] <= in_table[p] ? table_value[p] : '0;
     end
     l2_q <= l1_q;
@@ -175,6 +192,10 @@ module zq_llr
   logic leak5_q;
   logic [ScaleW-1:0] scale5_q;
 
+  // The high product reads a copy of the scale that synthesis must not join with scale5_q, so
+  // that the two products do not share one set of Booth digits.
+  (* keep *) logic [ScaleW-1:0] scale5_copy_q;
+
   always_ff @(posedge clk_i) begin
     if (empty1_q || (!empty0_q && d_raw_q > DMax)) begin
       d_q <= DW'(DMax);
@@ -183,8 +204,9 @@ module zq_llr
     end else begin
       d_q <= DW'(d_raw_q);
     end
-    leak5_q  <= leak_on_q && (leak_margin_q > DiffW'(threshold_q));
+    leak5_q <= leak_on_q && (leak_margin_q > DiffW'(threshold_q));
     scale5_q <= scale4_q;
+    scale5_copy_q <= scale4_q;
   end
 
   // STAGE 6: SCALING PARTIAL PRODUCTS
@@ -193,7 +215,7 @@ module zq_llr
   logic leak6_q;
 
   always_ff @(posedge clk_i) begin
-    v_high_q <= $signed(d_q[DW-1:LowW]) * $signed({1'b0, scale5_q});
+    v_high_q <= $signed(d_q[DW-1:LowW]) * $signed({1'b0, scale5_copy_q});
     v_low_q  <= d_q[LowW-1:0] * scale5_q;
     leak6_q  <= leak5_q;
   end
