@@ -367,6 +367,7 @@
       "final_frames": test_final_frames();
       "reset_mid_traffic": test_reset_mid_traffic();
       "registers": test_registers();
+      "timeout_entry": test_timeout_entry();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

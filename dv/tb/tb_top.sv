@@ -407,6 +407,7 @@ module tb;
   `include "tb_tests.svh"
   `include "tb_tests_directed.svh"
   `include "tb_tests_control.svh"
+  `include "tb_tests_meet.svh"
 
   initial begin
     longint unsigned limit;
