@@ -83,6 +83,11 @@
     endcase
   endtask
 
+  import "DPI-C" function int zqm_swap_pending();
+
+  bit both_banks_loaded = 0;
+  logic [15:0] last_r_swap;
+
   task automatic random_swap();
     logic [31:0] status;
     logic [1:0] resp;
@@ -92,6 +97,181 @@
     load_generated(64'($urandom), 0, 0.0);
     request_swap(resp, r_swap);
     if (resp != ZqRespOkay) fail("swap refused with none pending");
+    else last_r_swap = r_swap;
+    both_banks_loaded = 1;
+    if ($urandom_range(1, 0) == 0) second_swap();
+  endtask
+
+  // A request with no look at SWAP_PENDING. The response tells whether the
+  // earlier swap had completed, and the model learns the outcome, so later
+  // banks stay exact. The model completes a swap only once the block must
+  // have, so a refusal after that is a fault.
+  int unsigned second_swaps_refused = 0;
+  int unsigned second_swaps_taken = 0;
+
+  task automatic second_swap();
+    logic [1:0] resp;
+    logic [15:0] r_swap;
+    logic [31:0] data;
+    bit model_pending;
+
+    // The model settles an earlier request when the next one is answered, so
+    // it must have seen every point accepted before this request. The input
+    // waits for their records and resumes once the write is accepted.
+    u_source.hold = 1;
+    while (u_source.acc_data.size() != 0) @(posedge clk);
+    fork
+      begin
+        @(u_axil.write_accepted);
+        u_source.hold = 0;
+      end
+    join_none
+    model_pending = zqm_swap_pending() != 0;
+    request_swap(resp, r_swap);
+    if (resp == ZqRespSlverr) begin
+      second_swaps_refused++;
+      if (!model_pending) fail("swap request refused after the earlier swap must have completed");
+      reg_read(ZqRegRSwap, data);
+      if (data[15:0] != last_r_swap)
+        fail($sformatf("R_SWAP %0d after a refused request, the last accepted gave %0d",
+                       data[15:0], last_r_swap));
+    end else if (resp == ZqRespOkay) begin
+      second_swaps_taken++;
+      last_r_swap = r_swap;
+    end
+  endtask
+
+  // COUNTER CLEAR IN MID-TRAFFIC
+  // The clear takes effect between the acceptance of the CTRL write and its
+  // response. An event counts after it when its point or round was first
+  // named after the response, and may count when it shows at a port less
+  // than ClearSlack cycles before the acceptance. The counters are read at
+  // the next quiet point and held to those bounds, then cleared again so the
+  // end of the run checks them exactly.
+  localparam longint ClearSlack = 64;
+  bit clear_open = 0;
+  longint unsigned clear_accept;
+  longint unsigned clear_response;
+  longint unsigned refused_at_clear;
+  longint unsigned swaps_at_clear;
+  int unsigned clears_mid = 0;
+  int unsigned quiet_checks = 0;
+
+  task automatic clear_mid_traffic();
+    logic [1:0] resp;
+    u_axil.write(ZqRegCtrl, {29'd0, 1'b1, 1'b0, 1'b1}, resp);
+    if (resp != ZqRespOkay) fail($sformatf("CTRL clear answered %0d", resp));
+    clear_accept = u_axil.accept_cycle;
+    clear_response = u_axil.response_cycle;
+    refused_at_clear = refused_min;
+    swaps_at_clear = swap_tally;
+    clear_open = 1;
+    clears_mid++;
+  endtask
+
+  function automatic void check_cleared(input int index, input logic [31:0] value,
+                                        input longint lo, input longint hi);
+    if (longint'(value) < lo || (hi >= 0 && longint'(value) > hi))
+      fail($sformatf("counter %s is %0d after the clear at cycle %0d, bounds %0d to %0d",
+                     counter_name(index), value, clear_accept, lo, hi));
+  endfunction
+
+  // Everything has timed out and the output is empty. One unmapped point
+  // lets the model see the time, so it closes expired rounds and completes
+  // a swap before the counters are taken.
+  task automatic quiet_counter_check();
+    logic [31:0] value[ZqCounters];
+    logic [31:0] status;
+    longint lo[ZqCounters];
+    longint hi[ZqCounters];
+    longint gap_rounds_hi = 0;
+    bit named_round[int];
+    bit named[int];
+    logic [15:0] covered;
+    bit after, maybe;
+    int channel;
+    int index;
+
+    wait_output_empty();
+    channel = unmapped_channel();
+    if (channel >= 0) begin
+      u_source.push(make_point(channel, 16'($urandom), 1'b0, 0, 0));
+      u_source.wait_idle();
+    end
+    wait_cycles(ClearSlack);
+    read_status(status);
+    if (status[2]) fail("swap pending at a quiet point");
+    if (zqm_swap_pending() != 0) fail("the model holds a swap pending at a quiet point");
+    for (int i = 0; i < ZqCounters; i++) reg_read(ZqRegCounterBase + 16'(4 * i), value[i]);
+
+    if (clear_open) begin
+      foreach (lo[i]) begin
+        lo[i] = 0;
+        hi[i] = 0;
+      end
+
+      // records, by acceptance
+      foreach (fb_log[n]) begin
+        after = fb_log[n].accepted > clear_response;
+        maybe = longint'(fb_log[n].accepted) + fb_latency + ClearSlack >= longint'(clear_accept);
+        if (fb_log[n].record.status != ZqStNormal) begin
+          index = int'(fb_log[n].record.status) - 1;
+          lo[index] += after;
+          hi[index] += maybe;
+        end else begin
+          hi[ZqCntDiscarded] += maybe;
+        end
+        if (fb_log[n].record.leak) begin
+          lo[ZqCntLeak] += after;
+          hi[ZqCntLeak] += maybe;
+        end
+        if (!after) named_round[int'(fb_log[n].point.round)] = 1;
+      end
+
+      // A round is opened by an entry naming it or one of the 31 rounds
+      // above it, so a round no such entry named before the clear was
+      // opened, closed and written after it.
+      foreach (named_round[r])
+        for (int k = 0; k < 32; k++) begin
+          covered = 16'(r - k);
+          named[int'(covered)] = 1;
+        end
+      foreach (frames[f]) begin
+        if (longint'(frames[f].end_cycle) + ClearSlack < longint'(clear_accept)) continue;
+        after = frames[f].end_cycle >= clear_accept;
+        if (frames[f].kind == ZqFrameGap) begin
+          hi[ZqCntGapFrames]++;
+          gap_rounds_hi += round_diff(frames[f].last, frames[f].round) + 1;
+          if (after && !named.exists(int'(frames[f].last))) lo[ZqCntGapFrames]++;
+        end else begin
+          hi[ZqCntFrames]++;
+          if (after && !named.exists(int'(frames[f].round))) lo[ZqCntFrames]++;
+        end
+      end
+      hi[ZqCntDroppedRounds] = gap_rounds_hi;
+      hi[ZqCntSkippedRounds] = gap_rounds_hi;
+      hi[ZqCntTimeout] = zqm_expected_counter(ZqCntTimeout);
+      hi[ZqCntResync] = zqm_expected_counter(ZqCntResync);
+      lo[ZqCntRefused] = longint'(refused_min - refused_at_clear);
+      hi[ZqCntRefused] = longint'(refused_max);
+      lo[ZqCntSwaps] = longint'(swap_tally - swaps_at_clear);
+      hi[ZqCntSwaps] = longint'(swap_tally);
+
+      for (int i = 0; i < ZqCounters; i++) check_cleared(i, value[i], lo[i], hi[i]);
+      if (longint'(value[ZqCntDroppedRounds]) + longint'(value[ZqCntSkippedRounds]) >
+          gap_rounds_hi)
+        fail($sformatf("%0d dropped and %0d skipped rounds after a clear, gap frames hold %0d",
+                       value[ZqCntDroppedRounds], value[ZqCntSkippedRounds], gap_rounds_hi));
+      $display("[%0d] clear at cycle %0d: frames %0d (%0d to %0d), late %0d (%0d to %0d)", cycle,
+               clear_accept, value[ZqCntFrames], lo[ZqCntFrames], hi[ZqCntFrames],
+               value[ZqCntLate], lo[ZqCntLate], hi[ZqCntLate]);
+      quiet_checks++;
+    end
+
+    clear_counters();
+    fb_log.delete();
+    clear_open = 0;
+    set_random_sink();
   endtask
 
   task automatic test_random();
@@ -103,6 +283,7 @@
     logic [63:0] copy;
     int unsigned drop_rate, dup_rate, unmapped_rate, extra_rate, late_rate, oor_rate;
     int channel;
+    int clear_at;
     bit final_round;
 
     rounds = int'(plusarg_or("rounds", 400));
@@ -123,6 +304,9 @@
     u_source.gap_percent = $urandom_range(60, 0);
     u_source.max_gap = $urandom_range(6, 1);
     u_axil.max_delay = $urandom_range(4, 0);
+    keep_fb_log = 1;
+    clear_at = $urandom_range(rounds - 1, rounds / 4);
+    both_banks_loaded = 0;
 
     for (int k = 0; k < rounds; k++) begin
       if (k % 50 == 0) set_random_sink();
@@ -163,6 +347,9 @@
       push_points(points);
       round++;
 
+      // counters cleared while points stream
+      if (k == clear_at || $urandom_range(99, 0) < 2) clear_mid_traffic();
+
       // a link outage long enough for a resynchronisation
       if ($urandom_range(199, 0) == 0) round += 16'($urandom_range(60, 33));
 
@@ -170,11 +357,23 @@
       if ($urandom_range(99, 0) < 2) begin
         u_source.wait_idle();
         wait_cycles(cfg_timeout + 200);
+        if (clear_open) quiet_counter_check();
       end
       if ($urandom_range(99, 0) < 2) random_swap();
+      else if (both_banks_loaded && $urandom_range(99, 0) < 2) second_swap();
+    end
+    if (clear_open) begin
+      u_source.wait_idle();
+      wait_cycles(cfg_timeout + 200);
+      quiet_counter_check();
     end
     finish_run();
+    $display("random: %0d clears in mid-traffic, %0d checked at quiet points", clears_mid,
+             quiet_checks);
+    $display("random: second swap requests %0d refused, %0d taken", second_swaps_refused,
+             second_swaps_taken);
     expect_activity(longint'(rounds) * longint'(checks) / 2, rounds / 4);
+    if (quiet_checks == 0) fail("no counter clear in mid-traffic was checked");
   endtask
 
   // ACCURACY
