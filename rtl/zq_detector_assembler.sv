@@ -75,6 +75,7 @@ module zq_detector_assembler #(
   logic job_gap;
   zq_round_t job_gap_first;
   zq_round_t job_gap_last;
+  logic [ZqRoundW-1:0] job_gap_rounds;
   logic job_frame;
   zq_round_t job_round;
   logic [SlotW-1:0] job_slot;
@@ -122,33 +123,34 @@ module zq_detector_assembler #(
   zq_round_queue #(
       .Cfg(Cfg)
   ) u_round_queue (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .close_valid_i  (close_valid_i),
-      .close_i        (close_i),
-      .check_count_i  (check_count_q),
-      .data_count_i   (data_count_q),
-      .depth_i        (depth_q),
-      .round_start_i  (round_start_i),
-      .restart_i      (restart_i),
-      .job_valid_o    (job_valid),
-      .job_ready_i    (job_ready),
-      .job_gap_o      (job_gap),
-      .job_gap_first_o(job_gap_first),
-      .job_gap_last_o (job_gap_last),
-      .job_frame_o    (job_frame),
-      .job_round_o    (job_round),
-      .job_slot_o     (job_slot),
-      .job_final_o    (job_final),
-      .job_count_o    (job_count),
-      .job_beats_o    (job_beats),
-      .job_arrived_o  (job_arrived),
-      .beat_pop_i     (beat_pop),
-      .out_count_i    (out_count),
-      .out_ready_i    (m_axis_det_rsp_i.tready),
-      .next_emit_o    (next_emit),
-      .dropped_o      (dropped),
-      .busy_o         (queue_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .close_valid_i   (close_valid_i),
+      .close_i         (close_i),
+      .check_count_i   (check_count_q),
+      .data_count_i    (data_count_q),
+      .depth_i         (depth_q),
+      .round_start_i   (round_start_i),
+      .restart_i       (restart_i),
+      .job_valid_o     (job_valid),
+      .job_ready_i     (job_ready),
+      .job_gap_o       (job_gap),
+      .job_gap_first_o (job_gap_first),
+      .job_gap_last_o  (job_gap_last),
+      .job_gap_rounds_o(job_gap_rounds),
+      .job_frame_o     (job_frame),
+      .job_round_o     (job_round),
+      .job_slot_o      (job_slot),
+      .job_final_o     (job_final),
+      .job_count_o     (job_count),
+      .job_beats_o     (job_beats),
+      .job_arrived_o   (job_arrived),
+      .beat_pop_i      (beat_pop),
+      .out_count_i     (out_count),
+      .out_ready_i     (m_axis_det_rsp_i.tready),
+      .next_emit_o     (next_emit),
+      .dropped_o       (dropped),
+      .busy_o          (queue_busy)
   );
 
   // FRAME PIPELINE
@@ -162,35 +164,36 @@ module zq_detector_assembler #(
   zq_frame_emitter #(
       .Cfg(Cfg)
   ) u_frame_emitter (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .check_count_i  (check_count_q),
-      .restart_i      (restart_i),
-      .job_valid_i    (job_valid),
-      .job_ready_o    (job_ready),
-      .job_gap_i      (job_gap),
-      .job_gap_first_i(job_gap_first),
-      .job_gap_last_i (job_gap_last),
-      .job_frame_i    (job_frame),
-      .job_round_i    (job_round),
-      .job_slot_i     (job_slot),
-      .job_final_i    (job_final),
-      .job_count_i    (job_count),
-      .job_beats_i    (job_beats),
-      .word_read_o    (word_read),
-      .word_addr_o    (word_addr),
-      .word_i         (word),
-      .mask_read_o    (mask_read),
-      .mask_slot_o    (mask_slot),
-      .mask_i         (mask),
-      .read_round_o   (read_round),
-      .read_busy_o    (read_busy),
-      .beat_valid_o   (beat_valid),
-      .beat_data_o    (beat_data),
-      .beat_last_o    (beat_last),
-      .frame_written_o(frame_written),
-      .gap_written_o  (gap_written),
-      .busy_o         (emitter_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .check_count_i   (check_count_q),
+      .restart_i       (restart_i),
+      .job_valid_i     (job_valid),
+      .job_ready_o     (job_ready),
+      .job_gap_i       (job_gap),
+      .job_gap_first_i (job_gap_first),
+      .job_gap_last_i  (job_gap_last),
+      .job_gap_rounds_i(job_gap_rounds),
+      .job_frame_i     (job_frame),
+      .job_round_i     (job_round),
+      .job_slot_i      (job_slot),
+      .job_final_i     (job_final),
+      .job_count_i     (job_count),
+      .job_beats_i     (job_beats),
+      .word_read_o     (word_read),
+      .word_addr_o     (word_addr),
+      .word_i          (word),
+      .mask_read_o     (mask_read),
+      .mask_slot_o     (mask_slot),
+      .mask_i          (mask),
+      .read_round_o    (read_round),
+      .read_busy_o     (read_busy),
+      .beat_valid_o    (beat_valid),
+      .beat_data_o     (beat_data),
+      .beat_last_o     (beat_last),
+      .frame_written_o (frame_written),
+      .gap_written_o   (gap_written),
+      .busy_o          (emitter_busy)
   );
 
   // OUTPUT FIFO
@@ -249,17 +252,23 @@ module zq_detector_assembler #(
   // ASSERTIONS
   /* verilator lint_off SYNCASYNCNET */
   localparam int unsigned HeaderW = $bits(zq_header_t);
+  localparam logic [ZqRoundW-1:0] SerialReach = ZqRoundW'(2 ** (ZqRoundW - 1));
 
   zq_frame_kind_e push_kind;
   zq_round_t push_round;
   zq_round_t push_gap_last;
   zq_round_t push_last_round;
+  logic [ZqRoundW-1:0] push_gap_rounds;
+  logic [ZqRoundW-1:0] push_gap_span;
+  logic push_gap;
   logic push_frame_start;
   logic push_first_q;
   logic pushed_any_q;
   zq_round_t pushed_round_q;
   logic out_of_order;
-  logic gap_malformed;
+  logic gap_split;
+  logic gap_empty;
+  logic gap_miscounted;
 
   logic stall_now;
   logic stalled_q;
@@ -275,13 +284,18 @@ module zq_detector_assembler #(
   assign push_round = beat_data[HeaderW-1-:ZqRoundW];
   assign push_gap_last = beat_data[HeaderW+:ZqRoundW];
   assign push_last_round = (push_kind == ZqFrameGap) ? push_gap_last : push_round;
+  assign push_gap_rounds = beat_data[ZqAxisDataW-1-:ZqRoundW];
+  assign push_gap_span = push_gap_last - push_round;
   assign push_frame_start = beat_valid && push_first_q;
-  assign out_of_order = push_frame_start && pushed_any_q && round_diff(
-      push_round, pushed_round_q
-  ) <= 0;
-  assign gap_malformed = push_frame_start && push_kind == ZqFrameGap && (!beat_last || round_diff(
-      push_gap_last, push_round
-  ) < 0);
+  assign push_gap = push_frame_start && push_kind == ZqFrameGap;
+
+  // Frames and gap ranges follow each other with no round between them.
+  assign out_of_order = push_frame_start && pushed_any_q &&
+      push_round != pushed_round_q + zq_round_t'(1);
+  assign gap_split = push_gap && !beat_last;
+  assign gap_empty = push_gap && push_gap_rounds == '0;
+  assign gap_miscounted = push_gap && push_gap_rounds != '1 && push_gap_span < SerialReach &&
+      push_gap_rounds != push_gap_span + ZqRoundW'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,9 +358,47 @@ module zq_detector_assembler #(
         "zq_detector_assembler: frame for round %0d after round %0d", push_round, pushed_round_q
     );
 
-  a_gap_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !gap_malformed)
-  else $error("zq_detector_assembler: malformed gap frame");
+  a_gap_one_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !gap_split)
+  else
+    $error(
+        "zq_detector_assembler: gap frame %0d..%0d without tlast",
+        $sampled(
+            push_round
+        ),
+        $sampled(
+            push_gap_last
+        )
+    );
+
+  a_gap_rounds_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !gap_empty)
+  else
+    $error(
+        "zq_detector_assembler: gap frame %0d..%0d counts no round",
+        $sampled(
+            push_round
+        ),
+        $sampled(
+            push_gap_last
+        )
+    );
+
+  a_gap_rounds_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !gap_miscounted)
+  else
+    $error(
+        "zq_detector_assembler: gap frame %0d..%0d counts %0d rounds",
+        $sampled(
+            push_round
+        ),
+        $sampled(
+            push_gap_last
+        ),
+        $sampled(
+            push_gap_rounds
+        )
+    );
 
   a_config_static :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !config_moved)

@@ -19,6 +19,7 @@ module zq_frame_emitter #(
     input  logic                                     job_gap_i,
     input  zq_pkg::zq_round_t                        job_gap_first_i,
     input  zq_pkg::zq_round_t                        job_gap_last_i,
+    input  logic              [zq_pkg::ZqRoundW-1:0] job_gap_rounds_i,
     input  logic                                     job_frame_i,
     input  zq_pkg::zq_round_t                        job_round_i,
     input  logic              [           SlotW-1:0] job_slot_i,
@@ -53,15 +54,16 @@ module zq_frame_emitter #(
   localparam int unsigned BoxplusStages = 3;
 
   typedef struct packed {
-    logic              gap;
-    logic              first;
-    logic              last;
-    logic              erase_after;
-    logic [GroupW-1:0] group;
-    logic [Lanes-1:0]  check;
-    logic [Lanes-1:0]  data;
-    zq_header_t        header;
-    zq_round_t         gap_last;
+    logic                gap;
+    logic                first;
+    logic                last;
+    logic                erase_after;
+    logic [GroupW-1:0]   group;
+    logic [Lanes-1:0]    check;
+    logic [Lanes-1:0]    data;
+    zq_header_t          header;
+    zq_round_t           gap_last;
+    logic [ZqRoundW-1:0] gap_rounds;
   } slice_t;
 
   typedef struct packed {
@@ -75,6 +77,7 @@ module zq_frame_emitter #(
   logic gap_q;
   zq_round_t gap_first_q;
   zq_round_t gap_last_q;
+  logic [ZqRoundW-1:0] gap_rounds_q;
   zq_round_t round_q;
   logic [SlotW-1:0] slot_q;
   logic final_q;
@@ -96,6 +99,7 @@ module zq_frame_emitter #(
       slice_q <= '0;
       gap_first_q <= '0;
       gap_last_q <= '0;
+      gap_rounds_q <= '0;
       round_q <= '0;
       slot_q <= '0;
       final_q <= 1'b0;
@@ -107,6 +111,7 @@ module zq_frame_emitter #(
       slice_q <= '0;
       gap_first_q <= job_gap_first_i;
       gap_last_q <= job_gap_last_i;
+      gap_rounds_q <= job_gap_rounds_i;
       round_q <= job_round_i;
       slot_q <= job_slot_i;
       final_q <= job_final_i;
@@ -142,6 +147,7 @@ module zq_frame_emitter #(
       issue_slice.header.round = gap_first_q;
       issue_slice.header.kind = ZqFrameGap;
       issue_slice.gap_last = gap_last_q;
+      issue_slice.gap_rounds = gap_rounds_q;
     end else begin
       issue_slice.first = slice_q == '0;
       issue_slice.last = slice_q == last_slice_q;
@@ -301,7 +307,7 @@ module zq_frame_emitter #(
 
   always_comb begin
     if (pack_slice.gap) begin
-      beat = {EntryW'(0), pack_slice.gap_last, pack_slice.header};
+      beat = {pack_slice.gap_rounds, pack_slice.gap_last, pack_slice.header};
     end else if (pack_slice.first) begin
       beat = {entry[1], entry[0], pack_slice.header};
     end else begin
@@ -400,6 +406,19 @@ module zq_frame_emitter #(
   a_job_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(job_valid_i && !job_gap_i && !job_frame_i))
   else $error("zq_frame_emitter: empty job");
+
+  a_gap_job_rounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(load && job_gap_i && job_gap_rounds_i == '0))
+  else
+    $error(
+        "zq_frame_emitter: gap %0d..%0d with no round",
+        $sampled(
+            job_gap_first_i
+        ),
+        $sampled(
+            job_gap_last_i
+        )
+    );
 
   a_frame_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !beats_short)

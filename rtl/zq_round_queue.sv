@@ -24,6 +24,7 @@ module zq_round_queue #(
     output logic                                     job_gap_o,
     output zq_pkg::zq_round_t                        job_gap_first_o,
     output zq_pkg::zq_round_t                        job_gap_last_o,
+    output logic              [zq_pkg::ZqRoundW-1:0] job_gap_rounds_o,
     output logic                                     job_frame_o,
     output zq_pkg::zq_round_t                        job_round_o,
     output logic              [           SlotW-1:0] job_slot_o,
@@ -74,6 +75,20 @@ module zq_round_queue #(
     end
   end
 
+  // ROUNDS PER TOKEN
+  // Sized one stage before the token leaves the delay, so the gap count adds registers only.
+  // A skip names at most 2^15 rounds, so its size cannot wrap.
+  logic sized_skip;
+  logic [ZqRoundW-1:0] sized_span;
+  logic [ZqRoundW-1:0] incoming_rounds_q;
+
+  assign sized_skip = delay_token_q[DelayStages-2].kind == ZqCloseSkip;
+  assign sized_span = delay_token_q[DelayStages-2].last - delay_token_q[DelayStages-2].round;
+
+  always_ff @(posedge clk_i) begin
+    incoming_rounds_q <= sized_skip ? sized_span + ZqRoundW'(1) : ZqRoundW'(1);
+  end
+
   // WAITING ROUNDS
   // The oldest token waits in a register, so the head decision starts from flops and not from
   // the FIFO read mux. A second register takes a token that arrives while the FIFO is empty,
@@ -81,13 +96,20 @@ module zq_round_queue #(
   localparam int unsigned BodyDepth = WaitDepth - 1;
   localparam int unsigned BodyCntW = $clog2(BodyDepth + 1);
 
+  typedef struct packed {
+    zq_close_t           token;
+    logic [ZqRoundW-1:0] rounds;
+  } waiting_t;
+
   logic wait_push;
   logic wait_pop;
   zq_close_t incoming;
   logic head_valid_q;
   zq_close_t head_q;
+  logic [ZqRoundW-1:0] head_rounds_q;
   logic second_valid_q;
   zq_close_t second_q;
+  logic [ZqRoundW-1:0] second_rounds_q;
   logic [WaitCntW-1:0] wait_count;
   logic [WaitCntW-1:0] wait_rounds_q;
 
@@ -95,6 +117,8 @@ module zq_round_queue #(
   logic body_push_ready;
   logic body_valid;
   logic body_pop;
+  waiting_t body_in;
+  waiting_t body_out;
   zq_close_t body_head;
   logic [BodyCntW-1:0] body_count;
   logic head_load;
@@ -107,9 +131,11 @@ module zq_round_queue #(
   assign body_push = wait_push && (second_valid_q || body_valid);
   assign body_pop = head_load && !second_valid_q && body_valid;
   assign wait_count = WaitCntW'(head_valid_q) + WaitCntW'(second_valid_q) + WaitCntW'(body_count);
+  assign body_in = '{token: incoming, rounds: incoming_rounds_q};
+  assign body_head = body_out.token;
 
   zq_fifo #(
-      .T    (zq_close_t),
+      .T    (waiting_t),
       .Depth(BodyDepth)
   ) u_waiting (
       .clk_i      (clk_i),
@@ -117,10 +143,10 @@ module zq_round_queue #(
       .clear_i    (restart_i),
       .in_valid_i (body_push),
       .in_ready_o (body_push_ready),
-      .in_data_i  (incoming),
+      .in_data_i  (body_in),
       .out_valid_o(body_valid),
       .out_ready_i(body_pop),
-      .out_data_o (body_head),
+      .out_data_o (body_out),
       .count_o    (body_count)
   );
 
@@ -143,14 +169,18 @@ module zq_round_queue #(
     if (head_load) begin
       if (second_valid_q) begin
         head_q <= second_q;
+        head_rounds_q <= second_rounds_q;
       end else if (body_valid) begin
         head_q <= body_head;
+        head_rounds_q <= body_out.rounds;
       end else begin
         head_q <= incoming;
+        head_rounds_q <= incoming_rounds_q;
       end
     end
     if (second_fill) begin
       second_q <= incoming;
+      second_rounds_q <= incoming_rounds_q;
     end
   end
 
@@ -183,9 +213,12 @@ module zq_round_queue #(
   // round is dropped while more than depth_i rounds wait. Skips do not count toward
   // depth_i, and repeated resynchronisation can queue any number of them behind a stalled
   // round, so the head round is also dropped when the queue is one token short of full.
+  // The dropped range keeps a count of its rounds beside its first and last round, because
+  // merged skips can span more rounds than serial arithmetic on the two can read.
   logic gap_pending_q;
   zq_round_t gap_first_q;
   zq_round_t gap_last_q;
+  logic [ZqRoundW-1:0] gap_rounds_q;  // saturating
   zq_round_t next_emit_q;
   logic [BeatW-1:0] credits_q;
 
@@ -215,6 +248,8 @@ module zq_round_queue #(
   logic round_arrives;
   logic [WaitCntW-1:0] wait_rounds_kept;
   logic [WaitCntW-1:0] wait_rounds_left;
+  logic [ZqRoundW:0] gap_rounds_sum;
+  logic [ZqRoundW-1:0] gap_rounds_merged;
 
   // Both frame sizes are checked against the credits ahead of the head read.
   assign need_detector = {1'b0, beats_detector_q} + (BeatW + 1)'(gap_pending_q);
@@ -246,6 +281,7 @@ module zq_round_queue #(
   assign job_gap_o = gap_pending_q;
   assign job_gap_first_o = gap_first_q;
   assign job_gap_last_o = gap_last_q;
+  assign job_gap_rounds_o = gap_rounds_q;
   assign job_frame_o = take_job;
   assign job_round_o = head_q.round;
   assign job_slot_o = head_q.slot;
@@ -262,11 +298,27 @@ module zq_round_queue #(
   assign wait_rounds_kept = wait_rounds_q + WaitCntW'(round_arrives);
   assign wait_rounds_left = wait_rounds_kept - WaitCntW'(1);
 
+  // Gap count, saturating at 65,535
+  assign gap_rounds_sum = {1'b0, gap_rounds_q} + {1'b0, head_rounds_q};
+  assign gap_rounds_merged = gap_rounds_sum[ZqRoundW] ? '1 : gap_rounds_sum[ZqRoundW-1:0];
+
+  // Round tokens waiting; skips do not count toward depth_i.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_rounds_q <= '0;
+    end else if (restart_i) begin
+      wait_rounds_q <= '0;
+    end else begin
+      wait_rounds_q <= (take || drop) ? wait_rounds_left : wait_rounds_kept;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gap_pending_q <= 1'b0;
       gap_first_q <= '0;
       gap_last_q <= '0;
+      gap_rounds_q <= '0;
       next_emit_q <= '0;
     end else if (restart_i) begin
       gap_pending_q <= 1'b0;
@@ -275,8 +327,11 @@ module zq_round_queue #(
       if (extend) begin
         gap_pending_q <= 1'b1;
         gap_last_q <= extend_last;
-        if (!gap_pending_q) begin
-          gap_first_q <= extend_first;
+        if (gap_pending_q) begin
+          gap_rounds_q <= gap_rounds_merged;
+        end else begin
+          gap_first_q  <= extend_first;
+          gap_rounds_q <= head_rounds_q;
         end
         next_emit_q <= extend_last + ZqRoundW'(1);
       end else if (take) begin
@@ -302,17 +357,6 @@ module zq_round_queue #(
     end
   end
 
-  // Round tokens waiting; skips do not count toward depth_i.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_rounds_q <= '0;
-    end else if (restart_i) begin
-      wait_rounds_q <= '0;
-    end else begin
-      wait_rounds_q <= (take || drop) ? wait_rounds_left : wait_rounds_kept;
-    end
-  end
-
   assign next_emit_o = next_emit_q;
   assign dropped_o = drop;
   assign busy_o = close_valid_i || (|delay_valid_q) || head_valid_q || gap_pending_q;
@@ -320,12 +364,35 @@ module zq_round_queue #(
 `ifndef SYNTHESIS
   // ASSERTIONS
   /* verilator lint_off SYNCASYNCNET */
+  localparam int unsigned ShadowW = 32;
+  localparam logic [ShadowW-1:0] GapRoundsMax = ShadowW'(2 ** ZqRoundW - 1);
+  localparam logic [ZqRoundW-1:0] SerialReach = ZqRoundW'(2 ** (ZqRoundW - 1));
+
   logic [BeatW-1:0] credits_used;
   logic [ProgressW-1:0] stall_cycles_q;
   logic skip_reversed;
+  logic [ShadowW-1:0] extend_rounds;
+  logic [ShadowW-1:0] gap_shadow_q;
+  logic [ShadowW-1:0] gap_expected;
+  logic [ZqRoundW-1:0] gap_span;
+  logic gap_saturated;
 
-  assign credits_used  = take ? head_need : BeatW'(gap_alone);
+  assign credits_used = take ? head_need : BeatW'(gap_alone);
   assign skip_reversed = round_diff(head_q.last, head_q.round) < 0;
+
+  // Unsaturated count of the pending range, summed from the head tokens' own rounds.
+  assign extend_rounds = ShadowW'(zq_round_t'(extend_last - extend_first)) + ShadowW'(1);
+  assign gap_saturated = gap_shadow_q >= GapRoundsMax;
+  assign gap_expected = gap_saturated ? GapRoundsMax : gap_shadow_q;
+  assign gap_span = gap_last_q - gap_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_shadow_q <= '0;
+    end else if (extend) begin
+      gap_shadow_q <= (gap_pending_q ? gap_shadow_q : '0) + extend_rounds;
+    end
+  end
 
   // Cycles that a round has waited at the head while the decoder was ready.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -358,6 +425,51 @@ module zq_round_queue #(
   a_skip_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(skip && skip_reversed))
   else $error("zq_round_queue: skip range %0d..%0d reversed", head_q.round, head_q.last);
+
+  a_gap_rounds_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(gap_pending_q && gap_rounds_q == '0))
+  else
+    $error(
+        "zq_round_queue: gap range %0d..%0d counts no round",
+        $sampled(
+            gap_first_q
+        ),
+        $sampled(
+            gap_last_q
+        )
+    );
+
+  a_gap_rounds_saturate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(gap_pending_q && ShadowW'(gap_rounds_q) != gap_expected))
+  else
+    $error(
+        "zq_round_queue: gap range counts %0d rounds, expected %0d",
+        $sampled(
+            gap_rounds_q
+        ),
+        $sampled(
+            gap_expected
+        )
+    );
+
+  a_gap_rounds_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(gap_pending_q && !gap_saturated && gap_span < SerialReach &&
+        gap_rounds_q != gap_span + ZqRoundW'(1)))
+  else
+    $error(
+        "zq_round_queue: gap range %0d..%0d counts %0d rounds",
+        $sampled(
+            gap_first_q
+        ),
+        $sampled(
+            gap_last_q
+        ),
+        $sampled(
+            gap_rounds_q
+        )
+    );
 
   a_gap_contiguous :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
