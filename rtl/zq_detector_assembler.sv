@@ -83,8 +83,11 @@ module zq_detector_assembler #(
   logic [ZqCountW-1:0] job_count;
   logic [BeatW-1:0] job_beats;
   logic [ZqCountW-1:0] job_arrived;
+  logic dropped;
+  logic round_leaves;
 
-  assign start_valid = job_valid && job_ready && job_frame;
+  assign start_valid  = job_valid && job_ready && job_frame;
+  assign round_leaves = start_valid || dropped;
 
   zq_round_buffer #(
       .Cfg(Cfg)
@@ -111,13 +114,14 @@ module zq_detector_assembler #(
       .start_round_i  (job_round),
       .start_slot_i   (job_slot),
       .start_arrived_i(job_arrived),
+      .leave_valid_i  (round_leaves),
+      .leave_slot_i   (job_slot),
       .restart_i      (restart_i)
   );
 
   // WAITING ROUNDS
   logic beat_pop;
   logic [BeatW-1:0] out_count;
-  logic dropped;
   logic queue_busy;
 
   zq_round_queue #(

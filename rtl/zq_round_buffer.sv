@@ -44,6 +44,10 @@ module zq_round_buffer #(
     input logic              [           SlotW-1:0] start_slot_i,
     input logic              [zq_pkg::ZqCountW-1:0] start_arrived_i,
 
+    // rounds leaving the queue, taken or dropped, for the slot checks
+    input logic             leave_valid_i,
+    input logic [SlotW-1:0] leave_slot_i,
+
     input logic restart_i
 );
 
@@ -197,6 +201,7 @@ module zq_round_buffer #(
   zq_round_t tag_q[Slots];
   logic [Slots-1:0] live_q;
   logic [Slots-1:0] masked_q;
+  logic [Slots-1:0] queued_q;
   logic [ZqCountW-1:0] count_q[Slots];
 
   logic token_valid_q;
@@ -232,13 +237,13 @@ module zq_round_buffer #(
   assign reported_valid = reported_valid_q || token_valid_q;
   assign reported_end = token_valid_q ? token_end : reported_end_q;
 
-  // Read out or dropped, or abandoned by a resync before the round was handed over. Rounds
-  // still pending lie from next_emit_i up to the newest handover in queue order, which an
-  // unsigned distance follows across resynchronisations longer than half the round range.
+  // Read out or dropped, or abandoned by a resync before the round was handed over. A handed
+  // over round stays queued until the queue takes or drops it by its slot. Round numbers would
+  // not do, because merged skips behind a stalled decoder can bring a waiting round's number
+  // back before that round leaves.
   always_comb begin
     for (int unsigned s = 0; s < Slots; s++) begin
-      finished[s] = masked_q[s] && !(reported_valid && zq_round_t'(tag_q[s] - next_emit_i) <
-          zq_round_t'(reported_end - next_emit_i)) && !(read_busy_i && tag_q[s] == read_round_i);
+      finished[s] = masked_q[s] && !queued_q[s] && !(read_busy_i && tag_q[s] == read_round_i);
       released[s] = !masked_q[s] && token_skip && round_diff(tag_q[s], token_round_q) >= 0 &&
           round_diff(token_last_q, tag_q[s]) >= 0;
     end
@@ -271,6 +276,7 @@ module zq_round_buffer #(
     if (!rst_ni) begin
       live_q <= '0;
       masked_q <= '0;
+      queued_q <= '0;
       reported_valid_q <= 1'b0;
       reported_end_q <= '0;
       for (int unsigned s = 0; s < Slots; s++) begin
@@ -280,9 +286,13 @@ module zq_round_buffer #(
     end else if (restart_i) begin
       live_q <= '0;
       masked_q <= '0;
+      queued_q <= '0;
       reported_valid_q <= 1'b0;
     end else begin
       live_q <= holder;
+      if (leave_valid_i) begin
+        queued_q[leave_slot_i] <= 1'b0;
+      end
       if (token_valid_q) begin
         reported_valid_q <= 1'b1;
         reported_end_q   <= token_end;
@@ -291,6 +301,7 @@ module zq_round_buffer #(
         tag_q[mask_slot_q] <= token_round_q;
         live_q[mask_slot_q] <= 1'b1;
         masked_q[mask_slot_q] <= 1'b1;
+        queued_q[mask_slot_q] <= 1'b1;
         if (!mask_own) begin
           count_q[mask_slot_q] <= '0;
         end
@@ -396,6 +407,10 @@ module zq_round_buffer #(
             start_arrived_i
         )
     );
+
+  a_leave_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(leave_valid_i && !queued_q[leave_slot_i]))
+  else $error("zq_round_buffer: a round leaves slot %0d, which holds none", $sampled(leave_slot_i));
 
   a_no_late_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !late_record)
