@@ -107,4 +107,23 @@ module zq_boxplus (
   assign value_o  = value_q;
   assign erased_o = erased_q;
 
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The pipeline has no reset, so each check starts one clock in, once the output registers
+  // hold a computed result. An unknown result is left to the reader.
+  logic value_low;
+  logic erased_nonzero;
+
+  assign value_low = value_q < ZqLlrMin;
+  assign erased_nonzero = erased_q && value_q != '0;
+
+  a_value_range :
+  assert property (@(posedge clk_i) ##1 value_low !== 1'b1)
+  else $error("zq_boxplus: value %0d below %0d", $sampled(value_q), ZqLlrMin);
+
+  a_erased_zero :
+  assert property (@(posedge clk_i) ##1 erased_nonzero !== 1'b1)
+  else $error("zq_boxplus: erased result with value %0d", $sampled(value_q));
+`endif
+
 endmodule

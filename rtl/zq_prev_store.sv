@@ -58,4 +58,34 @@ module zq_prev_store #(
   assign value_o  = value_q[group_i];
   assign erased_o = erased_q[group_i];
 
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  /* verilator lint_off SYNCASYNCNET */
+  logic [Lanes-1:0] unwritten;
+
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      unwritten[l] = access_i && write_i[l] && !erased_o[l] && $isunknown(value_o[l]);
+    end
+  end
+
+  a_controls_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({access_i, erase_i}))
+  else $error("zq_prev_store: access or erase unknown");
+
+  a_prev_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unwritten == '0)
+  else
+    $error(
+        "zq_prev_store: group %0d reads lanes %b as stored but never written",
+        $sampled(
+            group_i
+        ),
+        $sampled(
+            unwritten
+        )
+    );
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
