@@ -132,7 +132,7 @@ module zq_round_buffer #(
 
   assign handed_end = handed_valid_q ? handed_end_q : next_emit_i;
   assign reach = {1'b0, zq_round_t'(handed_end - next_emit_i)} + (ZqRoundW + 1)'(FutureReach);
-  assign stale = {1'b0, zq_round_t'(record_round_q - next_emit_i)} > reach;
+  assign stale = {1'b0, zq_round_t'(record_round_q - next_emit_i)} >= reach;
   assign write = record_valid_q && !stale;
   assign discard_o = record_valid_q && stale;
   assign busy_o = record_valid_q;
