@@ -615,6 +615,111 @@ module tb_zq_lane;
     end
   endtask
 
+  // FIRMWARE READS ACROSS RESETS
+  int unsigned fw_resets_held = 0, fw_hold_checks = 0;
+  int unsigned phase_reads[Banks];
+
+  // Reset in mid-traffic. The lane drops its records, and the banks count as unknown from here
+  // on, as they do after a reset of the block, so only words written since are read back.
+  task automatic reset_unit(int unsigned cycles);
+    @(negedge clk_i);
+    if (fw_ops.size() != 0 || fw_expect.size() != 0) fail("reset with a firmware read in flight");
+    rst_ni = 1'b0;
+    rec_valid = 1'b0;
+    fw_req = 1'b0;
+    fw_resets_held += fw_held_valid;
+    flights.delete();
+    sent_history = '0;
+    last_res_valid = 1'b0;
+    active_bank = 1'b0;
+    foreach (bank_source[b, c]) begin
+      bank_source[b][c] = SrcNone;
+      bank_case[b][c]   = -1;
+      for (int s = 0; s < ZqStates; s++) bank_word[b][c][s] = 'x;
+    end
+    walk   = '{0, 0};
+    walked = '{0, 0};
+    repeat (cycles) @(negedge clk_i);
+    rst_ni = 1'b1;
+  endtask
+
+  // One to three firmware reads of shadow words with known contents.
+  function automatic void queue_known_reads();
+    int unsigned known[$];
+    int unsigned pick;
+    logic shadow = !active_bank;
+    for (int unsigned c = 0; c < Channels; c++) begin
+      for (int unsigned s = 0; s < ZqStates; s++) begin
+        if (!$isunknown(bank_word[shadow][c][s])) known.push_back(c * ZqStates + s);
+      end
+    end
+    if (known.size() == 0) return;
+    repeat ($urandom_range(
+        1, 3
+    )) begin
+      pick = known[$urandom_range(known.size()-1)];
+      queue_read(pick / ZqStates, pick % ZqStates);
+      phase_reads[shadow]++;
+    end
+  endfunction
+
+  // Shadow writes and reads, datapath traffic on the active bank and idle stretches, in random
+  // order.
+  task automatic shadow_traffic(int unsigned steps);
+    logic [1:0] active_only = active_bank ? 2'b10 : 2'b01;
+    for (int unsigned n = 0; n < steps; n++) begin
+      int unsigned channel = $urandom_range(Channels - 1);
+      unique case ($urandom_range(
+          3
+      ))
+        0: begin
+          for (int unsigned s = 0; s < ZqStates; s++) queue_write(channel, s, random_entry());
+          bank_source[!active_bank][channel] = SrcRandom;
+          bank_case[!active_bank][channel]   = -1;
+        end
+        1: queue_known_reads();
+        2: repeat ($urandom_range(1, 12)) drive_cycle(0, active_only);
+        default: repeat ($urandom_range(1, 12)) drive_cycle(100, active_only);
+      endcase
+      while (fw_ops.size() != 0) drive_cycle(60, active_only);
+    end
+  endtask
+
+  task automatic pending_swap();
+    repeat ($urandom_range(20, 100)) drive_cycle(100, 2'b11);
+    swap(100);
+  endtask
+
+  // Each pass reads both banks and ends with one to three resets before the next read. The gap
+  // from the last read to the reset is sometimes the shortest that lets its data out first.
+  task automatic reset_phase(int unsigned passes);
+    logic [1:0] active_only;
+    foreach (phase_reads[b]) phase_reads[b] = 0;
+    for (int unsigned n = 0; n < passes; n++) begin
+      shadow_traffic(24);
+      pending_swap();
+      shadow_traffic(24);
+      if (n % 2 == 1) begin
+        pending_swap();
+        shadow_traffic(8);
+      end
+      queue_known_reads();
+
+      repeat (1 + n % 3) begin
+        active_only = active_bank ? 2'b10 : 2'b01;
+        while (fw_ops.size() != 0) drive_cycle(100, active_only);
+        if (n % 4 == 0) begin
+          repeat (ParamLatency) drive_cycle(100, active_only);
+        end else begin
+          if ($urandom_range(1)) repeat ($urandom_range(1, 20)) drive_cycle(0, active_only);
+          repeat ($urandom_range(ParamLatency, 40)) drive_cycle(100, active_only);
+        end
+        reset_unit($urandom_range(1, 6));
+        repeat ($urandom_range(1, 20)) drive_cycle(100 * $urandom_range(1), 2'b01);
+      end
+    end
+  endtask
+
   // MAIN SEQUENCE
   int unsigned next_case = 0;
   int unsigned model_batches;
@@ -710,6 +815,9 @@ module tb_zq_lane;
     while (walked[active_bank] < Channels) drive_cycle(100, active_only);
     repeat (Latency + 4) drive_cycle(0, 2'b00);
 
+    reset_phase(12);
+    repeat (Latency + 4) drive_cycle(0, 2'b00);
+
     report();
     $finish;
   end
@@ -724,6 +832,14 @@ module tb_zq_lane;
              fw_holds, fw_holds_over_writes, fw_holds_over_reads);
     if (fw_holds_over_writes == 0 || fw_holds_over_reads == 0) begin
       fail("firmware read data never held over a write or a datapath read of its bank");
+    end
+    $display("lane: firmware read data held over %0d resets, %0d hold checks", fw_resets_held,
+             fw_hold_checks);
+    $display("lane: %0d and %0d firmware reads of banks 0 and 1 beside the resets", phase_reads[0],
+             phase_reads[1]);
+    if (fw_resets_held == 0 || fw_hold_checks == 0 || phase_reads[0] == 0 || phase_reads[1] == 0)
+    begin
+      fail("firmware read data never held over a reset, or a bank never read beside one");
     end
     $display("lane: LLR +127 %0d, -127 %0d, 0 %0d, leak %0d, three states %0d", llr_max, llr_min,
              llr_zero, leaks, three_states);
@@ -747,5 +863,22 @@ module tb_zq_lane;
     if (errors == 0) $display("tb_zq_lane: PASS");
     else $display("tb_zq_lane: FAIL, %0d errors", errors);
   endfunction
+
+  // FIRMWARE READ DATA HOLD
+  // Read data moves only at the edge that ends the cycle after a firmware read. Any other move,
+  // a reset included, is a fault once the first read data is out.
+  logic [1:0] fw_read_age = '0;  // firmware reads one and two edges back
+  logic fw_read_out = 1'b0;
+
+  always @(posedge clk_i) begin
+    fw_read_age <= {fw_read_age[0], rst_ni && fw_req && !fw_we};
+    if (fw_read_age[0]) fw_read_out <= 1'b1;
+    if (fw_read_out && !fw_read_age[1]) fw_hold_checks++;
+  end
+
+  a_fw_rdata_held :
+  assert property (@(posedge clk_i) fw_read_out && !fw_read_age[1] |-> fw_rdata === $past(fw_rdata))
+  else
+    fail($sformatf("fw_rdata_o moved to %h without a firmware read (reset %b)", fw_rdata, rst_ni));
 
 endmodule
