@@ -134,6 +134,11 @@ int zqm_measurement_entry(int value, int erased, int leak);
 /* 32-bit frame header */
 unsigned int zqm_frame_header(int kind, int count, int round);
 
+/* The one beat of a gap frame: header with the first round, the last round in
+ * [47:32] and the number of rounds in the range in [63:48], saturated at
+ * 65535 (a negative number gives 0). */
+unsigned long long zqm_gap_beat(int first, int last, long long rounds);
+
 /* Double-precision LLR in LSB units (8 * scale * (lse bit 0 - lse bit 1)),
  * from the same parameter values read as real numbers. An empty group gives
  * +-1e300. */
@@ -278,7 +283,9 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
               int dut_bank, int *status, int *llr, int *hard, int *leak, int *erasure,
               int *qubit, unsigned int *shot, int *bank_mask, int *ambiguous);
 
-/* One beat of m_axis_det (tvalid and tready high); returns new errors. */
+/* One beat of m_axis_det (tvalid and tready high); returns new errors. A gap
+ * frame's count must equal the dropped and skipped rounds the model holds for
+ * its range, saturated at 65535. */
 int zqm_beat(unsigned long long tdata, int tlast);
 
 /* The next frame the model expects when nothing is dropped: returns its

@@ -14,6 +14,7 @@
 #define EXPECT_MARGIN    64   /* feedback latency and more, for zqm_expected_frame */
 #define HELD_MAX         64
 #define SWAP_LOG_MAX     8192
+#define GAP_COUNT_MAX    65535
 
 enum { ROUND_OPEN, ROUND_CLOSED };
 enum { KIND_UNSET = -1, KIND_REGULAR = 0, KIND_FINAL = 1 };
@@ -980,6 +981,11 @@ static void apply_epochs(void)
     }
 }
 
+static long long gap_count(long long rounds)
+{
+    return rounds < GAP_COUNT_MAX ? rounds : GAP_COUNT_MAX;
+}
+
 /* a round leaving the block: closed now if the model still had it open */
 static int round_ready(round_rec_t *rd)
 {
@@ -1060,11 +1066,39 @@ static void check_detector_frame(int kind, int entries, uint16_t round)
     count(ZQM_CNT_FRAMES, 1);
 }
 
+/* Items a gap frame covers, always whole ones: the first end at an item
+   boundary that matches its last round and its count, else the first that
+   matches its last round. Returns the number of items (0 when no item ends at
+   the last round) and their rounds. */
+static int gap_items(uint16_t first, uint16_t last, long long field, long long *rounds)
+{
+    int pick = 0;
+    long long total = 0;
+    uint16_t next = first;
+    *rounds = 0;
+    for (int k = m.item_head; k < m.item_tail; k++) {
+        item_t *it = &m.items[k];
+        if (it->type == ITEM_EPOCH || it->first != next)
+            break;
+        int len = it->type == ITEM_ROUND ? 1 : diff16(it->last, it->first) + 1;
+        total += len;
+        next = (uint16_t)(next + len);
+        if ((uint16_t)(next - 1) != last)
+            continue;
+        if (!pick || gap_count(total) == field) {
+            pick = k - m.item_head + 1;
+            *rounds = total;
+        }
+        if (gap_count(total) == field || (field < GAP_COUNT_MAX && total >= field))
+            break;
+    }
+    return pick;
+}
+
 static void check_gap_frame(uint16_t first, uint16_t last, uint64_t beat0)
 {
     apply_epochs();
-    if ((beat0 >> 48) & 0xffff)
-        error("gap frame %u..%u: bits [63:48] not zero", first, last);
+    long long field = (long long)((beat0 >> 48) & 0xffff);
     if (m.beat_count != 1)
         error("gap frame of %d beats", m.beat_count);
     item_t *it = item_front();
@@ -1073,43 +1107,31 @@ static void check_gap_frame(uint16_t first, uint16_t last, uint64_t beat0)
               it && it->type != ITEM_EPOCH ? it->first : m.next_emit);
         return;
     }
-    int span = diff16(last, first) + 1;
-    if (span <= 0) {
-        error("gap frame %u..%u: empty range", first, last);
+    long long rounds;
+    int items = gap_items(first, last, field, &rounds);
+    if (!items) {
+        error("gap frame %u..%u (count %lld) does not end where a dropped round or a skipped "
+              "range ends",
+              first, last, field);
         return;
     }
-    uint16_t next = first;
-    int remaining = span;
-    while (remaining > 0) {
+    if (field != gap_count(rounds))
+        error("gap frame %u..%u: count %lld, expected %lld (%lld rounds)", first, last, field,
+              gap_count(rounds), rounds);
+
+    for (int k = 0; k < items; k++) {
         it = item_front();
-        if (!it || it->type == ITEM_EPOCH || it->first != next) {
-            error("gap frame %u..%u reaches round %u, which has not closed", first, last, next);
-            return;
-        }
         if (it->type == ITEM_ROUND) {
             if (round_ready(it->rd))
                 return;
+            /* a maybe-skipped round counts as dropped when it was not skipped */
             if (it->rd->maybe_skipped)
                 m.cnt_hi[ZQM_CNT_DROPPED_ROUNDS]++;
             else
                 count(ZQM_CNT_DROPPED_ROUNDS, 1);
-            item_pop();
-            next++;
-            remaining--;
-        } else {
-            int len = diff16(it->last, it->first) + 1;
-            if (len <= remaining) {
-                item_pop();
-                next = (uint16_t)(next + len);
-                remaining -= len;
-            } else {
-                it->first = (uint16_t)(it->first + remaining);
-                next = (uint16_t)(next + remaining);
-                remaining = 0;
-            }
         }
+        item_pop();
     }
-    /* a maybe-skipped round counts as dropped when it was not skipped */
     for (int p = 0; p < 512; p++)
         m.prev_erased[p] = 1;
     m.next_emit = (uint16_t)(last + 1);
@@ -1159,7 +1181,7 @@ int zqm_expected_frame(void)
     if (!it)
         return 0;
     if (it->type == ITEM_SKIP) {
-        m.expected[0] = zqm_frame_header(2, 0, it->first) | ((uint64_t)it->last << 32);
+        m.expected[0] = zqm_gap_beat(it->first, it->last, diff16(it->last, it->first) + 1);
         m.expected_beats = 1;
         return 1;
     }

@@ -221,6 +221,13 @@ unsigned int zqm_frame_header(int kind, int count, int round)
            (((unsigned int)round & 0xffffu) << 16);
 }
 
+unsigned long long zqm_gap_beat(int first, int last, long long rounds)
+{
+    long long count = rounds < 0 ? 0 : rounds > 0xffff ? 0xffff : rounds;
+    return zqm_frame_header(2, 0, first) | ((unsigned long long)(last & 0xffff) << 32) |
+           ((unsigned long long)count << 48);
+}
+
 /* DOUBLE-PRECISION LLR */
 double zqm_state_real(const zqm_state_t *st, double i, double q)
 {

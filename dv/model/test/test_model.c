@@ -106,6 +106,14 @@ static void test_boxplus(void)
     CHECK_EQ(zqm_detector_entry(0, 1, 1, 12, 0), 0x300);
     CHECK_EQ(zqm_measurement_entry(-127, 0, 0), 0x81);
     CHECK_EQ(zqm_frame_header(1, 3, 7), 0x0007000d);
+
+    /* gap beats: the count saturates at 65535 */
+    CHECK_EQ(zqm_gap_beat(65535, 2, 4), 0x00040002ffff0002ULL);
+    CHECK_EQ(zqm_gap_beat(103, 40102, 40000), 0x9c409ca600670002ULL);
+    CHECK_EQ(zqm_gap_beat(103, 14566, 65534) >> 48, 65534);
+    CHECK_EQ(zqm_gap_beat(103, 14566, 65535) >> 48, 65535);
+    CHECK_EQ(zqm_gap_beat(103, 14566, 80000), 0xffff38e600670002ULL);
+    CHECK_EQ(zqm_gap_beat(103, 14566, 1LL << 40) >> 48, 65535);
 }
 
 static void test_classify(void)
@@ -242,11 +250,6 @@ static unsigned long long beat0(unsigned int header, int e0, int e1)
            ((unsigned long long)(e1 & 0xffff) << 48);
 }
 
-static unsigned long long gap_beat(int first, int last)
-{
-    return zqm_frame_header(2, 0, first) | ((unsigned long long)(last & 0xffff) << 32);
-}
-
 static int frame_2(int kind, int round, int e0, int e1)
 {
     return zqm_beat(beat0(zqm_frame_header(kind, 2, round), e0, e1), 1);
@@ -367,7 +370,7 @@ static void test_block_gaps(void)
         point(t++, 0, 11, r, 0, 0, 0);
     }
     CHECK_EQ(frame_2(0, 0, 0x100, 0x100), 0);
-    CHECK_EQ(zqm_beat(gap_beat(1, 2), 1), 0);
+    CHECK_EQ(zqm_beat(zqm_gap_beat(1, 2, 2), 1), 0);
     CHECK_EQ(frame_2(0, 3, 0x100, 0x100), 0);
 
     /* round 4 with one check, then two out-of-range entries resynchronise */
@@ -382,7 +385,7 @@ static void test_block_gaps(void)
     CHECK_EQ(p.errors, 0);
     p = point(t++, 51, 11, 42, 0, 0, 0);
     CHECK_EQ(p.errors, 0);
-    CHECK_EQ(zqm_beat(gap_beat(4, 41), 1), 0);
+    CHECK_EQ(zqm_beat(zqm_gap_beat(4, 41, 38), 1), 0);
     CHECK_EQ(frame_2(0, 42, 0x100, 0x100), 0);
 
     /* force-close: round 59 opens 43 .. 59 and closes 43 */
@@ -396,7 +399,7 @@ static void test_block_gaps(void)
     /* round 43: detector 0 is 127 [+] 50 from round 42, check 1 a timeout erasure */
     CHECK_EQ(frame_2(0, 43, 50, 0x100), 0);
     zqm_cycle(t + 2000);
-    CHECK_EQ(zqm_beat(gap_beat(44, 58), 1), 0);
+    CHECK_EQ(zqm_beat(zqm_gap_beat(44, 58, 15), 1), 0);
     CHECK_EQ(frame_2(0, 59, 0x100, 0x100), 0);
 
     /* timer window: an entry 1010 cycles after opening may find the round open or closed */
@@ -435,6 +438,105 @@ static void test_block_gaps(void)
     CHECK_EQ(zqm_counter_check(ZQM_CNT_LATE, 3), 0);
     CHECK_EQ(zqm_counter_check(ZQM_CNT_DISCARDED, 0), 0);
     CHECK_EQ(zqm_counter_check(ZQM_CNT_DISCARDED, 1), 1);
+}
+
+/* Rounds 100 to 102, then resynchronisations of 20000 rounds each behind a stalled decoder,
+   then two rounds; returns the first round after the skipped ranges. */
+static int long_gap_run(int resyncs, int *errors)
+{
+    unsigned int w[12];
+    point_t p;
+    zqm_reset();
+    zqm_write_map(10, 0x80000005u);
+    zqm_write_map(11, 0x80000106u);
+    two_state(w, 256);
+    write_params(0, 10, w);
+    write_params(0, 11, w);
+    zqm_set_static(1000, 16, 100);
+    zqm_restart();
+
+    unsigned long long t = 100;
+    *errors = 0;
+    for (int r = 100; r < 103; r++) {
+        *errors += point(t++, 0, 10, r, 0, 0, 0).errors;
+        *errors += point(t++, 0, 11, r, 0, 0, 0).errors;
+    }
+    t += 100;
+    int h = 103;
+    for (int k = 0; k < resyncs; k++) {
+        int y = (h + 19999) & 0xffff;
+        p = point(t++, 0, 10, y, 0, 3, 0);
+        *errors += p.errors + (p.status != 3);
+        p = point(t++, 0, 11, y, 0, 3, 0);
+        *errors += p.errors + (p.status != 3);
+        h = (y + 1) & 0xffff;
+        t += 50;
+    }
+    for (int r = 0; r < 2; r++) {
+        *errors += point(t++, 0, 10, (h + r) & 0xffff, 0, 0, 0).errors;
+        *errors += point(t++, 0, 11, (h + r) & 0xffff, 0, 0, 0).errors;
+    }
+    zqm_cycle(t + 100);
+    *errors += frame_2(0, 100, 0x100, 0x100);
+    *errors += frame_2(0, 101, 121, 121);
+    *errors += frame_2(0, 102, 121, 121);
+    return h;
+}
+
+static void test_block_long_gap(void)
+{
+    int errors, after, base_errors;
+
+    /* two ranges merge into 40000 rounds, which serial arithmetic cannot read */
+    after = long_gap_run(2, &errors);
+    base_errors = zqm_errors();
+    CHECK_EQ(errors, 0);
+    CHECK_EQ(after, 40103);
+    CHECK_EQ(zqm_beat(zqm_gap_beat(103, 40102, 40000), 1), 0);
+    CHECK_EQ(frame_2(0, 40103, 0x100, 0x100), 0);
+    CHECK_EQ(frame_2(0, 40104, 121, 121), 0);
+    CHECK_EQ(zqm_finish() - base_errors, 0);
+    CHECK_EQ(zqm_expected_counter(ZQM_CNT_SKIPPED_ROUNDS), 40000);
+    CHECK_EQ(zqm_expected_counter(ZQM_CNT_DROPPED_ROUNDS), 0);
+    CHECK_EQ(zqm_expected_counter(ZQM_CNT_RESYNC), 2);
+    CHECK_EQ(zqm_expected_counter(ZQM_CNT_OUT_OF_RANGE), 4);
+    CHECK_EQ(zqm_expected_counter(ZQM_CNT_GAP_FRAMES), 1);
+    CHECK_EQ(zqm_expected_counter(ZQM_CNT_FRAMES), 5);
+
+    /* four ranges, 80000 rounds: the count saturates */
+    after = long_gap_run(4, &errors);
+    base_errors = zqm_errors();
+    CHECK_EQ(errors, 0);
+    CHECK_EQ(after, (103 + 80000) & 0xffff);
+    CHECK_EQ(zqm_beat(zqm_gap_beat(103, after - 1, 80000), 1), 0);
+    CHECK_EQ(frame_2(0, after, 0x100, 0x100), 0);
+    CHECK_EQ(frame_2(0, after + 1, 121, 121), 0);
+    CHECK_EQ(zqm_finish() - base_errors, 0);
+    CHECK_EQ(zqm_expected_counter(ZQM_CNT_SKIPPED_ROUNDS), 80000);
+    CHECK_EQ(zqm_expected_counter(ZQM_CNT_RESYNC), 4);
+    CHECK_EQ(zqm_expected_counter(ZQM_CNT_GAP_FRAMES), 1);
+
+    /* the same range counted by serial arithmetic is wrong */
+    after = long_gap_run(4, &errors);
+    CHECK_EQ(zqm_beat(zqm_gap_beat(103, after - 1, 14464), 1), 1);
+    CHECK_EQ(frame_2(0, after, 0x100, 0x100), 0);
+
+    /* a round dropped after the skipped ranges joins them */
+    after = long_gap_run(2, &errors);
+    base_errors = zqm_errors();
+    CHECK_EQ(zqm_beat(zqm_gap_beat(103, 40103, 40001), 1), 0);
+    CHECK_EQ(frame_2(0, 40104, 0x100, 0x100), 0);
+    CHECK_EQ(zqm_finish() - base_errors, 0);
+    CHECK_EQ(zqm_expected_counter(ZQM_CNT_SKIPPED_ROUNDS), 40000);
+    CHECK_EQ(zqm_expected_counter(ZQM_CNT_DROPPED_ROUNDS), 1);
+    CHECK_EQ(zqm_expected_counter(ZQM_CNT_GAP_FRAMES), 1);
+
+    /* a saturated count for 40000 rounds, and a range ending inside a skipped one */
+    long_gap_run(2, &errors);
+    CHECK_EQ(zqm_beat(zqm_gap_beat(103, 40102, 65535), 1), 1);
+    long_gap_run(2, &errors);
+    CHECK_EQ(zqm_beat(zqm_gap_beat(103, 20102 + 5000, 25000), 1), 1);
+    CHECK_EQ(zqm_beat(zqm_gap_beat(103, 20102, 20000), 1), 0);
 }
 
 static void test_swap(void)
@@ -516,7 +618,7 @@ static int drain_frames(int drop_percent)
         unsigned long long b0 = zqm_expected_beat(0);
         if ((b0 & 3) != 2 && rnd(100) < drop_percent) {
             int round = (int)((b0 >> 16) & 0xffff);
-            errors += zqm_beat(gap_beat(round, round), 1);
+            errors += zqm_beat(zqm_gap_beat(round, round, 1), 1);
             continue;
         }
         for (int b = 0; b < n; b++)
@@ -657,6 +759,7 @@ int main(void)
     test_classify();
     test_block();
     test_block_gaps();
+    test_block_long_gap();
     test_swap();
     for (unsigned long long seed = 1; seed <= 20; seed++)
         test_random(seed);
