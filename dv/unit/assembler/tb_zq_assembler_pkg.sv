@@ -25,6 +25,11 @@ package tb_zq_assembler_pkg;
     input int count,
     input int round
   );
+  import "DPI-C" function longint unsigned zqm_gap_beat(
+    input int first,
+    input int last,
+    input longint rounds
+  );
 
   localparam int unsigned Positions = 256;
   localparam int unsigned OpenMax = 16;
@@ -89,6 +94,8 @@ package tb_zq_assembler_pkg;
     int resync_old;
     int resync_fresh;
     int far_jump;      // directed resync of nearly 2^15 rounds, handed over in full, when nonzero
+    int long_skips;    // directed run of skipped ranges behind a full output when nonzero
+    int long_jump;     // rounds in each of them
     int exact_fit;     // directed exact fit when nonzero: 1 detector frame, 2 final frame
     bit fit_gap;
   } phase_t;
@@ -120,6 +127,8 @@ package tb_zq_assembler_pkg;
     p.resync_old = 0;
     p.resync_fresh = 0;
     p.far_jump = 0;
+    p.long_skips = 0;
+    p.long_jump = 0;
     p.exact_fit = 0;
     p.fit_gap = 1'b0;
     return p;
@@ -142,6 +151,19 @@ package tb_zq_assembler_pkg;
   endfunction
 
   int want_discards = 0;
+
+  // SKIPPED RANGES
+  // Kept in handover order, so a gap frame is counted by whole ranges even when round numbers
+  // wrap inside it.
+  int skip_gen[$];
+  int skip_first[$];
+  int skip_size[$];
+
+  function automatic void note_skip(int first, int last);
+    skip_gen.push_back(gen);
+    skip_first.push_back(first & 16'hFFFF);
+    skip_size.push_back(((last - first) & 16'hFFFF) + 1);
+  endfunction
 
   // SLOT NUMBERING
   // Consecutive rounds take consecutive slots. A skipped range takes none, and records of its
@@ -234,6 +256,7 @@ package tb_zq_assembler_pkg;
       len = 1 + $urandom_range(ph.skip_max - 1);
       g_kind[s] = 2;
       g_last[s] = r + len - 1;
+      note_skip(r, r + len - 1);
       for (int i = 0; i < len; i++) round_kind[round_key(gen, r+i)] = 2;
       for (int i = $urandom_range(3); i > 0; i--) begin
         g_todo[s].push_back(($urandom_range(len > 3 ? 2 : len - 1) << 16) | $urandom_range(
@@ -455,6 +478,7 @@ package tb_zq_assembler_pkg;
       close_ev.push_back('0);
     end
     push_token(ZqCloseSkip, slot, r, r + ph.resync_jump - 1, 1'b0, '0);
+    note_skip(r, r + ph.resync_jump - 1);
     r += ph.resync_jump;
     fresh_first = r;
     fresh_slot  = slot;
@@ -499,6 +523,7 @@ package tb_zq_assembler_pkg;
 
     for (int i = 0; i < ph.far_jump; i++) round_kind[round_key(gen, r+i)] = 2;
     push_token(ZqCloseSkip, slot, r, r + ph.far_jump - 1, 1'b0, '0);
+    note_skip(r, r + ph.far_jump - 1);
     r += ph.far_jump;
 
     mask = push_round(ph, r, slot, 1);
@@ -568,6 +593,7 @@ package tb_zq_assembler_pkg;
       for (int i = 0; i < 3; i++) round_kind[round_key(gen, r+i)] = 2;
       mask = push_round(ph, r + 3, slot, ph.exact_fit - 1);
       push_token(ZqCloseSkip, slot, r, r + 2, 1'b0, '0);
+      note_skip(r, r + 2);
       r += 3;
     end else begin
       mask = push_round(ph, r, slot, ph.exact_fit - 1);
@@ -579,6 +605,53 @@ package tb_zq_assembler_pkg;
     mask = push_round(ph, r, slot, 0);
     push_token(ZqCloseRound, slot, r, r, 1'b0, mask);
     r++;
+    push_idle(ZqLaneLatency + 8);
+    ready_at = close_ev.size();
+    return r;
+  endfunction
+
+  // Directed run of long skipped ranges behind a stalled decoder. Frames fill the output FIFO
+  // exactly, so the gap frame finds no room and the long_skips ranges of long_jump rounds merge
+  // into one range, which can reach 2^15 rounds or more. Two rounds follow, and with depth 1 the
+  // first of them is dropped into the same range. Round numbers wrap inside a long range, so a
+  // skipped number never overwrites the kind of a round handed over.
+  function automatic int generate_long_gap(phase_t ph);
+    int r, slot, frames;
+    logic [Positions-1:0] mask;
+    rec_ev.delete();
+    close_ev.delete();
+    gen_check[gen] = ph.check_count;
+    gen_data[gen]  = ph.data_count;
+    if (OutBeats % frame_beats(ph.check_count) != 0) begin
+      $fatal(1, "long gap: frames of %0d beats do not fill %0d beats", frame_beats(ph.check_count),
+             OutBeats);
+    end
+    frames = OutBeats / frame_beats(ph.check_count);
+
+    r = ph.start;
+    slot = 0;
+    for (int i = 0; i < frames; i++) begin
+      mask = push_round(ph, r, slot, 0);
+      push_token(ZqCloseRound, slot, r, r, 1'b0, mask);
+      r++;
+      slot = slot_after(slot, 1);
+    end
+
+    for (int k = 0; k < ph.long_skips; k++) begin
+      for (int i = 0; i < ph.long_jump; i++) begin
+        if (!round_kind.exists(round_key(gen, r + i))) round_kind[round_key(gen, r+i)] = 2;
+      end
+      push_token(ZqCloseSkip, slot, r, r + ph.long_jump - 1, 1'b0, '0);
+      note_skip(r, r + ph.long_jump - 1);
+      r += ph.long_jump;
+    end
+
+    for (int i = 0; i < 2; i++) begin
+      mask = push_round(ph, r, slot, 0);
+      push_token(ZqCloseRound, slot, r, r, 1'b0, mask);
+      r++;
+      slot = slot_after(slot, 1);
+    end
     push_idle(ZqLaneLatency + 8);
     ready_at = close_ev.size();
     return r;
@@ -631,24 +704,86 @@ package tb_zq_assembler_pkg;
     end
   endfunction
 
+  function automatic int saturated(int rounds);
+    return rounds < 65535 ? rounds : 65535;
+  endfunction
+
+  // Latest gap frame as received
+  int gap_first = 0;
+  int gap_last = 0;
+  int gap_count = 0;
+
+  // A gap frame covers whole dropped rounds and skipped ranges from the next round to emit. Its
+  // range ends at the first boundary that matches both its last round and its count, else at
+  // the first that matches its last round.
   function automatic void check_gap(logic [ZqAxisDataW-1:0] beat);
-    int first, last;
-    first = beat[31:16];
-    last  = beat[47:32];
+    int next, total, ranges, dropped;
+    int pick_total, pick_ranges, pick_dropped;
+    bit picked;
+    logic [ZqAxisDataW-1:0] want;
+    gap_first = beat[31:16];
+    gap_last  = beat[47:32];
+    gap_count = beat[63:48];
     if (beats.size() != 1) fail($sformatf("gap frame of %0d beats", beats.size()));
-    if (beat[31:0] != zqm_frame_header(2, 0, first) || beat[63:48] != 0) begin
-      fail($sformatf("gap frame fields %h", beat));
+    if (gap_first != exp_next) begin
+      fail($sformatf("gap from round %0d, expected %0d", gap_first, exp_next));
     end
-    if (first != exp_next) fail($sformatf("gap from round %0d, expected %0d", first, exp_next));
-    for (int r = first; r != ((last + 1) & 16'hFFFF); r = (r + 1) & 16'hFFFF) begin
-      if (!round_kind.exists(round_key(chk_gen, r))) begin
-        fail($sformatf("gap names round %0d, never handed over", r));
+    while (skip_gen.size() != 0 && skip_gen[0] < chk_gen) begin
+      fail($sformatf("skipped range from round %0d never named by a gap frame", skip_first[0]));
+      void'(skip_gen.pop_front());
+      void'(skip_first.pop_front());
+      void'(skip_size.pop_front());
+    end
+
+    next = gap_first;
+    total = 0;
+    ranges = 0;
+    dropped = 0;
+    picked = 1'b0;
+    {pick_total, pick_ranges, pick_dropped} = '0;
+    while (total < 4 * 65536) begin
+      longint key;
+      key = round_key(chk_gen, next);
+      if (ranges < skip_gen.size() && skip_gen[ranges] == chk_gen && skip_first[ranges] == next)
+      begin
+        total += skip_size[ranges];
+        next = (next + skip_size[ranges]) & 16'hFFFF;
+        ranges++;
+      end else if (round_kind.exists(key) && round_kind[key] != 2) begin
+        total++;
+        dropped++;
+        next = (next + 1) & 16'hFFFF;
+      end else begin
         break;
       end
-      if (round_kind[round_key(chk_gen, r)] == 2) seen_skipped++;
-      else seen_dropped++;
+      if (((next - 1) & 16'hFFFF) == gap_last) begin
+        if (!picked || saturated(total) == gap_count) begin
+          picked = 1'b1;
+          {pick_total, pick_ranges, pick_dropped} = {total, ranges, dropped};
+        end
+        if (saturated(total) == gap_count || (gap_count < 65535 && total >= gap_count)) break;
+      end
     end
-    exp_next = (last + 1) & 16'hFFFF;
+
+    if (!picked) begin
+      fail($sformatf(
+           "gap frame %0d to %0d (count %0d) ends at no dropped round or skipped range",
+           gap_first,
+           gap_last,
+           gap_count
+           ));
+    end else begin
+      want = zqm_gap_beat(gap_first, gap_last, longint'(pick_total));
+      if (beat != want)
+        fail($sformatf("gap frame %h, expected %h (%0d rounds)", beat, want, pick_total));
+      repeat (pick_ranges) begin
+        seen_skipped += skip_size.pop_front();
+        void'(skip_gen.pop_front());
+        void'(skip_first.pop_front());
+      end
+      seen_dropped += pick_dropped;
+    end
+    exp_next = (gap_last + 1) & 16'hFFFF;
     seen_gaps++;
     erase_prev();
   endfunction

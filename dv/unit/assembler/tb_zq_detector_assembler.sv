@@ -249,6 +249,9 @@ module tb_zq_detector_assembler;
     boundary_end.delete();
     boundary_gen.delete();
     boundary_start.delete();
+    skip_gen.delete();
+    skip_first.delete();
+    skip_size.delete();
     {seen_frames, seen_gaps, seen_dropped, seen_skipped, want_discards} = '0;
     {dut_frames, dut_gaps, dut_dropped, dut_discards} = '0;
     rst_ni = 1'b1;
@@ -300,6 +303,8 @@ module tb_zq_detector_assembler;
       last_round = generate_resync(ph);
     end else if (ph.far_jump != 0) begin
       last_round = generate_far_resync(ph);
+    end else if (ph.long_skips != 0) begin
+      last_round = generate_long_gap(ph);
     end else begin
       last_round = generate_phase(ph);
     end
@@ -650,6 +655,43 @@ module tb_zq_detector_assembler;
       if ($signed(16'(far_round - int'(emit_at_ready))) >= 0) begin
         fail($sformatf("far resync: next round %0d when the decoder resumed, round %0d not behind",
                        emit_at_ready, far_round));
+      end
+    end
+
+    // Skipped ranges of 20000 rounds merge behind a full output into one gap frame, 40000 rounds
+    // with a dropped round, then 80000 rounds with the count saturated.
+    for (int i = 0; i < 2; i++) begin
+      int frames_before, gaps_before, dropped, rounds, first;
+      string name;
+      ph = phase_default();
+      ph.check_count = 6;
+      ph.miss_pct = 0;
+      ph.leak_pct = 0;
+      ph.depth = i == 0 ? 1 : 16;
+      ph.long_skips = i == 0 ? 2 : 4;
+      ph.long_jump = 20000;
+      ph.rounds = OutBeats / frame_beats(ph.check_count) + 2;
+      ph.start = 60000 + 1000 * i;
+      ph.tready_mode = 3;
+      ph.no_drops = 1'b0;
+      name = $sformatf("%0d skipped ranges behind a full output, depth %0d", ph.long_skips,
+                       ph.depth);
+      dropped = ph.depth == 1 ? 1 : 0;
+      rounds = ph.long_skips * ph.long_jump + dropped;
+      first = (ph.start + ph.rounds - 2) & 16'hFFFF;
+      frames_before = seen_frames;
+      gaps_before = seen_gaps;
+      run_phase(name, ph, 1'b0, end_round);
+      if (seen_frames - frames_before != ph.rounds - dropped || seen_gaps - gaps_before != 1) begin
+        fail($sformatf("%s: %0d frames and %0d gap frames", name, seen_frames - frames_before,
+                       seen_gaps - gaps_before));
+      end
+      if (phase_dropped != dropped) fail($sformatf("%s: %0d rounds dropped", name, phase_dropped));
+      if (gap_first != first || gap_last != ((first + rounds - 1) & 16'hFFFF) ||
+          gap_count != saturated(rounds)) begin
+        fail($sformatf("%s: gap frame %0d to %0d count %0d, expected %0d to %0d count %0d", name,
+                       gap_first, gap_last, gap_count, first, (first + rounds - 1) & 16'hFFFF,
+                       saturated(rounds)));
       end
     end
 
