@@ -2,6 +2,16 @@
   // bank is the other one of the bank the last accepted request activates.
   int swap_bank = 0;
 
+  // GAP TALLIES
+  // A gap frame whose count saturated names fewer rounds than the counters hold.
+  longint unsigned gap_saturated_tally = 0;
+
+  function automatic void tally_gap(input int rounds);
+    gap_frame_tally++;
+    gap_round_tally += rounds;
+    if (rounds >= 65535) gap_saturated_tally++;
+  endfunction
+
   // REGISTER ACCESS
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
                            input logic [1:0] expected = ZqRespOkay);
@@ -55,6 +65,7 @@
     frame_tally = 0;
     gap_frame_tally = 0;
     gap_round_tally = 0;
+    gap_saturated_tally = 0;
     refused_min = 0;
     refused_max = 0;
     swap_tally = 0;
@@ -387,7 +398,10 @@
         fail($sformatf("counter %s is %0d, the testbench saw %0d", counter_name(index), value,
                        expected));
     end
-    if (32'(counter[ZqCntDroppedRounds] + counter[ZqCntSkippedRounds]) != 32'(gap_round_tally))
+    if (gap_saturated_tally == 0 ?
+        32'(counter[ZqCntDroppedRounds] + counter[ZqCntSkippedRounds]) != 32'(gap_round_tally) :
+        longint'(counter[ZqCntDroppedRounds]) + longint'(counter[ZqCntSkippedRounds]) <
+        longint'(gap_round_tally))
       fail($sformatf("dropped %0d and skipped %0d rounds, gap frames name %0d",
                      counter[ZqCntDroppedRounds], counter[ZqCntSkippedRounds], gap_round_tally));
     if (counter[ZqCntRefused] < 32'(refused_min) || counter[ZqCntRefused] > 32'(refused_max))

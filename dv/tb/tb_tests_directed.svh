@@ -402,3 +402,102 @@
     if (value != 4) fail($sformatf("CNT_LATE %0d, expected 4", value));
     expect_activity(120, 19);
   endtask
+
+  // LONG GAP BEHIND A STALLED DECODER
+  // The output FIFO fills and a few rounds wait, so the gap frame cannot leave before the sink
+  // opens and every skipped range of the outages merges into it. Two outages make a range
+  // that serial arithmetic cannot read, four make one whose count saturates.
+  task automatic test_long_gap();
+    int outages[2] = '{2, 4};
+    int jump = 20000;
+    int fill;
+    logic [15:0] start;
+    logic [15:0] base;
+    logic [15:0] round;
+    logic [63:0] points[$];
+    logic [63:0] gap_beats[$];
+    logic [31:0] value;
+    bit watching;
+    bit in_frame;
+    int rounds;
+    int gaps;
+    tb_frame gap;
+
+    foreach (outages[o]) begin
+      reset_block();
+      start = 16'($urandom);
+      bring_up(4, 0, 4000, 16, start, 64'($urandom), 2, 0.0);
+      u_source.gap_percent = 0;
+      u_sink.set_mode(SinkNever);
+      fill = ZqCfgIq.out_fifo_depth / ((check_count + 5) / 4) + 4;
+      send_rounds(start, fill);
+      u_source.wait_idle();
+      wait_cycles(300);
+
+      // each outage ends with two entries for one round jump - 1 ahead of the window base
+      base = start + 16'(fill);
+      for (int k = 0; k < outages[o]; k++) begin
+        round = base + 16'(jump - 1);
+        points.push_back(shot_point(check_channel[0], round, 1'b0));
+        points.push_back(shot_point(check_channel[1], round, 1'b0));
+        push_points(points);
+        u_source.wait_idle();
+        wait_cycles(50);
+        base = round + 16'd1;
+      end
+      send_rounds(base, 3);
+      u_source.wait_idle();
+      wait_cycles(300);
+
+      // the sink opens
+      gap_beats.delete();
+      in_frame = 0;
+      watching = 1;
+      fork
+        while (watching) begin
+          @(posedge clk);
+          if (rst_n && det_req.tvalid && det_rsp.tready) begin
+            if (!in_frame && det_req.tdata[1:0] == 2'(ZqFrameGap))
+              gap_beats.push_back(det_req.tdata);
+            in_frame = !det_req.tlast;
+          end
+        end
+      join_none
+      u_sink.set_mode(SinkAlways);
+      finish_run();
+      watching = 0;
+
+      rounds = outages[o] * jump;
+      gaps = 0;
+      foreach (frames[f])
+        if (frames[f].kind == ZqFrameGap) begin
+          gaps++;
+          gap = frames[f];
+        end
+      if (gaps != 1 || gap_beats.size() != 1) begin
+        fail($sformatf("%0d outages: %0d gap frames, expected 1", outages[o], gaps));
+      end else begin
+        if (gap.round != start + 16'(fill) || gap.last != base - 16'd1)
+          fail($sformatf("gap frame names %0d to %0d, expected %0d to %0d", gap.round, gap.last,
+                         start + 16'(fill), base - 16'd1));
+        if (gap_beats[0][63:48] != 16'(rounds < 65535 ? rounds : 65535))
+          fail($sformatf("gap frame counts %0d rounds, expected %0d of %0d", gap_beats[0][63:48],
+                         rounds < 65535 ? rounds : 65535, rounds));
+      end
+      expect_all_erased(base, "first frame after a gap frame");
+      for (int r = 0; r < fill; r++)
+        if (frame_of(start + 16'(r)) == null) fail($sformatf("no frame for round %0d", start + r));
+
+      reg_read(ZqRegCounterBase + 4 * ZqCntSkippedRounds, value);
+      if (value != 32'(rounds))
+        fail($sformatf("CNT_SKIPPED_ROUNDS %0d, expected %0d", value, rounds));
+      reg_read(ZqRegCounterBase + 4 * ZqCntDroppedRounds, value);
+      if (value != 0) fail($sformatf("CNT_DROPPED_ROUNDS %0d, expected 0", value));
+      reg_read(ZqRegCounterBase + 4 * ZqCntGapFrames, value);
+      if (value != 1) fail($sformatf("CNT_GAP_FRAMES %0d, expected 1", value));
+      reg_read(ZqRegCounterBase + 4 * ZqCntResync, value);
+      if (value != 32'(outages[o]))
+        fail($sformatf("CNT_RESYNC %0d, expected %0d", value, outages[o]));
+      expect_activity(4 * (fill + 3), fill + 3);
+    end
+  endtask
