@@ -101,6 +101,7 @@ module tb;
   tb_frame cur_frame;
   int frame_beat = 0;
   int frame_beats = 0;
+  int gap_rounds = 0;              // count of the gap frame being received
   logic [15:0] next_round = '0;
   longint unsigned frame_tally = 0;
   longint unsigned gap_frame_tally = 0;
@@ -259,9 +260,10 @@ module tb;
       case (header.kind)
         ZqFrameGap: begin
           cur_frame.last = tdata[47:32];
+          gap_rounds = int'(tdata[63:48]);
           frame_beats = 1;
-          if (header.count != 0 || tdata[63:48] != 0)
-            fail($sformatf("gap frame 0x%016h: count or upper bits set", tdata));
+          if (header.count != 0 || gap_rounds == 0)
+            fail($sformatf("gap frame 0x%016h: entry count set or no round counted", tdata));
         end
         ZqFrameDetector, ZqFrameFinal: begin
           frame_beats = (int'(header.count) + 2 + 3) / 4;
@@ -310,15 +312,13 @@ module tb;
       fail($sformatf("frame kind %0d names round %0d, expected round %0d", frame.kind, frame.round,
                      next_round));
     if (frame.kind == ZqFrameGap) begin
-      span = round_diff(frame.last, frame.round) + 1;
-      gap_frame_tally++;
-      if (span < 1) begin
-        fail($sformatf("gap frame %0d to %0d is empty", frame.round, frame.last));
-        span = 1;
-      end
-      gap_round_tally += span;
+      // the count saturates at 65535, short of the rounds of a longer range
+      span = gap_rounds < 1 ? 1 : gap_rounds;
+      if (span < 65535 && frame.last != frame.round + 16'(span - 1))
+        fail($sformatf("gap frame %0d to %0d counts %0d rounds", frame.round, frame.last, span));
+      tally_gap(span);
       next_round = frame.last + 16'd1;
-      forget_rounds(frame.round, span);
+      forget_rounds(frame.round, frame.last, span);
       erase_prev();
     end else if (frame.kind == ZqFrameDetector || frame.kind == ZqFrameFinal) begin
       frame_tally++;
@@ -334,12 +334,19 @@ module tb;
     end
   endfunction
 
-  function automatic void forget_rounds(input logic [15:0] first, input int span);
+  // A range of 2^15 rounds or more covers every round number still held, apart from the rounds
+  // opened after it.
+  function automatic void forget_rounds(input logic [15:0] first, input logic [15:0] last,
+                                        input int span);
     int keys[$];
+    int ahead;
     foreach (round_recs[key]) keys.push_back(key);
-    foreach (keys[k]) if (round_diff(16'(keys[k]), first) >= 0 &&
-                          round_diff(16'(keys[k]), first) < span)
-      round_recs.delete(keys[k]);
+    foreach (keys[k]) begin
+      ahead = round_diff(16'(keys[k]), last);
+      if (span >= 32768 ? !(ahead > 0 && ahead <= 64) :
+          round_diff(16'(keys[k]), first) >= 0 && round_diff(16'(keys[k]), first) < span)
+        round_recs.delete(keys[k]);
+    end
   endfunction
 
   // Entries follow from the NORMAL feedback records of the round and the
