@@ -16,7 +16,7 @@ module zq_fifo #(
     output logic [CntW-1:0] count_o
 );
 
-  localparam int unsigned FlopMaxBits = 4096;
+  localparam int unsigned FlopMaxBits = zq_macro_pkg::ZqFlopMaxBits;
   localparam int unsigned DataW = $bits(T);
   localparam bit UseRam = ((Depth * DataW) > FlopMaxBits) && (Depth >= 4);
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;

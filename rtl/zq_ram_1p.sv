@@ -12,147 +12,9 @@ module zq_ram_1p #(
     output logic [Width-1:0] rdata_o
 );
 
-  localparam int unsigned FlopMaxBits = 4096;
-  localparam bit UseMacro = (Depth * Width) > FlopMaxBits;
+  import zq_macro_pkg::*;
 
-  // Candidate macros: ASAP7 fakeram7_* and fakeram_* (single port, no write mask).
-  localparam int unsigned NumMacros = 15;
-  localparam int unsigned MacroHalo = 300;  // keep-out on each side, in 10 nm units (3 um)
-
-  // Constant functions, run at elaboration only: no line coverage.
-  /* verilator coverage_off */
-  // Words, bits, LEF width and height (10 nm units) of macro id.
-  function automatic int unsigned macro_words(int unsigned id);
-    unique case (id)
-      0: return 128;  // fakeram7_128x64
-      1: return 2048;  // fakeram7_2048x39
-      2: return 256;  // fakeram7_256x256
-      3: return 256;  // fakeram7_256x32
-      4: return 256;  // fakeram7_256x34
-      5: return 64;  // fakeram7_64x21
-      6: return 64;  // fakeram7_64x25
-      7: return 64;  // fakeram7_64x256
-      8: return 64;  // fakeram7_64x28
-      9: return 256;  // fakeram_256x128
-      10: return 256;  // fakeram_256x64
-      11: return 32;  // fakeram_32x46
-      12: return 512;  // fakeram_512x8
-      13: return 64;  // fakeram_64x20
-      default: return 64;  // fakeram_64x22
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_bits(int unsigned id);
-    unique case (id)
-      0: return 64;
-      1: return 39;
-      2: return 256;
-      3: return 32;
-      4: return 34;
-      5: return 21;
-      6: return 25;
-      7: return 256;
-      8: return 28;
-      9: return 128;
-      10: return 64;
-      11: return 46;
-      12: return 8;
-      13: return 20;
-      default: return 22;
-    endcase
-  endfunction
-
-  function automatic longint unsigned macro_footprint(int unsigned id);
-    longint unsigned w, h;
-    unique case (id)
-      0: begin
-        w = 1672;
-        h = 2160;
-      end
-      1: begin
-        w = 2033;
-        h = 16660;
-      end
-      2: begin
-        w = 3325;
-        h = 8400;
-      end
-      3: begin
-        w = 836;
-        h = 4200;
-      end
-      4: begin
-        w = 893;
-        h = 4200;
-      end
-      5: begin
-        w = 551;
-        h = 1120;
-      end
-      6: begin
-        w = 1311;
-        h = 600;
-      end
-      7: begin
-        w = 3325;
-        h = 4680;
-      end
-      8: begin
-        w = 1463;
-        h = 600;
-      end
-      9: begin
-        w = 1672;
-        h = 8400;
-      end
-      10: begin
-        w = 1672;
-        h = 4200;
-      end
-      11: begin
-        w = 608;
-        h = 1120;
-      end
-      12: begin
-        w = 418;
-        h = 4200;
-      end
-      13: begin
-        w = 532;
-        h = 1120;
-      end
-      default: begin
-        w = 589;
-        h = 1120;
-      end
-    endcase
-    return (w + 2 * MacroHalo) * (h + 2 * MacroHalo);
-  endfunction
-
-  function automatic int unsigned ceil_div(int unsigned a, int unsigned b);
-    return (a + b - 1) / b;
-  endfunction
-
-  // The macro whose grid (tiles in depth x tiles in width) covers Depth x Width with the least
-  // placed area (LEF footprint plus halo); ties go to fewer tiles, then to the lower id.
-  function automatic int unsigned pick_macro(int unsigned depth, int unsigned width);
-    int unsigned best_id, best_tiles, tiles;
-    longint unsigned best_cost, cost;
-    best_id = 0;
-    best_tiles = 0;
-    best_cost = 0;
-    for (int unsigned id = 0; id < NumMacros; id++) begin
-      tiles = ceil_div(depth, macro_words(id)) * ceil_div(width, macro_bits(id));
-      cost  = longint'(tiles) * macro_footprint(id);
-      if (id == 0 || cost < best_cost || (cost == best_cost && tiles < best_tiles)) begin
-        best_id = id;
-        best_tiles = tiles;
-        best_cost = cost;
-      end
-    end
-    return best_id;
-  endfunction
-  /* verilator coverage_on */
+  localparam bit UseMacro = (Depth * Width) > ZqFlopMaxBits;
 
   if (Depth < 2) begin : g_bad_depth
     $error("zq_ram_1p: Depth must be at least 2");
@@ -187,9 +49,9 @@ module zq_ram_1p #(
 
   end else begin : g_macro
 
-    localparam int unsigned MacroId = pick_macro(Depth, Width);
-    localparam int unsigned MacroWords = macro_words(MacroId);
-    localparam int unsigned MacroBits = macro_bits(MacroId);
+    localparam int unsigned MacroId = pick_macro(ZqMacroRam, Depth, Width);
+    localparam int unsigned MacroWords = macro_words(ZqMacroRam, MacroId);
+    localparam int unsigned MacroBits = macro_bits(ZqMacroRam, MacroId);
     localparam int unsigned MacroAw = $clog2(MacroWords);
     localparam int unsigned NumBanks = ceil_div(Depth, MacroWords);
     localparam int unsigned NumCols = ceil_div(Width, MacroBits);

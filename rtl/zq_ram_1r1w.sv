@@ -14,89 +14,13 @@ module zq_ram_1r1w #(
     output logic [Width-1:0] rdata_o
 );
 
-  typedef enum logic {
-    ReadOldData,
-    ReadNewData
-  } read_during_write_e;
+  import zq_macro_pkg::*;
 
-  localparam read_during_write_e ReadDuringWrite = ReadOldData;
-
-  localparam int unsigned FlopMaxBits = 4096;
-  localparam bit UseMacro = (Depth * Width) > FlopMaxBits;
-
-  // Candidate macros: ASAP7 fakeregfile_* (1R1W with bit write mask).
-  localparam int unsigned NumMacros = 3;
-  localparam int unsigned MacroHalo = 300;  // keep-out on each side, in 10 nm units (3 um)
-
-  // Constant functions, run at elaboration only: no line coverage.
-  /* verilator coverage_off */
-  // Words, bits, LEF width and height (10 nm units) of macro id.
-  function automatic int unsigned macro_words(int unsigned id);
-    unique case (id)
-      0: return 128;  // fakeregfile_128x64
-      1: return 64;  // fakeregfile_64x64
-      default: return 32;  // fakeregfile_32x46
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_bits(int unsigned id);
-    unique case (id)
-      0: return 64;
-      1: return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  function automatic longint unsigned macro_footprint(int unsigned id);
-    longint unsigned w, h;
-    unique case (id)
-      0: begin
-        w = 836;
-        h = 3360;
-      end
-      1: begin
-        w = 836;
-        h = 2800;
-      end
-      default: begin
-        w = 608;
-        h = 1680;
-      end
-    endcase
-    return (w + 2 * MacroHalo) * (h + 2 * MacroHalo);
-  endfunction
-
-  function automatic int unsigned ceil_div(int unsigned a, int unsigned b);
-    return (a + b - 1) / b;
-  endfunction
-
-  // The macro whose grid (tiles in depth x tiles in width) covers Depth x Width with the least
-  // placed area (LEF footprint plus halo); ties go to fewer tiles, then to the lower id.
-  function automatic int unsigned pick_macro(int unsigned depth, int unsigned width);
-    int unsigned best_id, best_tiles, tiles;
-    longint unsigned best_cost, cost;
-    best_id = 0;
-    best_tiles = 0;
-    best_cost = 0;
-    for (int unsigned id = 0; id < NumMacros; id++) begin
-      tiles = ceil_div(depth, macro_words(id)) * ceil_div(width, macro_bits(id));
-      cost  = longint'(tiles) * macro_footprint(id);
-      if (id == 0 || cost < best_cost || (cost == best_cost && tiles < best_tiles)) begin
-        best_id = id;
-        best_tiles = tiles;
-        best_cost = cost;
-      end
-    end
-    return best_id;
-  endfunction
-  /* verilator coverage_on */
+  // A read of the word being written in the same cycle returns the old data.
+  localparam bit UseMacro = (Depth * Width) > ZqFlopMaxBits;
 
   if (Depth < 2) begin : g_bad_depth
     $error("zq_ram_1r1w: Depth must be at least 2");
-  end
-
-  if (ReadDuringWrite != ReadOldData) begin : g_bad_rdw
-    $error("zq_ram_1r1w: only old data on a same-address read and write is implemented");
   end
 
   if (!UseMacro) begin : g_flop
@@ -131,9 +55,9 @@ module zq_ram_1r1w #(
 
   end else begin : g_macro
 
-    localparam int unsigned MacroId = pick_macro(Depth, Width);
-    localparam int unsigned MacroWords = macro_words(MacroId);
-    localparam int unsigned MacroBits = macro_bits(MacroId);
+    localparam int unsigned MacroId = pick_macro(ZqMacroRegfile, Depth, Width);
+    localparam int unsigned MacroWords = macro_words(ZqMacroRegfile, MacroId);
+    localparam int unsigned MacroBits = macro_bits(ZqMacroRegfile, MacroId);
     localparam int unsigned MacroAw = $clog2(MacroWords);
     localparam int unsigned NumBanks = ceil_div(Depth, MacroWords);
     localparam int unsigned NumCols = ceil_div(Width, MacroBits);
