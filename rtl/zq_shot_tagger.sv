@@ -711,7 +711,7 @@ module zq_shot_tagger
   assign newest_round_o = (opening || resync) ? decide_round : newest_q;
   assign held_o = held_count != '0;
   assign busy_o = point_valid_i || lookup_valid_q || read_valid_q || skip_pending_q;
-  assign bank_select_valid_o = read_valid_q;
+  assign bank_select_valid_o = read_valid_q && entry.mapped;
   assign bank_select_o = bank;
   assign counter_inc_o = counter_inc_q;
 
