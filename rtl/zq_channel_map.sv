@@ -160,6 +160,25 @@ module zq_channel_map #(
   a_write_read_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_i |-> old_q == map_q[channel_i])
   else $error("zq_channel_map: write without a settled read of its channel");
+
+  // Bitmaps rebuilt from the map: a shared index shows as a count above the bitmap's.
+  logic [Roles-1:0][Indices-1:0] map_used;
+  logic [Roles-1:0][ CountW-1:0] map_count;
+
+  always_comb begin
+    map_used  = '0;
+    map_count = '0;
+    for (int unsigned c = 0; c < Channels; c++) begin
+      if (map_q[c].enable) begin
+        map_used[map_q[c].role][map_q[c].index] = 1'b1;
+        map_count[map_q[c].role] = map_count[map_q[c].role] + CountW'(1);
+      end
+    end
+  end
+
+  a_bitmap_map :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used_q == map_used && count_q == map_count)
+  else $error("zq_channel_map: index bitmaps or counts disagree with the map");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -266,11 +266,53 @@ module zq_core
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_restart_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) restart |-> drained_q)
-  else $error("round state restarted while not drained");
+  else $error("zq_core: round state restarted while not drained");
 
+  a_fw_not_at_swap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap_done |-> !fw_req)
-  else $error("firmware parameter access in the cycle a swap completes");
+  else $error("zq_core: firmware parameter access in the cycle a swap completes");
+
+  // The datapath reads the shadow bank, which firmware can write, only while a swap is pending.
+  a_shadow_not_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      param_rd_valid |-> param_rd_bank == active_bank || swap_pending)
+  else $error("zq_core: datapath read of the shadow bank with no swap pending");
+
+  // Every counter has one source: no counter is ever incremented by two units.
+  localparam int unsigned Sources = 4;
+
+  logic [ZqCounters-1:0][Sources-1:0] source_now;
+  logic [ZqCounters-1:0][Sources-1:0] source_seen_q;
+  logic counter_shared;
+
+  always_comb begin
+    counter_shared = 1'b0;
+    for (int unsigned counter = 0; counter < ZqCounters; counter++) begin
+      source_now[counter] = {
+        tagger_inc[counter] != '0,
+        epoch_inc[counter] != '0,
+        assembler_inc[counter] != '0,
+        lane_inc[counter] != '0
+      };
+      if ($countones(source_now[counter] | source_seen_q[counter]) > 1) begin
+        counter_shared = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_seen_q <= '0;
+    end else begin
+      source_seen_q <= source_seen_q | source_now;
+    end
+  end
+
+  a_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !counter_shared)
+  else $error("zq_core: two units increment one counter");
 `endif
 
 endmodule

@@ -42,4 +42,19 @@ module zq_counters #(
 
   assign rd_data_o = rd_data_q;
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [CounterW-1:0] selected;
+
+  assign selected = count_q[rd_index_i];
+
+  a_read_before_increment :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_o == $past(selected))
+  else $error("zq_counters: read does not return the value before the increment");
+
+  a_clear_wins :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(clear_i) |-> count_q == '0)
+  else $error("zq_counters: counter not zero after a clear");
+`endif
+
 endmodule

@@ -47,4 +47,60 @@ module zq_feedback
     fb_o.valid = valid_q;
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic fields_known;
+  logic llr_known;
+
+  // The LLR of a channel whose parameters were never written is unknown, so it is checked apart.
+  assign fields_known = !$isunknown(
+      {
+        fb_o.channel,
+        fb_o.qubit,
+        fb_o.round,
+        fb_o.shot,
+        fb_o.timestamp,
+        fb_o.status,
+        fb_o.erasure,
+        fb_o.bank
+      }
+  );
+  assign llr_known = !$isunknown(fb_o.llr);
+
+  // A reset held low from time zero has no falling edge, so the checks in reset start after the
+  // first clock edge in reset.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) reset_seen_q && !rst_ni |-> !fb_o.valid)
+  else $error("zq_feedback: valid in reset");
+
+  a_record_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fb_o.valid |-> fields_known)
+  else $error("zq_feedback: record with unknown fields");
+
+  a_llr_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fb_o.valid && llr_known |-> fb_o.llr >= ZqLlrMin)
+  else $error("zq_feedback: LLR of -128");
+
+  a_hard_sign :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fb_o.valid && llr_known |-> fb_o.hard == fb_o.llr[ZqLlrW-1])
+  else $error("zq_feedback: hard decision disagrees with the LLR sign");
+
+  a_erasure_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fb_o.valid && fb_o.erasure |-> fb_o.llr == '0 && !fb_o.hard && !fb_o.leak)
+  else $error("zq_feedback: erased record with an LLR, hard decision or leak flag");
+`endif
+
 endmodule

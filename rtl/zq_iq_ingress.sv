@@ -44,14 +44,32 @@ module zq_iq_ingress
 `ifndef SYNTHESIS
   initial begin
     assert (Cfg.build == ZqBuildIq)
-    else $fatal(1, "IQ ingress used in a non-IQ build");
+    else $fatal(1, "zq_iq_ingress: used in a non-IQ build");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) point_valid_o |-> $past(enable_i))
-  else $error("point taken while disabled");
+  // A reset held low from time zero has no falling edge, so the checks in reset start after the
+  // first clock edge in reset.
+  logic reset_seen_q;
 
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  a_ready_in_reset :
+  assert property (@(posedge clk_i) reset_seen_q && !rst_ni |-> !s_axis_rsp_o.tready)
+  else $error("zq_iq_ingress: tready high in reset");
+
+  a_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) point_valid_o |-> $past(enable_i))
+  else $error("zq_iq_ingress: point taken while disabled");
+
+  a_point_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) point_valid_o |-> !$isunknown(point_o))
-  else $error("unknown point data");
+  else $error("zq_iq_ingress: unknown point data");
 `endif
 
 endmodule

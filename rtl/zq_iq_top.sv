@@ -65,4 +65,60 @@ module zq_iq_top
       .fb_o            (fb_o)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic point_accept;
+
+  assign point_accept = s_axis_iq_req_i.tvalid && s_axis_iq_rsp_o.tready;
+
+  // A reset held low from time zero has no falling edge, so the checks in reset start after the
+  // first clock edge in reset.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_sync_n) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  // No port takes or offers a transfer until the synchronized reset has been released.
+  logic port_active;
+
+  assign port_active = s_axis_iq_rsp_o.tready || s_axil_rsp_o.aw_ready || s_axil_rsp_o.w_ready ||
+      s_axil_rsp_o.ar_ready || s_axil_rsp_o.b_valid || s_axil_rsp_o.r_valid ||
+      m_axis_det_req_o.tvalid || fb_o.valid;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) reset_seen_q && !rst_sync_n |-> !port_active)
+  else $error("zq_iq_top: port active in reset");
+
+  a_point_held :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+      s_axis_iq_req_i.tvalid && !s_axis_iq_rsp_o.tready |=>
+      s_axis_iq_req_i.tvalid && $stable(
+      s_axis_iq_req_i.tdata
+  ))
+  else $error("zq_iq_top: input point withdrawn or changed before tready");
+
+  a_frame_held :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+      m_axis_det_req_o.tvalid && !m_axis_det_rsp_i.tready |=>
+      m_axis_det_req_o.tvalid && $stable(
+      {m_axis_det_req_o.tdata, m_axis_det_req_o.tlast}
+  ))
+  else $error("zq_iq_top: frame beat withdrawn or changed before tready");
+
+  a_record_per_point :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+      point_accept |-> ##ZqFbLatency fb_o.valid)
+  else $error("zq_iq_top: accepted point without its feedback record");
+
+  a_no_stray_record :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+      !point_accept |-> ##ZqFbLatency !fb_o.valid)
+  else $error("zq_iq_top: feedback record without an accepted point");
+`endif
+
 endmodule

@@ -191,4 +191,29 @@ module zq_ram_1r1w #(
 
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The wrapper has no reset, so the checks hold from the first clock. The range checks are
+  // constant-true when Depth is a power of two.
+  /* verilator lint_off CMPCONST */
+  /* verilator lint_off UNSIGNED */
+  a_write_known :
+  assert property (@(posedge clk_i) we_i |-> !$isunknown({waddr_i, wmask_i}))
+  else $error("zq_ram_1r1w: write with an unknown address or mask");
+
+  a_read_known :
+  assert property (@(posedge clk_i) re_i |-> !$isunknown(raddr_i))
+  else $error("zq_ram_1r1w: read with an unknown address");
+
+  a_write_range :
+  assert property (@(posedge clk_i) we_i |-> 32'(waddr_i) < Depth)
+  else $error("zq_ram_1r1w: write address %0d past Depth %0d", $sampled(waddr_i), Depth);
+
+  a_read_range :
+  assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Depth)
+  else $error("zq_ram_1r1w: read address %0d past Depth %0d", $sampled(raddr_i), Depth);
+  /* verilator lint_on UNSIGNED */
+  /* verilator lint_on CMPCONST */
+`endif
+
 endmodule

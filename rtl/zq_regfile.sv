@@ -634,6 +634,48 @@ module zq_regfile #(
   a_fw_idle_swap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fw_req_o |-> !swap_pending_i)
   else $error("zq_regfile: parameter window access while a swap is pending");
+
+  // RESET
+  // A reset held low from time zero has no falling edge, so the checks in reset start after the
+  // first clock edge in reset.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  logic handshake_high;
+
+  assign handshake_high = axil_rsp_o.aw_ready || axil_rsp_o.w_ready || axil_rsp_o.ar_ready ||
+      axil_rsp_o.b_valid || axil_rsp_o.r_valid;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) reset_seen_q && !rst_ni |-> !handshake_high)
+  else $error("zq_regfile: handshake signal high in reset");
+
+  // RESPONSES
+  a_resp_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (axil_rsp_o.b_valid || axil_rsp_o.r_valid) |-> resp_q inside {ZqRespOkay, ZqRespSlverr})
+  else $error("zq_regfile: response neither OKAY nor SLVERR");
+
+  a_refused_read_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axil_rsp_o.r_valid && (axil_rsp_o.r_resp == ZqRespSlverr) |-> axil_rsp_o.r_data == '0)
+  else $error("zq_regfile: refused read returns data");
+
+  // STATE RULES
+  a_static_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit && dec_q.static_reg |-> drained_i)
+  else $error("zq_regfile: static register written while not drained");
+
+  a_enable_dense :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(enable_q) |-> $past(dense))
+  else $error("zq_regfile: enabled with a channel map that is not dense");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

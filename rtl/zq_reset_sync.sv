@@ -14,4 +14,34 @@ module zq_reset_sync (
       .q_o   (rst_no)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // A reset held low from time zero has no falling edge, so the checks in reset start after the
+  // first clock edge in reset.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  a_assert_at_once :
+  assert property (@(posedge clk_i) reset_seen_q && !rst_ni |-> !rst_no)
+  else $error("zq_reset_sync: output released while the input reset is low");
+
+  // Input reset at the last two edges
+  logic [1:0] input_history_q;
+
+  always @(posedge clk_i) begin
+    input_history_q <= {input_history_q[0], rst_ni};
+  end
+
+  a_release_two_edges :
+  assert property (@(posedge clk_i) reset_seen_q && $rose(rst_no) |-> &input_history_q)
+  else $error("zq_reset_sync: output released less than two edges after the input");
+`endif
+
 endmodule

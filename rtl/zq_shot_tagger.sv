@@ -21,7 +21,7 @@ module zq_shot_tagger
     output zq_record_t                         rec_o,
     output logic                               close_valid_o,
     output zq_close_t                          close_o,
-    output logic            [           255:0] close_mask_o,
+    output logic            [   2**ZqPosW-1:0] close_mask_o,
     output zq_round_t                          base_o,
     output logic                               newest_valid_o,
     output zq_round_t                          newest_round_o,
@@ -40,7 +40,7 @@ module zq_shot_tagger
   localparam int unsigned PosIdxW = $clog2(Positions);
   localparam int unsigned ChanIdxW = $clog2(Cfg.channels);
   localparam int unsigned DeadlineW = ZqTimeoutW + 1;
-  localparam int unsigned MaskW = 256;
+  localparam int unsigned MaskW = 2 ** ZqPosW;
 
   if ((Held != (1 << CtxW)) || (Open >= Held) || (Open < 1)) begin : g_bad_rounds
     $error("zq_shot_tagger: held rounds must be a power of two above the open rounds");
@@ -820,6 +820,132 @@ module zq_shot_tagger
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       restart_i |-> !point_valid_i && !lookup_valid_q && !read_valid_q && !held_o)
   else $error("zq_shot_tagger: restart while points or rounds are in flight");
+
+  // Next round a token must start at: handovers and skips cover the rounds without a gap, and the
+  // window base sits there whenever no token is on its way.
+  zq_round_t token_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_next_q <= '0;
+    end else if (restart_i) begin
+      token_next_q <= round_start_i;
+    end else if (close_valid_q) begin
+      token_next_q <= close_q.last + zq_round_t'(1);
+    end
+  end
+
+  a_token_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      close_valid_q |-> close_q.round == token_next_q && (close_q.kind == ZqCloseSkip ||
+      close_q.last == close_q.round))
+  else $error("zq_shot_tagger: handover or skip leaves a gap in the rounds");
+
+  a_base_tokens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !close_valid_q && !skip_pending_q |-> base_q == token_next_q)
+  else $error("zq_shot_tagger: window base moved without a handover or skip");
+
+  // Bank of each held round, taken from its first record.
+  ctx_vec_t round_bank_known_q;
+  ctx_vec_t round_bank_q;
+
+  for (genvar c = 0; c < Held; c++) begin : g_bank_check
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        round_bank_known_q[c] <= 1'b0;
+        round_bank_q[c] <= 1'b0;
+      end else if (in_range && (ctx == ctx_t'(c))) begin
+        round_bank_known_q[c] <= 1'b1;
+        round_bank_q[c] <= bank;
+      end else if (opens[c] || free[c]) begin
+        round_bank_known_q[c] <= 1'b0;
+      end
+    end
+  end
+
+  a_bank_by_round :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      round_held && round_bank_known_q[ctx] |-> bank == round_bank_q[ctx])
+  else $error("zq_shot_tagger: round %0d mixes parameter banks", $sampled(decide_round));
+
+  // Force-close: after an in-range entry no open round is Open or more rounds behind it.
+  localparam logic signed [ZqRoundW-1:0] OpenSpan = ZqRoundW'(Open);
+
+  logic forced_valid_q;
+  zq_round_t forced_round_q;
+  zq_round_t held_round;
+  logic force_missed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forced_valid_q <= 1'b0;
+      forced_round_q <= '0;
+    end else begin
+      forced_valid_q <= in_range;
+      forced_round_q <= decide_round;
+    end
+  end
+
+  always_comb begin
+    force_missed = 1'b0;
+    for (int unsigned i = 0; i < Held; i++) begin
+      held_round = base_q + zq_round_t'(i);
+      if ((span_t'(i) < held_count) && !closed_q[held_round[CtxW-1:0]] && (round_diff(
+              forced_round_q, held_round
+          ) >= OpenSpan)) begin
+        force_missed = 1'b1;
+      end
+    end
+  end
+
+  a_force_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) forced_valid_q |-> !force_missed)
+  else $error("zq_shot_tagger: round %0d or more behind an in-range entry left open", Open);
+
+  // Timer: an entry accepted TIMEOUT + 24 cycles after the opening one decides TimerLate cycles
+  // past the deadline, so no round may still be open then.
+  localparam int unsigned TimerLate = 25;
+
+  logic timer_overdue;
+  deadline_t overdue_slack;
+
+  always_comb begin
+    timer_overdue = 1'b0;
+    for (int unsigned c = 0; c < Held; c++) begin
+      overdue_slack = time_q[DeadlineW-1:0] - deadline_q[c];
+      if (held_vec[c] && !closed_q[c] && !overdue_slack[DeadlineW-1] &&
+          (overdue_slack > deadline_t'(TimerLate))) begin
+        timer_overdue = 1'b1;
+      end
+    end
+  end
+
+  a_timer_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !timer_overdue)
+  else $error("zq_shot_tagger: a round stayed open more than TIMEOUT + 24 cycles");
+
+  // Arrivals: an open round has fewer than its expected set, a closed one no more.
+  count_t expected;
+  logic   count_over;
+
+  always_comb begin
+    count_over = 1'b0;
+    for (int unsigned c = 0; c < Held; c++) begin
+      expected = kind_final_q[c] ? expect_final_q : expect_check_q;
+      if (held_vec[c] && !kind_known_q[c] && (count_q[c] != '0)) begin
+        count_over = 1'b1;
+      end
+      if (held_vec[c] && kind_known_q[c] &&
+          ((count_q[c] > expected) || (!closed_q[c] && (count_q[c] == expected)))) begin
+        count_over = 1'b1;
+      end
+    end
+  end
+
+  a_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !count_over)
+  else $error("zq_shot_tagger: arrival count outside the expected set of its round");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
