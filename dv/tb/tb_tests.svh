@@ -568,6 +568,7 @@
       "reset_mid_traffic": test_reset_mid_traffic();
       "registers": test_registers();
       "timeout_entry": test_timeout_entry();
+      "swap_unmapped": test_swap_unmapped();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -242,3 +242,219 @@
     timeout_sweep(6, 2, $urandom_range(600, 100));
     timeout_sweep(2, 0, 8);
   endtask
+
+  // SWAP BESIDE RECORDS THAT READ NO BANK
+  // Every record has read its parameters by the time it reaches the feedback
+  // port, at most 24 cycles after its acceptance in the IQ build.
+  localparam int unsigned SwapSettle = 24;
+
+  typedef struct {
+    longint unsigned issued;
+    longint unsigned answered;
+    bit pending;
+  } swap_poll_t;
+
+  // The rounds from start are completed and handed over before the stream,
+  // which runs at one point per clock with a swap requested ten points in.
+  // Its first late_points are LATE records, which may hold the swap while
+  // they pass. The UNMAPPED rest must not.
+  task automatic swap_beside_stream(input string name, input logic [15:0] start,
+                                    input int rounds, ref logic [63:0] stream[$],
+                                    input int late_points);
+    logic [63:0] points[$];
+    logic [15:0] r_swap;
+    logic [1:0] resp;
+    logic [31:0] status;
+    logic [31:0] swaps;
+    longint unsigned count;
+    longint unsigned accepted;
+    longint unsigned write_accept, write_response;
+    longint unsigned hold_end, last_late, done_at;
+    swap_poll_t polls[$];
+    swap_poll_t poll;
+    bit running, seen_new, reported;
+    int old_bank, new_bank;
+    int unmapped_after, late_pending, new_rounds;
+
+    fb_log.delete();
+    load_generated(64'($urandom), 2, 0.0);
+    send_rounds(start, rounds);
+    u_source.wait_idle();
+    wait_cycles(100);
+    reg_expect(ZqRegWindow, 32'(start + 16'(rounds)), 32'hffff);
+
+    // stream and request
+    old_bank = swap_bank;
+    count = u_source.accepted;
+    foreach (stream[k]) u_source.push(stream[k]);
+    wait_accepted(count + 10, accepted);
+    u_axil.max_delay = 0;
+    request_swap(resp, r_swap);
+    write_accept = u_axil.accept_cycle;
+    write_response = u_axil.response_cycle;
+    new_bank = swap_bank;
+    if (resp != ZqRespOkay) fail($sformatf("%s: swap refused", name));
+    if (r_swap != start + 16'(rounds))
+      fail($sformatf("%s: R_SWAP %0d, expected %0d", name, r_swap, start + 16'(rounds)));
+
+    // poll until the swap completes
+    do begin
+      poll.issued = cycle;
+      read_status(status);
+      poll.answered = cycle;
+      poll.pending = status[2];
+      polls.push_back(poll);
+    end while (status[2] && cycle - write_response < 20000);
+    running = u_source.busy();
+    done_at = cycle;
+    if (status[2]) fail($sformatf("%s: swap still pending %0d cycles after the request", name,
+                                  cycle - write_response));
+    else if (int'(status[3]) != new_bank)
+      fail($sformatf("%s: bank %0d active after the swap, expected %0d", name, status[3],
+                     new_bank));
+    reg_read(ZqRegCounterBase + 4 * ZqCntSwaps, swaps);
+    if (longint'(swaps) != longint'(swap_tally))
+      fail($sformatf("%s: CNT_SWAPS %0d after the swap, %0d requests accepted", name, swaps,
+                     swap_tally));
+    u_axil.max_delay = 3;
+
+    // the next rounds, behind the rest of the stream
+    round_points(start + 16'(rounds), 1'b0, points);
+    for (int k = 1; k < 8; k++) round_points(start + 16'(rounds + k), 1'b0, points);
+    push_points(points);
+    u_source.wait_idle();
+    wait_cycles(2 * SwapSettle);
+
+    // end of the hold: the write response or the last LATE record
+    last_late = 0;
+    foreach (fb_log[n])
+      if (fb_log[n].record.status == ZqStLate && fb_log[n].accepted > last_late)
+        last_late = fb_log[n].accepted;
+    hold_end = write_response;
+    if (late_points > 0) begin
+      if (last_late <= write_response)
+        fail($sformatf("%s: the LATE records ended at cycle %0d, before the write response at %0d",
+                       name, last_late, write_response));
+      if (last_late > hold_end) hold_end = last_late;
+    end
+    if (!running)
+      fail($sformatf("%s: the stream ended before the swap completed", name));
+
+    late_pending = 0;
+    reported = 0;
+    foreach (polls[p]) begin
+      if (polls[p].pending && polls[p].issued <= last_late) late_pending++;
+      if (polls[p].pending && polls[p].issued >= hold_end + SwapSettle && !reported) begin
+        fail($sformatf("%s: SWAP_PENDING read at cycle %0d, %0d cycles after the hold ended",
+                       name, polls[p].answered, polls[p].issued - hold_end));
+        reported = 1;
+      end
+    end
+    if (!status[2])
+      $display("%s", $sformatf({"%s: swap seen done %0d cycles after the write response and ",
+                                "%0d after the hold, %0d STATUS reads, %0d pending beside LATE ",
+                                "records"}, name, done_at - write_response, done_at - hold_end,
+                               polls.size(), late_pending));
+
+    // banks by round and by time
+    seen_new = 0;
+    unmapped_after = 0;
+    new_rounds = 0;
+    foreach (fb_log[n]) begin
+      if (fb_log[n].accepted > done_at) begin
+        if (int'(fb_log[n].record.bank) != new_bank)
+          fail($sformatf("%s: round %0d status %0d accepted at cycle %0d after the swap, bank %0d",
+                         name, fb_log[n].record.round, fb_log[n].record.status,
+                         fb_log[n].accepted, fb_log[n].record.bank));
+        if (fb_log[n].record.status == ZqStUnmapped) unmapped_after++;
+      end
+      if (fb_log[n].record.status == ZqStUnmapped) continue;
+      if (round_diff(fb_log[n].record.round, r_swap) >= 0) begin
+        if (int'(fb_log[n].record.bank) != new_bank)
+          fail($sformatf("%s: round %0d on bank %0d, R_swap %0d gives %0d", name,
+                         fb_log[n].record.round, fb_log[n].record.bank, r_swap, new_bank));
+        if (fb_log[n].record.status == ZqStNormal) new_rounds++;
+      end else if (fb_log[n].accepted <= write_accept) begin
+        if (int'(fb_log[n].record.bank) != old_bank)
+          fail($sformatf("%s: round %0d accepted before the request on bank %0d", name,
+                         fb_log[n].record.round, fb_log[n].record.bank));
+      end else if (int'(fb_log[n].record.bank) == new_bank) begin
+        seen_new = 1;
+      end else if (seen_new) begin
+        fail($sformatf("%s: round %0d back on the old bank at cycle %0d", name,
+                       fb_log[n].record.round, fb_log[n].accepted));
+      end
+    end
+    if (unmapped_after == 0 || new_rounds != 8)
+      fail($sformatf("%s: %0d UNMAPPED records after the swap, %0d NORMAL from R_swap on",
+                     name, unmapped_after, new_rounds));
+  endtask
+
+  // Points on disabled channels, every one UNMAPPED.
+  function automatic void unmapped_points(input int count, input logic [15:0] rounds[$],
+                                          ref logic [63:0] points[$]);
+    int channel;
+    for (int k = 0; k < count; k++) begin
+      channel = unmapped_channel();
+      points.push_back(make_point(channel, rounds[$urandom_range(rounds.size() - 1, 0)],
+                                  1'($urandom), $urandom_range(65535, 0) - 32768,
+                                  $urandom_range(65535, 0) - 32768, $urandom_range(3, 0)));
+    end
+  endfunction
+
+  task automatic test_swap_unmapped();
+    logic [31:0] word;
+    logic [63:0] stream[$];
+    logic [15:0] rounds[$];
+    logic [15:0] start;
+
+    // one check on channel 0, channel 1 disabled with check index 0 in its word
+    reset_block();
+    reg_expect(ZqRegId, ZqIdValue);
+    write_map(0, map_entry(ZqRoleCheck, 0, $urandom_range(255, 0)));
+    word = map_entry(ZqRoleCheck, 0, $urandom_range(255, 0));
+    word[31] = 1'b0;
+    write_map(1, word);
+    set_static(1000, 16, 16'd0);
+    load_generated(64'($urandom), 2, 0.0);
+    swap_now();
+    restart_enable();
+    keep_fb_log = 1;
+    u_source.gap_percent = 0;
+
+    // channel 1 sends round 0 on every clock behind the handover of round 0
+    for (int k = 0; k < 1500; k++)
+      stream.push_back(make_point(1, 16'd0, 1'b0, $urandom_range(65535, 0) - 32768,
+                                  $urandom_range(65535, 0) - 32768, 3));
+    swap_beside_stream("channel 1", 16'd0, 1, stream, 0);
+    stream.delete();
+    drain();
+
+    // Disabled channels over the wrap, on rounds that the rule puts on the old
+    // bank, so that every record would hold the swap if it counted.
+    start = 16'hfffe;
+    set_static(1000, 16, start);
+    restart_enable();
+    rounds = '{start, start + 16'd1, start + 16'd2, start - 16'd100, start - 16'd20000,
+               start + 16'h8003};
+    unmapped_points(1500, rounds, stream);
+    swap_beside_stream("disabled channels", start, 3, stream, 0);
+    stream.delete();
+    drain();
+
+    // LATE records of the last round first, then channel 1
+    start = 16'($urandom);
+    set_static(1000, 16, start);
+    restart_enable();
+    for (int k = 0; k < 200; k++) stream.push_back(shot_point(0, start, 1'b0));
+    for (int k = 0; k < 1500; k++)
+      stream.push_back(make_point(1, start, 1'b0, $urandom_range(65535, 0) - 32768,
+                                  $urandom_range(65535, 0) - 32768, 3));
+    swap_beside_stream("LATE then channel 1", start, 1, stream, 200);
+    stream.delete();
+
+    finish_run();
+    if (swap_tally != 4) fail($sformatf("%0d swaps", swap_tally));
+    if (gap_frame_tally != 0) fail($sformatf("%0d gap frames", gap_frame_tally));
+    expect_activity(3 * 1500 + 200 + 3 * 8 + 5, 3 * 8 + 5);
+  endtask
