@@ -1114,6 +1114,81 @@ module tb_zq_shot_tagger;
     status_log.delete();
     bank_log.delete();
     close_log.delete();
+
+    // Records on a disabled channel read no bank and hold no swap
+    swap_beside_unmapped("swap unmapped", 800, 0);
+    swap_beside_unmapped("swap late", 900, 30);
+  endtask
+
+  // Round start is completed, then disabled channel 30 sends round start on
+  // every clock with a swap requested ten records in. With late set, the
+  // stream opens with that many LATE records of round start, which may hold
+  // the swap until they have left the tagger.
+  task automatic swap_beside_unmapped(input string name, input int unsigned start,
+                                      input int unsigned late);
+    logic old_bank;
+    int unsigned swaps_before;
+    int unsigned tail;
+    zq_status_e expected[$];
+
+    do_restart(start);
+    clear_logs();
+    timeout = 1000;
+    for (int unsigned c = 0; c < 4; c++) begin
+      send(10 + c, start);
+      expected.push_back(ZqStNormal);
+    end
+    settle();
+    old_bank = active_bank;
+    swaps_before = swaps_done;
+
+    for (int unsigned i = 0; i < 10; i++) begin
+      send(late > 0 ? 10 : 30, start);
+      expected.push_back(late > 0 ? ZqStLate : ZqStUnmapped);
+    end
+    swap_after(0);
+    for (int unsigned i = 10; i < late; i++) begin
+      send(10, start);
+      expected.push_back(ZqStLate);
+    end
+    tail = (late > 0 ? Latency : 0) + 3;
+    for (int unsigned i = 0; i < tail; i++) begin
+      send(30, start);
+      expected.push_back(ZqStUnmapped);
+    end
+    if (swap_pending || active_bank == old_bank || r_swap != 16'(start + 1))
+      fail($sformatf(
+           "%s: pending %0d bank %0d R_swap %0d, %0d records after the request or the last LATE one",
+           name,
+           swap_pending,
+           active_bank,
+           r_swap,
+           tail
+           ));
+
+    for (int unsigned i = 0; i < 20; i++) begin
+      send(30, start);
+      expected.push_back(ZqStUnmapped);
+    end
+    for (int unsigned c = 0; c < 4; c++) begin
+      send(10 + c, start + 1);
+      expected.push_back(ZqStNormal);
+    end
+    settle();
+    if (bank_log.size() == expected.size()) begin
+      for (int i = 0; i < 4; i++) begin
+        if (bank_log[i] != old_bank) fail($sformatf("%s: round %0d on the new bank", name, start));
+        if (bank_log[expected.size()-1-i] == old_bank)
+          fail($sformatf("%s: round %0d on the old bank", name, start + 1));
+      end
+    end
+    bank_log.delete();
+    expect_statuses(name, expected);
+    expect_close(name, start, 0, 4, 256'hF, 0);
+    expect_close(name, start + 1, 0, 4, 256'hF, 0);
+    expect_no_close(name);
+    if (swaps_done != swaps_before + 1)
+      fail($sformatf("%s: %0d swaps completed", name, swaps_done - swaps_before));
   endtask
 
   task automatic test_restart();
