@@ -176,13 +176,37 @@ long random runs were added on further seeds.
        gap frame of 2^15 rounds or more, which its first and last round cannot
        express.
      - medium
-     - None yet; listed in the known issues.
-     - assertion in the assembler
+     - Gap frames carry the number of rounds in their range, saturating at
+       65,535.
+     - ``top_long_gap``, ``tb_zq_detector_assembler`` (merged long ranges)
+   * - A stream of points on a disabled channel holds a swap pending after the
+       window base has passed ``R_swap``, because their UNMAPPED records were
+       counted as old-bank records in flight.
+     - medium
+     - Only records that read a bank are counted in flight.
+     - ``top_swap_unmapped``
    * - LATE records below ``R_swap`` every second cycle hold a swap pending,
        also when no round has been opened.
      - low
      - None; the rule waits for every old-bank record. Listed.
      - directed unit simulation only
+   * - The slot checks of the round buffer judged a round pending by a 16-bit
+       distance, which aliases once 2^16 rounds are pending behind a stalled
+       decoder, so an assertion fired on correct behaviour.
+     - low
+     - The checks hold a handed-over round until the queue takes or drops it.
+     - ``tb_zq_detector_assembler`` (merged long ranges)
+   * - Records were kept up to 65 rounds past the newest handover, one more
+       than the specification's 64.
+     - low
+     - Compare fixed. No record the tagger counts can reach that far, so no
+       test can see it.
+     - none
+   * - The firmware read data of the parameter banks was not checked to hold
+       between reads, so a wrong reset value of the read flag went unseen.
+     - low
+     - Assertion in the lane testbench, with resets between firmware reads.
+     - ``lane``
    * - The waiting queue drops a round at 31 entries, not 32.
      - low
      - The specification now gives 31.

@@ -52,10 +52,6 @@ Mutants
 Weaknesses
 ----------
 
-* A gap frame that merges the skipped ranges of several long
-  resynchronisations behind a stalled decoder can span 2^15 rounds or more,
-  which its first and last round cannot express. The design's own assertion
-  reports it, and no fix is in place.
 * The tagger checks only the oldest open round against its timer each cycle,
   so rounds opened together close on consecutive cycles. This stays inside
   the specified interval of ``TIMEOUT`` to ``TIMEOUT + 24`` cycles.
@@ -65,7 +61,8 @@ Weaknesses
 * A swap completes only when no old-bank record is choosing or reading its
   bank. LATE records for rounds below ``R_swap`` arriving every second cycle
   or faster hold it pending for as long as they come, also when no round has
-  been opened (seen in a directed unit simulation).
+  been opened (seen in ``top_swap_unmapped`` and the tagger unit test, which
+  allow it).
 * Reuse of a skipped range's slots relies on records reaching the assembler in
   order at a fixed latency, which holds for the single lane of the IQ build.
   The four lanes of the ADC build need another look, and so does the single
@@ -75,11 +72,19 @@ Weaknesses
 * The DEPTH drop rule is checked by the testbench only as "no drop while the
   decoder is ready" in directed tests; the model follows the gap frames and
   does not predict drops.
-* The random top-level test never clears counters in mid-traffic and never
-  requests a second swap while one is pending (a directed test does).
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
-* A counter read in the same cycle as an increment is not truly tested at the
-  unit level.
-* The two RAM wrappers each carry their own copy of the macro selection
-  function.
+* The reference model settles a swap request from the feedback records it has
+  seen, which trail acceptance by the feedback latency, so it cannot follow a
+  second request within that time of the first, or a request landing just
+  after a completion. The random test pauses its points before a second
+  request to stay inside what the model can follow.
+* The reference model counts UNMAPPED records as old-bank uses and sets no
+  bound on when a swap must complete. Only the checks of ``top_swap_unmapped``
+  catch a swap held off by records that read no bank.
+* The clear checks of the random test assume that a clear takes effect by the
+  response to its ``CTRL`` write and that a counter increment lands within 64
+  cycles of its event showing at a port. The specification states neither.
+* The read-valid and bank-select flops inside the RAM wrappers have no reset,
+  because the wrappers have no reset port. They steer only read data, which
+  no unit uses before its own read.
