@@ -7,11 +7,19 @@ set out_min [expr {0.05 * $clk_period}]
 
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
+# The write bus of a banked RAM reaches every bank, and merged mask bits give
+# single nets of a thousand macro pins, which are not buffered without a limit.
+set_max_fanout 32 [current_design]
+
 set inputs [all_inputs -no_clocks]
 set_input_delay  -max $in_max  -clock clk_i $inputs
 set_input_delay  -min $in_min  -clock clk_i $inputs
 set_output_delay -max $out_max -clock clk_i [all_outputs]
 set_output_delay -min $out_min -clock clk_i [all_outputs]
 
-# rst_ni is asynchronous: its assertion is not timed
-set_false_path -from [get_ports rst_ni]
+# A block with its own reset synchronizer takes rst_ni asynchronously, so
+# that port is not timed. A unit gets the synchronized reset, and its release
+# is timed by recovery and removal checks against the port delays.
+if {[llength [get_cells -quiet u_reset_sync*]] > 0} {
+  set_false_path -from [get_ports rst_ni]
+}
