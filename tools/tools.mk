@@ -30,12 +30,19 @@ SYNTH_SUMMARY := grep -e FLOW-040 -e '^worst slack'
 EQCHECK := eqcheck
 EQUIV_CMD = EQ_REF="$(SYNTH) ref" EQ_CHECK=$(EQCHECK) tools/equiv.sh $(B)/equiv $(TOP) $(CLOCK) $(SYN_DIR) $(IQ_F) $(SYNTH_LIBS)
 
-# place and route: the ORFS flow on laypnr, from the synthesized netlist
+# place and route: the ORFS flow on laypnr, one unit at a time from its own netlist
 PNR := laypnr
-PNR_DIR = $(abspath $(B)/pnr)
-PNR_CMD = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr_config.mk) \
-  OPENROAD_EXE=$(shell command -v $(PNR)) WORK_HOME=$(PNR_DIR) \
-  PNR_TOP=$(TOP) PNR_NETLIST=$(abspath $(SYN_DIR)/$(TOP).v) PNR_SDC=$(abspath $(SDC)) \
+PNR_NETLIST = $(PNR_WORK)/synth/$(PNR_UNIT).v
+PNR_MACROS = $(foreach m,$(MACRO_NAMES),$(if $(shell grep -lw $m $(PNR_NETLIST)),$m))
+
+# Long steps end early at the deadline and the run stops with the design
+# written, and the timeout is the hard stop behind it.
+PNR_LIMIT_S ?= 2400
+PNR_DEADLINE_S ?= 2220
+PNR_CMD = timeout $(PNR_LIMIT_S) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr_config.mk) \
+  OPENROAD_EXE=$(shell command -v $(PNR)) OR_ARGS="-deadline $$(( $$(date +%s) + $(PNR_DEADLINE_S) ))" \
+  WORK_HOME=$(abspath $(PNR_WORK)) PNR_TOP=$(PNR_UNIT) PNR_NETLIST=$(abspath $(PNR_NETLIST)) PNR_SDC=$(abspath $(SDC)) \
   PNR_MACRO_LEFS="$(foreach m,$(PNR_MACROS),$(ASAP7)/lef/$m.lef)" \
   PNR_MACRO_LIBS="$(foreach m,$(PNR_MACROS),$(ASAP7)/lib/NLDM/$m.lib)"
-PNR_MACROS = $(foreach m,$(MACRO_NAMES),$(if $(shell grep -lw $m $(SYN_DIR)/$(TOP).v),$m))
+PNR_EQUIV_CMD = EQ_REF="$(SYNTH) ref" EQ_CHECK=$(EQCHECK) tools/equiv.sh $(PNR_WORK)/equiv $(PNR_UNIT) $(CLOCK) \
+  $(PNR_WORK)/routed $(IQ_F) $(SYNTH_LIBS)
