@@ -18,6 +18,9 @@ SYN_DIR := $(B)/synth
 JOBS ?= $(NPROC)
 TEST_TIMEOUT ?= 900
 PNR_TARGET ?= finish
+PNR_UNITS := zq_lane zq_detector_assembler
+PNR_ROOT := $(B)/pnr
+PNR_WORK = $(PNR_ROOT)/$(PNR_UNIT)
 
 # coverage: the top-level testbench in Verilator
 COV_F ?= dv/tb/tb.f
@@ -30,7 +33,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth equiv pnr test coverage clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth equiv pnr pnr-unit pnr-flow pnr-equiv test coverage clean
 
 all: lint elab test
 
@@ -67,12 +70,48 @@ synth: $(IQ_F) $(SDC) $(B)/macros.txt
 equiv: $(IQ_F) $(B)/macros.txt
 	$(EQUIV_CMD)
 
-# place and route of the synthesized netlist
+# place and route, unit by unit
+# The IQ build is past 40,000 cells, so the classifier lane and the detector
+# assembler are each synthesized as their own top and taken to a routed layout.
 pnr: $(B)/macros.txt
-	[[ -f $(SYN_DIR)/$(TOP).v ]] || { echo "pnr: no netlist in $(SYN_DIR) (run make synth)" >&2; exit 1; }
 	command -v $(PNR) > /dev/null || { echo "pnr: $(PNR) not found" >&2; exit 1; }
-	$(PNR_CMD) $(PNR_TARGET)
-	grep -E '^(worst slack|tns)' $(PNR_DIR)/reports/asap7/$(TOP)/base/6_finish.rpt
+	status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; syn/pnr_summary.sh $(foreach u,$(PNR_UNITS),$(PNR_ROOT)/$u/summary.txt) || status=1; exit $$status
+
+pnr-unit: $(B)/macros.txt
+	[[ -n "$(PNR_UNIT)" ]] || { echo "pnr-unit: set PNR_UNIT" >&2; exit 1; }
+	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
+	$(MAKE) --no-print-directory synth TOP=$(PNR_UNIT) SYN_DIR=$(PNR_WORK)/synth
+	$(MAKE) --no-print-directory pnr-flow PNR_UNIT=$(PNR_UNIT)
+	$(MAKE) --no-print-directory pnr-equiv PNR_UNIT=$(PNR_UNIT)
+
+pnr-flow:
+	start=$$(date +%s); status=0; \
+	$(PNR_CMD) $(PNR_TARGET) > $(PNR_WORK)/flow.log 2>&1 || status=$$?; \
+	minutes=$$(awk -v s=$$(( $$(date +%s) - start )) 'BEGIN { printf "%.1f", s / 60 }'); \
+	reports=$(PNR_WORK)/reports/asap7/$(PNR_UNIT)/base; \
+	last_log=$$(ls -t $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base/*.log 2> /dev/null | head -1); \
+	{ if [[ -f $$reports/signoff.rpt ]]; then \
+	    cat $$reports/signoff.rpt; \
+	  else \
+	    printf '%-22s %s\n' unit $(PNR_UNIT); \
+	    [[ ! -f $$reports/5_route_drc.rpt ]] || \
+	      printf '%-22s %s\n' drc_violations "$$(grep -c '^violation type:' $$reports/5_route_drc.rpt || true)"; \
+	  fi; \
+	  printf '%-22s %s\n' run_time_min $$minutes; \
+	  [[ $$status -eq 0 ]] || printf '%-22s %s\n' stopped_in "$$(basename "$$last_log" .log) (exit $$status)"; \
+	} > $(PNR_WORK)/summary.txt; \
+	cat $(PNR_WORK)/summary.txt; exit $$status
+
+# equivalence of the routed netlist to the RTL
+pnr-equiv:
+	rm -rf $(PNR_WORK)/routed && mkdir -p $(PNR_WORK)/routed
+	cp $(PNR_WORK)/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_WORK)/routed/$(PNR_UNIT).v
+	cp -r $(PNR_WORK)/synth/stages $(PNR_WORK)/routed/stages
+	status=0; $(PNR_EQUIV_CMD) > $(PNR_WORK)/equiv.log 2>&1 || status=$$?; \
+	result=proved; [[ $$status -eq 0 ]] || result="not proved (exit $$status)"; \
+	printf '%-22s %s\n' equivalence "$$result" | tee -a $(PNR_WORK)/summary.txt; exit $$status
 
 # tests
 PYTHON ?= $(firstword $(wildcard $(B)/venv/bin/python) python3)

@@ -4,10 +4,37 @@ export DESIGN_NICKNAME = $(PNR_TOP)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SDC)
-export CORNER = WC
+
+# MACROS
 export ADDITIONAL_LEFS = $(PNR_MACRO_LEFS)
 export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+# Every signal pin of the register file macros is on M4 along one long edge.
+# Macros are kept 6 um apart sideways to leave room for those pins, and the
+# core is made larger to hold them.
+ifneq ($(strip $(PNR_MACRO_LEFS)),)
+export MACRO_PLACE_HALO ?= 6 2
+export CORE_UTILIZATION ?= 30
+else
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.6
-export MACRO_PLACE_HALO ?= 5 5
+
+# REPAIR
+# Repairs aim past zero because the figures after detailed route come from
+# extraction, not from the global route estimate they were repaired on.
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 15
+
+# SIGN-OFF REPORT
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_signoff.tcl
+
 export NUM_CORES ?= $(shell nproc)
