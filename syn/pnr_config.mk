@@ -29,6 +29,8 @@ endif
 export PLACE_DENSITY ?= 0.6
 
 # REPAIR
+export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))pnr_floorplan.tcl
+
 # Repairs aim past zero because the figures after detailed route come from
 # extraction, not from the global route estimate they were repaired on.
 export SETUP_SLACK_MARGIN ?= 20

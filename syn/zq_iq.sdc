@@ -7,10 +7,6 @@ set out_min [expr {0.05 * $clk_period}]
 
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
-# The write bus of a banked RAM reaches every bank, and merged mask bits give
-# single nets of a thousand macro pins, which are not buffered without a limit.
-set_max_fanout 32 [current_design]
-
 set inputs [all_inputs -no_clocks]
 set_input_delay  -max $in_max  -clock clk_i $inputs
 set_input_delay  -min $in_min  -clock clk_i $inputs
