@@ -261,6 +261,18 @@ int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
                        unsigned long long response_cycle);
 int zqm_swap_refused(void);
 
+/* A read of STATUS issued at issue_cycle answered SWAP_PENDING = pending, and
+ * every point accepted up to seen_cycle has been given to zqm_point. A pending
+ * answer is an error when the last accepted request must have completed before
+ * issue_cycle: the window base has reached R_swap by the model's timer and
+ * handover allowances, and every classified record on the old bank has read its
+ * parameters, which it does within 24 cycles of its acceptance (the feedback
+ * latency bound). UNMAPPED records read no bank and hold nothing. The check
+ * waits until the model has seen every point accepted up to the read, so its
+ * error may be returned by a later call. A refused request (zqm_swap_refused)
+ * counts as a pending answer at its acceptance cycle. */
+int zqm_swap_status(unsigned long long issue_cycle, int pending, unsigned long long seen_cycle);
+
 /* Optional: the current cycle, for the timer checks of rounds closed by
  * timeout without a later point (call before zqm_beat). */
 void zqm_cycle(unsigned long long cycle);

@@ -11,9 +11,12 @@
 #define TIMER_SPREAD     24   /* timer expires within TIMEOUT .. TIMEOUT + 24 */
 #define HANDOVER_SLACK   8    /* close to handover, beyond the one-per-cycle rate */
 #define OLD_BANK_DRAIN   40   /* last old-bank acceptance to swap completion */
+#define BANK_READ_MAX    24   /* acceptance to parameter read, the feedback latency bound */
 #define EXPECT_MARGIN    64   /* feedback latency and more, for zqm_expected_frame */
 #define HELD_MAX         64
 #define SWAP_LOG_MAX     8192
+#define SWAP_READS_MAX   256
+#define NEVER            UINT64_MAX
 #define GAP_COUNT_MAX    65535
 
 enum { ROUND_OPEN, ROUND_CLOSED };
@@ -58,6 +61,11 @@ typedef struct {
     uint64_t cycle;
     uint16_t candidate;
 } swap_cand_t;
+
+typedef struct {
+    uint64_t cycle;          /* read issued, or refused request accepted */
+    long long request;
+} swap_read_t;
 
 static struct {
     int ready;
@@ -119,6 +127,16 @@ static struct {
     int log_count;
     long long requests;
     long long completions;
+
+    /* completion deadline of the last accepted request */
+    int req_valid;
+    int req_old;             /* bank active when it was requested */
+    uint64_t hold_old;       /* latest classified record on that bank */
+    int base_reached;        /* window base at or above R_swap */
+    uint64_t base_at;        /* no later than this */
+    uint64_t seen;           /* every point accepted up to here given */
+    swap_read_t reads[SWAP_READS_MAX];
+    int read_count;
 
     /* counters, as bounds */
     long long cnt_lo[ZQM_COUNTERS];
@@ -297,8 +315,37 @@ static int held_find(uint16_t number)
     return -1;
 }
 
+/* latest handover of the first n held rounds under the timer and handover allowances */
+static uint64_t hand_bound(int n)
+{
+    uint64_t hand = m.last_hand_hi;
+    for (int k = 0; k < n && k < m.held_count; k++) {
+        const round_rec_t *rd = m.held[k];
+        uint64_t closed = rd->state == ROUND_CLOSED ? rd->close_hi
+                                                    : rd->open_time + m.timeout + TIMER_SPREAD;
+        uint64_t at = closed + HANDOVER_SLACK;
+        hand = at > hand + 1 ? at : hand + 1;
+    }
+    return hand;
+}
+
+/* base of the window: definitely handed below h_def, possibly below h_pos */
+static uint16_t h_def(void)
+{
+    return m.held_count ? m.held[0]->number : m.next_open;
+}
+
+static void base_moved(uint64_t at)
+{
+    if (m.req_valid && !m.base_reached && diff16(h_def(), m.r_swap) >= 0) {
+        m.base_reached = 1;
+        m.base_at = at;
+    }
+}
+
 static void held_pop(int n, uint64_t hand_time)
 {
+    uint64_t bound = hand_bound(n);
     for (int k = 0; k < n; k++)
         if (m.held[k]->state != ROUND_CLOSED)
             close_round(m.held[k], hand_time);
@@ -306,12 +353,7 @@ static void held_pop(int n, uint64_t hand_time)
     m.held_count -= n;
     if (hand_time > m.last_hand_hi)
         m.last_hand_hi = hand_time;
-}
-
-/* base of the window: definitely handed below h_def, possibly below h_pos */
-static uint16_t h_def(void)
-{
-    return m.held_count ? m.held[0]->number : m.next_open;
+    base_moved(hand_time < bound ? hand_time : bound);
 }
 
 static int h_pos_count(uint64_t t)
@@ -491,6 +533,77 @@ static void swap_complete(void)
     m.cnt_lo[ZQM_CNT_SWAPS]++;
 }
 
+static int classifies(int status)
+{
+    return status != ZQM_ST_UNMAPPED && status != ZQM_ST_OVERRUN;
+}
+
+/* Latest cycle by which the last request must show complete. The window base
+   reaches R_swap by the handover allowances, and an old-bank record reads its
+   bank before it leaves on the feedback port. */
+static uint64_t swap_due(void)
+{
+    uint64_t base = m.base_at;
+    if (!m.base_reached) {
+        if (diff16(m.r_swap, m.next_open) > 0)
+            return NEVER;
+        int below = 0;
+        while (below < m.held_count && diff16(m.held[below]->number, m.r_swap) < 0)
+            below++;
+        base = hand_bound(below);
+    }
+    uint64_t due = m.req_response;
+    if (m.hold_old > due)
+        due = m.hold_old;
+    if (base > due)
+        due = base;
+    return due + BANK_READ_MAX;
+}
+
+/* pending reads are checked once every point accepted up to them is known */
+static void swap_reads_settle(uint64_t seen)
+{
+    if (seen > m.seen)
+        m.seen = seen;
+    int kept = 0;
+    for (int k = 0; k < m.read_count; k++) {
+        swap_read_t *r = &m.reads[k];
+        if (r->cycle > m.seen) {
+            m.reads[kept++] = *r;
+            continue;
+        }
+        if (!m.req_valid || r->request != m.requests)
+            continue;
+        uint64_t due = swap_due();
+        if (due < r->cycle)
+            error("swap pending at cycle %llu, but the request accepted at cycle %llu "
+                  "(R_swap %u) must show complete from cycle %llu",
+                  (unsigned long long)r->cycle, (unsigned long long)m.req_accept, m.r_swap,
+                  (unsigned long long)due);
+    }
+    m.read_count = kept;
+}
+
+static void swap_read_note(uint64_t cycle)
+{
+    if (!m.req_valid)
+        return;
+    swap_read_t r = {cycle, m.requests};
+    if (m.read_count == SWAP_READS_MAX)
+        m.read_count--;
+    m.reads[m.read_count++] = r;
+}
+
+int zqm_swap_status(unsigned long long issue_cycle, int pending, unsigned long long seen_cycle)
+{
+    ensure_ready();
+    int before = m.errors;
+    if (pending && !m.window)
+        swap_read_note(issue_cycle);
+    swap_reads_settle(seen_cycle);
+    return m.errors - before;
+}
+
 static void swap_finish_check(void);
 
 void zqm_swap_write(unsigned long long accept_cycle)
@@ -541,6 +654,8 @@ int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
     }
     if (m.pending)
         swap_complete();
+    swap_reads_settle(m.seen);
+    m.read_count = 0;
     m.window = 0;
     m.pending = 1;
     m.r_swap = (uint16_t)r_swap;
@@ -551,6 +666,11 @@ int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
     m.last_old_use = accept_cycle;
     m.cand_known = 1;
     int old = m.active;
+    m.req_valid = 1;
+    m.req_old = old;
+    m.hold_old = 0;
+    m.base_reached = 0;
+    base_moved(0);
 
     /* no round opened at the request: completes at once */
     int immediate = !m.newest_valid && m.r_swap == h_def();
@@ -564,8 +684,10 @@ int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
         if (!ok)
             error("shot at cycle %llu round %u used bank %d across the swap (R_swap %u)",
                   (unsigned long long)e->cycle, e->round, e->bank, m.r_swap);
-        if (e->bank == old && e->cycle > m.last_old_use)
+        if (e->bank == old && classifies(e->status) && e->cycle > m.last_old_use)
             m.last_old_use = e->cycle;
+        if (e->bank == old && classifies(e->status) && e->cycle > m.hold_old)
+            m.hold_old = e->cycle;
     }
     m.log_count = 0;
     if (m.last_cycle > response_cycle)
@@ -586,6 +708,7 @@ int zqm_swap_refused(void)
     m.window = 0;
     m.log_count = 0;
     m.cand_check = 0;
+    swap_read_note(m.win_accept);
     return m.errors - before;
 }
 
@@ -723,6 +846,7 @@ static void resync(uint64_t t, uint16_t last)
     m.newest_valid = 1;
     m.last_hand_hi = t;
     m.oor_armed = 0;
+    base_moved(t);
 }
 
 static void open_rounds(uint64_t t, uint16_t round)
@@ -780,6 +904,7 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
         error("points out of acceptance order (cycle %llu after %llu)", cycle,
               (unsigned long long)m.last_cycle);
     m.last_cycle = t;
+    swap_reads_settle(t ? t - 1 : 0);
     *shot = m.shot++;
     *qubit = (int)(m.map[ch] & 0xff);
     advance(t);
@@ -875,14 +1000,15 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
         /* the block shows the swap completed */
         swap_complete();
     }
+    int classified = classifies(st);
     if (in_window && m.log_count < SWAP_LOG_MAX) {
         swap_log_t e = {t, round, st, dut_bank & 1, joins, base_mask};
         m.log[m.log_count++] = e;
-    } else if (m.pending && bank == m.active && t > m.last_old_use) {
-        m.last_old_use = t;
     }
-
-    int classified = st != ZQM_ST_UNMAPPED && st != ZQM_ST_OVERRUN;
+    if (m.pending && classified && bank == m.active && t > m.last_old_use)
+        m.last_old_use = t;
+    if (m.req_valid && classified && bank == m.req_old && t > m.hold_old)
+        m.hold_old = t;
     int value = 0, leaked = 0;
     if (classified) {
         unsigned int words[ZQM_WORDS];
@@ -960,6 +1086,8 @@ void zqm_restart(void)
     m.oor_armed = 0;
     if (m.pending)
         swap_complete();
+    m.req_valid = 0;
+    m.read_count = 0;
 }
 
 void zqm_cycle(unsigned long long cycle)
@@ -1226,6 +1354,7 @@ int zqm_finish(void)
         error("swap write without an outcome (zqm_swap_requested or zqm_swap_refused)");
     if (m.beat_count)
         error("%d beats of an unfinished frame", m.beat_count);
+    swap_reads_settle(NEVER);
     /* a drained block has handed over every round, so a pending swap completed */
     if (m.pending)
         swap_complete();

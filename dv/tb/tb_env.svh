@@ -32,8 +32,20 @@
                      expected, mask));
   endtask
 
+  import "DPI-C" function int zqm_swap_status(input longint unsigned issue_cycle,
+                                              input int pending,
+                                              input longint unsigned seen_cycle);
+
+  // The model checks a pending swap against its deadline once it has the
+  // records of every point accepted up to the read.
   task automatic read_status(output logic [31:0] status);
+    longint unsigned issued;
+    longint unsigned seen;
+    issued = cycle;
     reg_read(ZqRegStatus, status);
+    seen = (u_source.acc_cycle.size() != 0) ? u_source.acc_cycle[0] : cycle;
+    if (zqm_swap_status(issued, int'(status[2]), (seen != 0) ? seen - 1 : 0) != 0)
+      $display("[%0d] model: %s", cycle, zqm_last_error());
   endtask
 
   // RESET

@@ -602,6 +602,81 @@ static void test_swap(void)
     CHECK_EQ(zqm_expected_counter(ZQM_CNT_SWAPS), 1);
 }
 
+static void test_swap_due(void)
+{
+    unsigned int w0[12], w1[12];
+    point_t p;
+    two_state(w0, 256);
+    two_state(w1, 128);
+
+    /* one check: rounds 0 to 3 complete, handed over by cycle 111 */
+    zqm_reset();
+    int base_errors = zqm_errors();
+    zqm_write_map(10, 0x80000005u);
+    write_params(0, 10, w0);
+    write_params(1, 10, w1);
+    zqm_set_static(1000, 16, 0);
+    zqm_restart();
+    for (int r = 0; r < 4; r++)
+        point(100 + r, 49, 10, r, 0, 0, 0);
+    zqm_swap_write(150);
+    CHECK_EQ(zqm_swap_requested(4, 150, 152), 0);
+
+    /* UNMAPPED records of an old round hold nothing: due at 152 + 24 */
+    int errors = 0;
+    for (int t = 160; t < 200; t++)
+        errors += point((unsigned long long)t, 0, 20, 2, 0, -1, -1).errors;
+    CHECK_EQ(errors, 0);
+    CHECK_EQ(zqm_swap_pending(), 0);
+    CHECK_EQ(zqm_swap_status(170, 1, 199), 0);
+    CHECK_EQ(zqm_swap_status(176, 1, 199), 0);
+    CHECK_EQ(zqm_swap_status(177, 1, 199), 1);
+    CHECK_EQ(zqm_swap_status(180, 0, 199), 0);
+
+    /* a read waits for the points up to it */
+    CHECK_EQ(zqm_swap_status(205, 1, 190), 0);
+    p = point(204, 0, 20, 2, 0, -1, -1);
+    CHECK_EQ(p.errors, 0);
+    p = point(206, 0, 20, 2, 0, -1, -1);
+    CHECK_EQ(p.errors, 1);
+    CHECK_EQ(zqm_errors() - base_errors, 2);
+
+    /* LATE records on the old bank (1 since the restart) hold it until 24
+       cycles after the last */
+    zqm_restart();
+    for (int r = 0; r < 4; r++)
+        point(1100 + r, 49, 10, r, 0, 0, 0);
+    zqm_swap_write(1150);
+    CHECK_EQ(zqm_swap_requested(4, 1150, 1152), 0);
+    errors = 0;
+    for (int t = 1160; t <= 1300; t += 2)
+        errors += point((unsigned long long)t, 49, 10, 1, 0, 2, 1).errors;
+    CHECK_EQ(errors, 0);
+    CHECK_EQ(zqm_swap_status(1324, 1, 1329), 0);
+    CHECK_EQ(zqm_swap_status(1325, 1, 1329), 1);
+
+    /* an open round holds it until its timer and handover: 100 + 1000 + 24 + 8 + 24 */
+    zqm_reset();
+    base_errors = zqm_errors();
+    zqm_write_map(10, 0x80000005u);
+    zqm_write_map(11, 0x80000106u);
+    write_params(0, 10, w0);
+    write_params(1, 10, w1);
+    zqm_set_static(1000, 16, 0);
+    zqm_restart();
+    point(100, 49, 10, 0, 0, 0, 0);
+    zqm_swap_write(150);
+    CHECK_EQ(zqm_swap_requested(1, 150, 151), 0);
+    CHECK_EQ(zqm_swap_status(1156, 1, 1200), 0);
+    CHECK_EQ(zqm_swap_status(1157, 1, 1200), 1);
+
+    /* a refused request is a pending answer at its acceptance */
+    zqm_swap_write(1300);
+    CHECK_EQ(zqm_swap_refused(), 0);
+    CHECK_EQ(zqm_swap_status(1310, 0, 1309), 1);
+    CHECK_EQ(zqm_errors() - base_errors, 2);
+}
+
 /* RANDOM TRAFFIC, MODEL ONLY */
 static unsigned long long lcg;
 
@@ -761,6 +836,7 @@ int main(void)
     test_block_gaps();
     test_block_long_gap();
     test_swap();
+    test_swap_due();
     for (unsigned long long seed = 1; seed <= 20; seed++)
         test_random(seed);
     printf("model self-test: %d passed, %d failed\n", passed, failed);
