@@ -255,7 +255,10 @@ int zqm_swap_pending(void);
  * write's acceptance cycle and its response cycle; or zqm_swap_refused after
  * SLVERR. Points in between may use either bank and are checked when the
  * outcome is known. zqm_swap_requested checks the R_swap bound rule (as
- * soon as the model has seen the points up to the response cycle). */
+ * soon as the model has seen the points up to the response cycle). Points
+ * accepted before the write may still follow, and they are held to the
+ * request before it, which had completed by then. A second write that comes before
+ * the points up to the first one's response drops the first bound check. */
 void zqm_swap_write(unsigned long long accept_cycle);
 int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
                        unsigned long long response_cycle);

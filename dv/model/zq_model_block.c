@@ -131,6 +131,10 @@ static struct {
     /* completion deadline of the last accepted request */
     int req_valid;
     int req_old;             /* bank active when it was requested */
+    int prev_valid;          /* the request before it, for points accepted before it */
+    int prev_old;
+    uint16_t prev_r_swap;
+    uint64_t prev_response;
     uint64_t hold_old;       /* latest classified record on that bank */
     int base_reached;        /* window base at or above R_swap */
     uint64_t base_at;        /* no later than this */
@@ -609,9 +613,13 @@ static void swap_finish_check(void);
 void zqm_swap_write(unsigned long long accept_cycle)
 {
     ensure_ready();
-    /* an earlier request's bound check ends with the points seen so far */
-    if (m.cand_check && m.cand_known)
-        swap_finish_check();
+    /* The bound check of the earlier request needs every point up to its
+       response, so it is dropped when some are still to come. */
+    if (m.cand_check && m.cand_known) {
+        if (m.last_cycle >= m.req_response || m.seen >= m.req_response)
+            swap_finish_check();
+        m.cand_check = 0;
+    }
     m.window = 1;
     m.win_accept = accept_cycle;
     m.log_count = 0;
@@ -656,6 +664,8 @@ int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
         swap_complete();
     swap_reads_settle(m.seen);
     m.read_count = 0;
+    uint16_t r_swap_prev = m.r_swap;
+    uint64_t response_prev = m.req_response;
     m.window = 0;
     m.pending = 1;
     m.r_swap = (uint16_t)r_swap;
@@ -666,6 +676,10 @@ int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
     m.last_old_use = accept_cycle;
     m.cand_known = 1;
     int old = m.active;
+    m.prev_valid = m.req_valid;
+    m.prev_old = m.req_old;
+    m.prev_r_swap = r_swap_prev;
+    m.prev_response = response_prev;
     m.req_valid = 1;
     m.req_old = old;
     m.hold_old = 0;
@@ -715,6 +729,18 @@ int zqm_swap_refused(void)
 /* bank mask allowed for a record */
 static int bank_allowed(uint64_t t, uint16_t round, int joins)
 {
+    /* accepted before the last request: the request before it decides */
+    if (m.req_valid && t < m.req_accept) {
+        if (!m.prev_valid)
+            return 1 << m.req_old;
+        int old = m.prev_old;
+        int mask = 1 << (diff16(round, m.prev_r_swap) >= 0 ? !old : old);
+        if (t <= m.prev_response)
+            mask |= 1 << old;
+        if (!joins)
+            mask |= 1 << !old;
+        return mask;
+    }
     if (!m.pending)
         return 1 << m.active;
     int old = m.active;
@@ -1087,6 +1113,7 @@ void zqm_restart(void)
     if (m.pending)
         swap_complete();
     m.req_valid = 0;
+    m.prev_valid = 0;
     m.read_count = 0;
 }
 

@@ -677,6 +677,52 @@ static void test_swap_due(void)
     CHECK_EQ(zqm_errors() - base_errors, 2);
 }
 
+/* A second request answered before the model has the records of the first one's rounds */
+static void test_swap_close(void)
+{
+    unsigned int w0[12], w1[12];
+    point_t p;
+    two_state(w0, 256);
+    two_state(w1, 128);
+    zqm_reset();
+    int base_errors = zqm_errors();
+    zqm_write_map(10, 0x80000005u);
+    write_params(0, 10, w0);
+    write_params(1, 10, w1);
+    zqm_set_static(1000, 16, 0);
+    zqm_restart();
+    point(100, 49, 10, 0, 0, 0, 0);
+
+    /* round 1 opened in the first request's window, its record still in the lane */
+    zqm_swap_write(150);
+    CHECK_EQ(zqm_swap_requested(2, 150, 152), 0);
+    zqm_swap_write(165);
+    CHECK_EQ(zqm_swap_requested(2, 165, 167), 0);
+    p = point(151, 49, 10, 1, 0, 0, 0);
+    CHECK_EQ(p.errors, 0);
+    CHECK_EQ(p.mask, 1);
+    CHECK_EQ(p.llr, 50);
+
+    /* a DUPLICATE joins round 1, which the first request keeps on bank 0 */
+    p = point(155, 49, 10, 1, 0, 1, 1);
+    CHECK_EQ(p.errors, 1);
+    CHECK_EQ(p.mask, 1);
+
+    /* a LATE record before the second request may find the first complete */
+    p = point(160, 49, 10, 0, 0, 2, 1);
+    CHECK_EQ(p.errors, 0);
+    CHECK_EQ(p.mask, 3);
+
+    /* round 2 is the second request's own */
+    p = point(200, 49, 10, 2, 0, 0, 0);
+    CHECK_EQ(p.errors, 0);
+    CHECK_EQ(p.mask, 1);
+    p = point(210, 49, 10, 1, 0, 2, 0);
+    CHECK_EQ(p.errors, 0);
+    CHECK_EQ(p.mask, 1);
+    CHECK_EQ(zqm_errors() - base_errors, 1);
+}
+
 /* RANDOM TRAFFIC, MODEL ONLY */
 static unsigned long long lcg;
 
@@ -837,6 +883,7 @@ int main(void)
     test_block_long_gap();
     test_swap();
     test_swap_due();
+    test_swap_close();
     for (unsigned long long seed = 1; seed <= 20; seed++)
         test_random(seed);
     printf("model self-test: %d passed, %d failed\n", passed, failed);
