@@ -74,14 +74,13 @@ Weaknesses
   does not predict drops.
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
-* The reference model settles a swap request from the feedback records it has
-  seen, which trail acceptance by the feedback latency, so it cannot follow a
-  second request within that time of the first, or a request landing just
-  after a completion. The random test pauses its points before a second
-  request to stay inside what the model can follow.
-* The reference model counts UNMAPPED records as old-bank uses and sets no
-  bound on when a swap must complete. Only the checks of ``top_swap_unmapped``
-  catch a swap held off by records that read no bank.
+* The random tests send few UNMAPPED points for rounds below ``R_swap`` while
+  a swap is pending, so only ``top_swap_unmapped`` shows a swap held off by
+  records that read no bank. The random test also pauses its points before a
+  second swap request, which the model no longer needs.
+* The specification gives no bound from a round's closing to its handover.
+  The reference model allows 8 cycles, and its statuses and its swap deadline
+  rely on that allowance.
 * The clear checks of the random test assume that a clear takes effect by the
   response to its ``CTRL`` write and that a counter increment lands within 64
   cycles of its event showing at a port. The specification states neither.
