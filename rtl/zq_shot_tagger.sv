@@ -87,6 +87,20 @@ module zq_shot_tagger
     ctx_vec_t opens;
   } next_view_t;
 
+  // Distances of the incoming round to the window, taken a stage ahead of the read stage.
+  typedef struct packed {
+    zq_round_t base;          // to base_q
+    zq_round_t base_ahead;    // to base_q + 1
+    zq_round_t base_ahead2;   // to base_q + 2
+    zq_round_t decide;        // to the deciding round + 1
+    zq_round_t decide_ahead;  // to the deciding round + 2
+    zq_round_t next;          // to next_q
+    zq_round_t last;          // to the round deciding next cycle, + 1
+    logic      last_same;
+    logic      chain_stored;
+    logic      chain_last;
+  } distance_t;
+
   typedef struct packed {
     entry_t                     entry;
     zq_round_t                  round_next;
@@ -200,6 +214,12 @@ module zq_shot_tagger
     end
   end
 
+  // PIPELINE
+  read_t read_q;
+  logic read_valid_q;
+  entry_t entry;
+  zq_round_t decide_round;
+
   // LOOKUP STAGE
   entry_t lookup_d;
   entry_t lookup_q;
@@ -207,6 +227,13 @@ module zq_shot_tagger
   zq_map_entry_t map_entry;
   logic channel_ok;
   logic map_unused;
+  distance_t distance_d;
+  distance_t distance_q;
+  zq_round_t point_round;
+  zq_round_t base_start;
+  zq_round_t next_start;
+  zq_round_t last_round;
+  zq_round_t oor_round;
 
   if (Cfg.channels == (1 << ZqChannelW)) begin : g_all_channels
     assign map_entry  = map_i[point_i.channel];
@@ -231,6 +258,27 @@ module zq_shot_tagger
     lookup_d.timestamp = time_q;
   end
 
+  // Window as the read stage will see it, before the entry now deciding has acted on it. The
+  // read stage picks the distance that matches what that entry did.
+  assign point_round = point_i.round;
+  assign base_start  = restart_i ? round_start_i : base_q;
+  assign next_start  = restart_i ? round_start_i : next_q;
+  assign last_round  = lookup_valid_q ? lookup_q.point.round : decide_round;
+  assign oor_round   = (read_valid_q && entry.mapped && !restart_i) ? decide_round : oor_round_q;
+
+  always_comb begin
+    distance_d.base = point_round - base_start;
+    distance_d.base_ahead = point_round + ~base_start;
+    distance_d.base_ahead2 = point_round - base_start - zq_round_t'(2);
+    distance_d.decide = point_round + ~decide_round;
+    distance_d.decide_ahead = point_round - decide_round - zq_round_t'(2);
+    distance_d.next = point_round - next_start;
+    distance_d.last = point_round + ~last_round;
+    distance_d.last_same = point_round == last_round;
+    distance_d.chain_stored = one_step(point_round - oor_round);
+    distance_d.chain_last = one_step(point_round - last_round);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_valid_q <= 1'b0;
@@ -241,21 +289,27 @@ module zq_shot_tagger
 
   always_ff @(posedge clk_i) begin
     if (point_valid_i) begin
-      lookup_q <= lookup_d;
+      lookup_q   <= lookup_d;
+      distance_q <= distance_d;
     end
   end
 
   // READ STAGE
   read_t read_d;
-  read_t read_q;
-  logic read_valid_q;
   zq_round_t read_round;
   ctx_t read_ctx;
   ctx_t read_forced_ctx;
   logic read_arrived;
   logic decide_normal;
-  zq_round_t decide_round;
   logic [ZqPosW-1:0] decide_position;
+  zq_round_t base_distance;
+  zq_round_t base_ahead_distance;
+  zq_round_t next_distance;
+
+  // Own copies of the window moves for the distance selects, kept apart from the decide stage's.
+  (* keep *) logic read_resync_q;
+  (* keep *) logic read_handover_q;
+  (* keep *) logic read_open_q;
 
   assign read_round = lookup_q.point.round;
   assign read_ctx = read_round[CtxW-1:0];
@@ -270,16 +324,29 @@ module zq_shot_tagger
 
     // An arrival marked by the entry now deciding is forwarded.
     read_d.arrived = (read_arrived && !free[read_ctx]) ||
-        (decide_normal && (decide_round == read_round) && (decide_position == lookup_q.position));
+        (decide_normal && distance_q.last_same && (decide_position == lookup_q.position));
 
-    read_d.base_view[BaseKept] = view_base(read_round - base_q, read_forced_ctx);
-    read_d.base_view[BaseAdvanced] = view_base(read_round + ~base_q, read_forced_ctx);
-    read_d.base_view[BaseResync] = view_base(read_round + ~decide_round, read_forced_ctx);
-    read_d.next_view[NextKept] = view_next(read_round - next_q, read_ctx);
-    read_d.next_view[NextMoved] = view_next(read_round + ~decide_round, read_ctx);
+    // window distances after the move of the last cycle
+    if (read_resync_q) begin
+      base_distance = distance_q.decide;
+      base_ahead_distance = distance_q.decide_ahead;
+    end else if (read_handover_q) begin
+      base_distance = distance_q.base_ahead;
+      base_ahead_distance = distance_q.base_ahead2;
+    end else begin
+      base_distance = distance_q.base;
+      base_ahead_distance = distance_q.base_ahead;
+    end
+    next_distance = read_open_q ? distance_q.decide : distance_q.next;
 
-    read_d.chain_stored = one_step(read_round - oor_round_q);
-    read_d.chain_last = one_step(read_round - decide_round);
+    read_d.base_view[BaseKept] = view_base(base_distance, read_forced_ctx);
+    read_d.base_view[BaseAdvanced] = view_base(base_ahead_distance, read_forced_ctx);
+    read_d.base_view[BaseResync] = view_base(distance_q.last, read_forced_ctx);
+    read_d.next_view[NextKept] = view_next(next_distance, read_ctx);
+    read_d.next_view[NextMoved] = view_next(distance_q.last, read_ctx);
+
+    read_d.chain_stored = distance_q.chain_stored;
+    read_d.chain_last = distance_q.chain_last;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -297,7 +364,6 @@ module zq_shot_tagger
   end
 
   // DECIDE STAGE
-  entry_t entry;
   ctx_t ctx;
   base_view_t base_view;
   next_view_t next_view;
@@ -394,6 +460,19 @@ module zq_shot_tagger
       last_open_q <= opening || resync;
       last_mapped_q <= read_valid_q && entry.mapped;
       last_oor_q <= read_valid_q && (status == ZqStOutOfRange);
+    end
+  end
+
+  // A restart overrides both moves, and the lookup stage has then measured from round_start_i.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_resync_q <= 1'b0;
+      read_handover_q <= 1'b0;
+      read_open_q <= 1'b0;
+    end else begin
+      read_resync_q <= resync && !restart_i;
+      read_handover_q <= handover && !restart_i;
+      read_open_q <= (opening || resync) && !restart_i;
     end
   end
 
