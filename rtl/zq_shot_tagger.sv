@@ -121,12 +121,23 @@ module zq_shot_tagger
     return rotated;
   endfunction
 
-  function automatic ctx_vec_t rotate_right(ctx_vec_t value, ctx_t amount);
-    ctx_vec_t rotated;
+  function automatic ctx_vec_t from_context(ctx_t first);
+    ctx_vec_t above;
     for (int unsigned i = 0; i < Held; i++) begin
-      rotated[i] = value[ctx_t'(i)+amount];
+      above[i] = ctx_t'(i) >= first;
     end
-    return rotated;
+    return above;
+  endfunction
+
+  // Lowest set bit. The prefix OR is written out as a tree, as synthesis builds the usual
+  // value & -value as a ripple chain when it sees time to spare.
+  function automatic ctx_vec_t lowest(ctx_vec_t value);
+    ctx_vec_t seen;
+    seen = value;
+    for (int unsigned step = 1; step < Held; step *= 2) begin
+      seen |= seen << step;
+    end
+    return value & ~(seen << 1);
   endfunction
 
   // Contexts of the count rounds that end with the round held in context last.
@@ -190,7 +201,6 @@ module zq_shot_tagger
   zq_round_t skip_last_q;
   count_t expect_check_q;
   count_t expect_final_q;
-  deadline_t timeout_next_q;
   logic [ZqTimeW-1:0] time_q;
   logic [ZqShotW-1:0] shot_q;
   slot_t slot_offset_q;
@@ -220,6 +230,12 @@ module zq_shot_tagger
   entry_t entry;
   zq_round_t decide_round;
 
+  // Copies of the rounds in the pipeline and of the window base for the lookup stage's distances,
+  // as the originals also index the context state and carry a heavy load.
+  (* keep *) zq_round_t lookup_round_q;
+  (* keep *) zq_round_t read_round_q;
+  (* keep *) zq_round_t window_base_q;
+
   // LOOKUP STAGE
   entry_t lookup_d;
   entry_t lookup_q;
@@ -229,11 +245,9 @@ module zq_shot_tagger
   logic map_unused;
   distance_t distance_d;
   distance_t distance_q;
+  deadline_t lookup_deadline_q;
   zq_round_t point_round;
-  zq_round_t base_start;
-  zq_round_t next_start;
-  zq_round_t last_round;
-  zq_round_t oor_round;
+  logic oor_moves;
 
   if (Cfg.channels == (1 << ZqChannelW)) begin : g_all_channels
     assign map_entry  = map_i[point_i.channel];
@@ -259,24 +273,35 @@ module zq_shot_tagger
   end
 
   // Window as the read stage will see it, before the entry now deciding has acted on it. The
-  // read stage picks the distance that matches what that entry did.
+  // read stage picks the distance that matches what that entry did. A restart never meets a
+  // point in flight (a_restart_idle), so it is left out here.
   assign point_round = point_i.round;
-  assign base_start  = restart_i ? round_start_i : base_q;
-  assign next_start  = restart_i ? round_start_i : next_q;
-  assign last_round  = lookup_valid_q ? lookup_q.point.round : decide_round;
-  assign oor_round   = (read_valid_q && entry.mapped && !restart_i) ? decide_round : oor_round_q;
+  assign oor_moves   = read_valid_q && entry.mapped;
 
   always_comb begin
-    distance_d.base = point_round - base_start;
-    distance_d.base_ahead = point_round + ~base_start;
-    distance_d.base_ahead2 = point_round - base_start - zq_round_t'(2);
-    distance_d.decide = point_round + ~decide_round;
-    distance_d.decide_ahead = point_round - decide_round - zq_round_t'(2);
-    distance_d.next = point_round - next_start;
-    distance_d.last = point_round + ~last_round;
-    distance_d.last_same = point_round == last_round;
-    distance_d.chain_stored = one_step(point_round - oor_round);
-    distance_d.chain_last = one_step(point_round - last_round);
+    distance_d.base = point_round - window_base_q;
+    distance_d.base_ahead = point_round + ~window_base_q;
+    distance_d.base_ahead2 = point_round - window_base_q - zq_round_t'(2);
+    distance_d.decide = point_round + ~read_round_q;
+    distance_d.decide_ahead = point_round - read_round_q - zq_round_t'(2);
+    distance_d.next = point_round - next_q;
+
+    // the round deciding next cycle
+    if (lookup_valid_q) begin
+      distance_d.last = point_round + ~lookup_round_q;
+      distance_d.last_same = point_round == lookup_round_q;
+      distance_d.chain_last = one_step(point_round - lookup_round_q);
+    end else begin
+      distance_d.last = distance_d.decide;
+      distance_d.last_same = point_round == read_round_q;
+      distance_d.chain_last = one_step(point_round - read_round_q);
+    end
+
+    if (oor_moves) begin
+      distance_d.chain_stored = one_step(point_round - read_round_q);
+    end else begin
+      distance_d.chain_stored = one_step(point_round - oor_round_q);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,7 +314,9 @@ module zq_shot_tagger
 
   always_ff @(posedge clk_i) begin
     if (point_valid_i) begin
-      lookup_q   <= lookup_d;
+      lookup_q <= lookup_d;
+      lookup_round_q <= point_round;
+      lookup_deadline_q <= time_q[DeadlineW-1:0] + deadline_t'(timeout_i) + deadline_t'(1);
       distance_q <= distance_d;
     end
   end
@@ -320,7 +347,7 @@ module zq_shot_tagger
     read_d.entry = lookup_q;
     read_d.entry.shot = shot_q;
     read_d.round_next = read_round + zq_round_t'(1);
-    read_d.deadline = lookup_q.timestamp[DeadlineW-1:0] + timeout_next_q;
+    read_d.deadline = lookup_deadline_q;
 
     // An arrival marked by the entry now deciding is forwarded.
     read_d.arrived = (read_arrived && !free[read_ctx]) ||
@@ -360,6 +387,7 @@ module zq_shot_tagger
   always_ff @(posedge clk_i) begin
     if (lookup_valid_q) begin
       read_q <= read_d;
+      read_round_q <= lookup_round_q;
     end
   end
 
@@ -463,16 +491,15 @@ module zq_shot_tagger
     end
   end
 
-  // A restart overrides both moves, and the lookup stage has then measured from round_start_i.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_resync_q <= 1'b0;
       read_handover_q <= 1'b0;
       read_open_q <= 1'b0;
     end else begin
-      read_resync_q <= resync && !restart_i;
-      read_handover_q <= handover && !restart_i;
-      read_open_q <= (opening || resync) && !restart_i;
+      read_resync_q <= resync;
+      read_handover_q <= handover;
+      read_open_q <= opening || resync;
     end
   end
 
@@ -487,18 +514,41 @@ module zq_shot_tagger
   deadline_t timer_slack;
   logic timer_due;
   ctx_vec_t timeout_close;
+  span_t timer_held_count;
+  ctx_t timer_base_ctx;
+  ctx_vec_t timer_from_base;
+  ctx_vec_t timer_from_next;
+  ctx_vec_t timer_upper;
 
-  // Candidates are ranked by their offset from the window base.
+  // Copies of the window ends, apart from the heavy load of the round state.
+  (* keep *) span_t timer_base_q;
+  (* keep *) span_t timer_next_q;
+
+  assign timer_held_count = timer_next_q - timer_base_q;
+  assign timer_base_ctx   = timer_base_q[CtxW-1:0];
+  assign timer_from_base  = from_context(timer_base_ctx);
+  assign timer_from_next  = from_context(timer_next_q[CtxW-1:0]);
+
+  // Held rounds run from the base up to the next round to open and can wrap past the last
+  // context. The oldest candidate is the first at or above the base, else the first below it.
   always_comb begin
-    for (int unsigned i = 0; i < Held; i++) begin
-      timer_held[i] = span_t'(i) < held_count;
+    if (timer_held_count == '0) begin
+      timer_held = '0;
+    end else if (timer_held_count[CtxW]) begin
+      timer_held = '1;
+    end else if (timer_base_ctx < timer_next_q[CtxW-1:0]) begin
+      timer_held = timer_from_base & ~timer_from_next;
+    end else begin
+      timer_held = timer_from_base | ~timer_from_next;
     end
+
     timer_candidates = ~closed_q;
     if (timer_valid_q) begin
       timer_candidates &= ~timer_onehot_q;
     end
-    timer_candidates = rotate_right(timer_candidates, base_ctx) & timer_held;
-    timer_oldest = rotate_left(timer_candidates & (~timer_candidates + ctx_vec_t'(1)), base_ctx);
+    timer_candidates &= timer_held;
+    timer_upper  = timer_candidates & timer_from_base;
+    timer_oldest = (timer_upper != '0) ? lowest(timer_upper) : lowest(timer_candidates);
   end
 
   always_comb begin
@@ -557,7 +607,10 @@ module zq_shot_tagger
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       base_q <= '0;
+      window_base_q <= '0;
+      timer_base_q <= '0;
       next_q <= '0;
+      timer_next_q <= '0;
       newest_q <= '0;
       newest_valid_q <= 1'b0;
       init_q <= 1'b1;
@@ -569,14 +622,18 @@ module zq_shot_tagger
       init_q <= 1'b0;
       resync_q <= resync;
       base_q <= base_d;
+      window_base_q <= base_d;
+      timer_base_q <= base_d[SpanW-1:0];
       slot_offset_q <= slot_offset_d;
       if (restart_i) begin
         next_q <= round_start_i;
+        timer_next_q <= round_start_i[SpanW-1:0];
         newest_valid_q <= 1'b0;
         oor_valid_q <= 1'b0;
       end else begin
         if (resync || opening) begin
           next_q <= read_q.round_next;
+          timer_next_q <= read_q.round_next[SpanW-1:0];
           newest_q <= decide_round;
           newest_valid_q <= 1'b1;
         end
@@ -764,13 +821,11 @@ module zq_shot_tagger
       counter_inc_q <= '0;
       expect_check_q <= '0;
       expect_final_q <= '0;
-      timeout_next_q <= '0;
       shot_q <= '0;
     end else begin
       counter_inc_q  <= counter_inc_d;
       expect_check_q <= check_count_i;
       expect_final_q <= check_count_i + data_count_i;
-      timeout_next_q <= deadline_t'(timeout_i) + deadline_t'(1);
       if (restart_i) begin
         shot_q <= '0;
       end else if (lookup_valid_q) begin
@@ -841,6 +896,21 @@ module zq_shot_tagger
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       decide_normal |-> in_range && !round_closed && !arrived)
   else $error("zq_shot_tagger: NORMAL record outside an open round");
+
+  a_timer_base :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timer_base_q == base_q[SpanW-1:0] && timer_next_q == next_q[SpanW-1:0])
+  else $error("zq_shot_tagger: timer copies of the window ends disagree");
+
+  a_round_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_base_q == base_q && (!lookup_valid_q || lookup_round_q == lookup_q.point.round) &&
+      (!read_valid_q || read_round_q == decide_round))
+  else $error("zq_shot_tagger: copies of the pipeline rounds or window base disagree");
+
+  a_timer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timer_held == held_vec)
+  else $error("zq_shot_tagger: timer and window disagree on the held rounds");
 
   a_held_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_count <= span_t'(Held))
