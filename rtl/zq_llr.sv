@@ -17,6 +17,8 @@ module zq_llr
   localparam int unsigned DiffW = LlW + 1;
   localparam int unsigned HalfW = LlW / 2;
   localparam int unsigned SignCopies = 4;
+  localparam int unsigned SelectCopies = 4;
+  localparam int unsigned SelectW = LlW / SelectCopies;
   localparam int unsigned IndexW = 9;
   localparam int unsigned IndexDrop = 4;
   localparam int unsigned CorrW = 10;
@@ -144,9 +146,19 @@ module zq_llr
   logic signed [LlW-1:0] l3_q[ZqStates], star_q[Pairs];
   group_t group3_q;
 
+  // The group selects steer a whole word each in the next stage, ahead of its difference. They
+  // are held in copies that synthesis must not join, each for a quarter of the word, and the
+  // first quarter reads group3_q.
+  (* keep *) logic [Sources-1:0] select0_q[1:SelectCopies-1];
+  (* keep *) logic [Sources-1:0] select1_q[1:SelectCopies-1];
+
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Pairs; p++) begin
       star_q[p] <= max_q[p] + LlW'($signed({1'b0, corr_q[p]}));
+    end
+    for (int c = 1; c < SelectCopies; c++) begin
+      select0_q[c] <= group2_q.select0;
+      select1_q[c] <= group2_q.select1;
     end
     l3_q <= l2_q;
     group3_q <= group2_q;
@@ -155,6 +167,15 @@ module zq_llr
   // STAGE 4: GROUP DIFFERENCE AND LEAK MARGIN
   logic signed [LlW-1:0] source[Sources];
   logic signed [LlW-1:0] group0, group1;
+  logic [Sources-1:0] select0[SelectCopies], select1[SelectCopies];
+
+  assign select0[0] = group3_q.select0;
+  assign select1[0] = group3_q.select1;
+
+  for (genvar c = 1; c < SelectCopies; c++) begin : g_select
+    assign select0[c] = select0_q[c];
+    assign select1[c] = select1_q[c];
+  end
 
   assign source[0] = l3_q[0];
   assign source[1] = l3_q[1];
@@ -167,8 +188,10 @@ module zq_llr
     group0 = '0;
     group1 = '0;
     for (int s = 0; s < Sources; s++) begin
-      group0 |= source[s] & {LlW{group3_q.select0[s]}};
-      group1 |= source[s] & {LlW{group3_q.select1[s]}};
+      for (int c = 0; c < SelectCopies; c++) begin
+        group0[c*SelectW+:SelectW] |= source[s][c*SelectW+:SelectW] & {SelectW{select0[c][s]}};
+        group1[c*SelectW+:SelectW] |= source[s][c*SelectW+:SelectW] & {SelectW{select1[c][s]}};
+      end
     end
   end
 
