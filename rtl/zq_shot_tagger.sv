@@ -110,6 +110,7 @@ module zq_shot_tagger
     next_view_t [NextViews-1:0] next_view;
     logic                       chain_stored;
     logic                       chain_last;
+    ctx_vec_t                   ctx_select;
   } read_t;
 
   // ROUND ARITHMETIC
@@ -201,6 +202,8 @@ module zq_shot_tagger
   zq_round_t skip_last_q;
   count_t expect_check_q;
   count_t expect_final_q;
+  count_t almost_check_q;  // counts one short of the expected ones
+  count_t almost_final_q;
   logic [ZqTimeW-1:0] time_q;
   logic [ZqShotW-1:0] shot_q;
   slot_t slot_offset_q;
@@ -374,6 +377,7 @@ module zq_shot_tagger
 
     read_d.chain_stored = distance_q.chain_stored;
     read_d.chain_last = distance_q.chain_last;
+    read_d.ctx_select = ctx_vec_t'(1) << lookup_round_q[CtxW-1:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -437,11 +441,14 @@ module zq_shot_tagger
     in_range = read_valid_q && entry.mapped && !base_view.late && !base_view.out_of_range;
     opening = in_range && !next_view.opened;
     round_held = in_range && next_view.opened;
-    round_closed = round_held && closed_q[ctx];
-    kind_known = round_held && kind_known_q[ctx];
-    kind_final = kind_known ? kind_final_q[ctx] : entry.point.final_round;
+    round_closed = round_held && ((closed_q & read_q.ctx_select) != '0);
+    kind_known = round_held && ((kind_known_q & read_q.ctx_select) != '0);
+    kind_final = kind_known ? ((kind_final_q & read_q.ctx_select) != '0) : entry.point.final_round;
     arrived = round_held && read_q.arrived;
-    count = round_held ? count_q[ctx] : '0;
+    count = '0;
+    for (int unsigned c = 0; c < Held; c++) begin
+      count |= count_q[c] & {ZqCountW{round_held && read_q.ctx_select[c]}};
+    end
     count_next = count + count_t'(1);
 
     if (!entry.mapped) begin
@@ -461,7 +468,7 @@ module zq_shot_tagger
     end
 
     decide_normal = read_valid_q && (status == ZqStNormal);
-    complete = decide_normal && (count_next == (kind_final ? expect_final_q : expect_check_q));
+    complete = decide_normal && (count == (kind_final ? almost_final_q : almost_check_q));
     set_kind = in_range && !round_closed && !kind_known;
 
     if (last_mapped_q) begin
@@ -649,7 +656,7 @@ module zq_shot_tagger
   for (genvar c = 0; c < Held; c++) begin : g_ctx
     logic mark;
 
-    assign mark = decide_normal && (ctx == ctx_t'(c));
+    assign mark = decide_normal && read_q.ctx_select[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -666,7 +673,7 @@ module zq_shot_tagger
           closed_q[c] <= 1'b1;
         end
 
-        if (set_kind && (ctx == ctx_t'(c))) begin
+        if (set_kind && read_q.ctx_select[c]) begin
           kind_known_q[c] <= 1'b1;
           kind_final_q[c] <= entry.point.final_round;
         end else if (opens[c] || free[c]) begin
@@ -821,11 +828,15 @@ module zq_shot_tagger
       counter_inc_q <= '0;
       expect_check_q <= '0;
       expect_final_q <= '0;
+      almost_check_q <= '1;
+      almost_final_q <= '1;
       shot_q <= '0;
     end else begin
       counter_inc_q  <= counter_inc_d;
       expect_check_q <= check_count_i;
       expect_final_q <= check_count_i + data_count_i;
+      almost_check_q <= check_count_i - count_t'(1);
+      almost_final_q <= check_count_i + data_count_i - count_t'(1);
       if (restart_i) begin
         shot_q <= '0;
       end else if (lookup_valid_q) begin
@@ -896,6 +907,11 @@ module zq_shot_tagger
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       decide_normal |-> in_range && !round_closed && !arrived)
   else $error("zq_shot_tagger: NORMAL record outside an open round");
+
+  a_ctx_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_valid_q |-> read_q.ctx_select == ctx_vec_t'(1) << ctx)
+  else $error("zq_shot_tagger: context select and round disagree");
 
   a_timer_base :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
