@@ -16,6 +16,7 @@ module zq_llr
   localparam int unsigned Sources = 6;  // l0, l1, l2, then max-star of pairs 01, 02, 12
   localparam int unsigned DiffW = LlW + 1;
   localparam int unsigned HalfW = LlW / 2;
+  localparam int unsigned UpperW = DiffW - HalfW;
   localparam int unsigned SignCopies = 4;
   localparam int unsigned SelectCopies = 4;
   localparam int unsigned SelectW = LlW / SelectCopies;
@@ -50,6 +51,32 @@ module zq_llr
     logic [ScaleW-1:0]            scale;
   } group_t;
 
+  // Difference split at HalfW across a register: the lower half with its borrow out on top, and
+  // the upper half for both borrows, picked in the next stage.
+  typedef struct packed {
+    logic [UpperW-1:0] upper;
+    logic [UpperW-1:0] upper_borrow;
+    logic [HalfW:0]    low;
+  } split_t;
+
+  function automatic split_t split_difference(logic [DiffW-1:0] a, logic [DiffW-1:0] b);
+    split_t split;
+    split.upper = a[DiffW-1:HalfW] - b[DiffW-1:HalfW];
+    split.upper_borrow = a[DiffW-1:HalfW] + ~b[DiffW-1:HalfW];
+    split.low = {1'b0, a[HalfW-1:0]} - {1'b0, b[HalfW-1:0]};
+    return split;
+  endfunction
+
+  function automatic logic signed [DiffW-1:0] joined(split_t split);
+    return {split.low[HalfW] ? split.upper_borrow : split.upper, split.low[HalfW-1:0]};
+  endfunction
+
+  // Upper half above the limit's, or equal to it with the lower half above.
+  function automatic logic upper_above(logic [UpperW-1:0] upper, logic [UpperW-1:0] limit,
+                                       logic low_above);
+    return ($signed(upper) > $signed(limit)) || ((upper == limit) && low_above);
+  endfunction
+
   // GROUPING
   // A group of one state takes its l, a group of two the max-star of the pair. A group of three
   // leaves the other group empty, so its value is never used.
@@ -82,43 +109,71 @@ module zq_llr
     group_in.scale = chan_i.llr_scale;
   end
 
-  // STAGE 1: PAIR DIFFERENCES
-  logic signed [LlW-1:0] l1_q[ZqStates];
-  logic signed [DiffW-1:0] diff_q[Pairs], rdiff_q[Pairs];
-  group_t group1_q;
-
-  logic signed [DiffW-1:0] diff[Pairs];
-
-  for (genvar p = 0; p < Pairs; p++) begin : g_diff
-    assign diff[p] = DiffW'(l_i[PairA[p]]) - DiffW'(l_i[PairB[p]]);
+  if (IndexDrop + IndexW > HalfW) begin : g_bad_index
+    $error("zq_llr: the table index must lie in the lower half of a difference");
   end
 
-  // The sign of each difference steers about 65 multiplexers in the next stage. It is held in
-  // copies that synthesis must not join, each for half a word of the distance or the maximum.
+  // STAGE 1: PAIR DIFFERENCES
+  // A difference is complete in its lower half only. Its upper half is formed for both borrows
+  // out of the lower half, and the next stage, which needs no more than the sign and whether
+  // the upper half is zero, picks one. Both candidates are kept, else synthesis joins them
+  // into one carry chain of 33 bits again.
+  logic signed [LlW-1:0] l1_q[ZqStates];
+  logic [HalfW:0] low_q[Pairs], rlow_q[Pairs];  // with the borrow out on top
+  logic [1:0] upper_zero_q[Pairs], rupper_zero_q[Pairs];  // without and with a borrow
+  group_t group1_q;
+
+  logic [HalfW:0] low[Pairs], rlow[Pairs];
+  logic [1:0] upper_zero[Pairs], rupper_zero[Pairs];
+  logic negative[Pairs];
+
+  for (genvar p = 0; p < Pairs; p++) begin : g_diff
+    logic [DiffW-1:0] a, b;
+    (* keep *) logic [UpperW-1:0] upper, upper_borrow, rupper, rupper_borrow;
+
+    assign a = DiffW'(l_i[PairA[p]]);
+    assign b = DiffW'(l_i[PairB[p]]);
+    assign low[p] = {1'b0, a[HalfW-1:0]} - {1'b0, b[HalfW-1:0]};
+    assign rlow[p] = {1'b0, b[HalfW-1:0]} - {1'b0, a[HalfW-1:0]};
+    assign upper = a[DiffW-1:HalfW] - b[DiffW-1:HalfW];
+    assign upper_borrow = a[DiffW-1:HalfW] + ~b[DiffW-1:HalfW];
+    assign rupper = b[DiffW-1:HalfW] - a[DiffW-1:HalfW];
+    assign rupper_borrow = b[DiffW-1:HalfW] + ~a[DiffW-1:HalfW];
+
+    assign upper_zero[p] = {upper_borrow == '0, upper == '0};
+    assign rupper_zero[p] = {rupper_borrow == '0, rupper == '0};
+    assign negative[p] = low[p][HalfW] ? upper_borrow[UpperW-1] : upper[UpperW-1];
+  end
+
+  // The sign of each difference steers about 50 multiplexers in the next stage. It is held in
+  // copies that synthesis must not join, for the distance and for each half of the maximum.
   (* keep *) logic [SignCopies-1:0] negative_q[Pairs];
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Pairs; p++) begin
-      diff_q[p] <= diff[p];
-      rdiff_q[p] <= DiffW'(l_i[PairB[p]]) - DiffW'(l_i[PairA[p]]);
-      negative_q[p] <= {SignCopies{diff[p][DiffW-1]}};
+      low_q[p] <= low[p];
+      rlow_q[p] <= rlow[p];
+      upper_zero_q[p] <= upper_zero[p];
+      rupper_zero_q[p] <= rupper_zero[p];
+      negative_q[p] <= {SignCopies{negative[p]}};
     end
     l1_q <= l_i;
     group1_q <= group_in;
   end
 
   // STAGE 2: MAXIMUM AND TABLE LOOKUP
-  logic [DiffW-1:0] distance[Pairs];
+  logic [HalfW-1:0] distance[Pairs];
+  logic distance_upper_zero[Pairs];
   logic [IndexW-1:0] index[Pairs];
   logic [CorrW-1:0] table_value[Pairs];
   logic in_table[Pairs];
 
   for (genvar p = 0; p < Pairs; p++) begin : g_lookup
-    assign distance[p][DiffW-1:HalfW] = negative_q[p][1] ? rdiff_q[p][DiffW-1:HalfW] :
-        diff_q[p][DiffW-1:HalfW];
-    assign distance[p][HalfW-1:0] = negative_q[p][0] ? rdiff_q[p][HalfW-1:0] : diff_q[p][HalfW-1:0];
+    assign distance[p] = negative_q[p][0] ? rlow_q[p][HalfW-1:0] : low_q[p][HalfW-1:0];
+    assign distance_upper_zero[p] = negative_q[p][1] ? rupper_zero_q[p][rlow_q[p][HalfW]] :
+        upper_zero_q[p][low_q[p][HalfW]];
     assign index[p] = distance[p][IndexDrop+:IndexW];
-    assign in_table[p] = (distance[p][DiffW-1:IndexDrop+IndexW] == '0);
+    assign in_table[p] = distance_upper_zero[p] && (distance[p][HalfW-1:IndexDrop+IndexW] == '0);
 
     zq_maxstar_table u_table (
         .index_i(index[p]),
@@ -195,14 +250,14 @@ module zq_llr
     end
   end
 
-  logic signed [DiffW-1:0] d_raw_q, leak_margin_q;
+  split_t d_raw_q, leak_margin_q;
   logic empty0_q, empty1_q, leak_on_q;
   logic signed [ThresholdW-1:0] threshold_q;
   logic [ScaleW-1:0] scale4_q;
 
   always_ff @(posedge clk_i) begin
-    d_raw_q <= DiffW'(group0) - DiffW'(group1);
-    leak_margin_q <= DiffW'(l3_q[2]) - DiffW'(star_q[0]);
+    d_raw_q <= split_difference(DiffW'(group0), DiffW'(group1));
+    leak_margin_q <= split_difference(DiffW'(l3_q[2]), DiffW'(star_q[0]));
     empty0_q <= group3_q.empty0;
     empty1_q <= group3_q.empty1;
     leak_on_q <= group3_q.leak_on;
@@ -214,20 +269,40 @@ module zq_llr
   logic signed [DW-1:0] d_q;
   logic leak5_q;
   logic [ScaleW-1:0] scale5_q;
+  logic signed [DiffW-1:0] d_raw;
+  logic [DiffW-1:0] threshold;
+  logic low_above;
+  logic [UpperW-1:0] threshold_upper;
+  logic leak_above;
+
+  assign d_raw = joined(d_raw_q);
+
+  // The leak compare works on the halves, so that the pick of the upper half does not come
+  // ahead of a compare over the whole word.
+  assign threshold = DiffW'(threshold_q);
+  assign low_above = leak_margin_q.low[HalfW-1:0] > threshold[HalfW-1:0];
+  assign threshold_upper = threshold[DiffW-1:HalfW];
+  always_comb begin
+    if (leak_margin_q.low[HalfW]) begin
+      leak_above = upper_above(leak_margin_q.upper_borrow, threshold_upper, low_above);
+    end else begin
+      leak_above = upper_above(leak_margin_q.upper, threshold_upper, low_above);
+    end
+  end
 
   // The high product reads a copy of the scale that synthesis must not join with scale5_q, so
   // that the two products do not share one set of Booth digits.
   (* keep *) logic [ScaleW-1:0] scale5_copy_q;
 
   always_ff @(posedge clk_i) begin
-    if (empty1_q || (!empty0_q && d_raw_q > DMax)) begin
+    if (empty1_q || (!empty0_q && d_raw > DMax)) begin
       d_q <= DW'(DMax);
-    end else if (empty0_q || d_raw_q < DMin) begin
+    end else if (empty0_q || d_raw < DMin) begin
       d_q <= DW'(DMin);
     end else begin
-      d_q <= DW'(d_raw_q);
+      d_q <= DW'(d_raw);
     end
-    leak5_q <= leak_on_q && (leak_margin_q > DiffW'(threshold_q));
+    leak5_q <= leak_on_q && leak_above;
     scale5_q <= scale4_q;
     scale5_copy_q <= scale4_q;
   end
