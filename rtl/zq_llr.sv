@@ -115,9 +115,8 @@ module zq_llr
 
   // STAGE 1: PAIR DIFFERENCES
   // A difference is complete in its lower half only. Its upper half is formed for both borrows
-  // out of the lower half, and the next stage, which needs no more than the sign and whether
-  // the upper half is zero, picks one. Both candidates are kept, else synthesis joins them
-  // into one carry chain of 33 bits again.
+  // out of the lower half, and only the sign and whether it is zero are passed on. Both
+  // candidates are kept, else synthesis joins them into one carry chain of 33 bits again.
   logic signed [LlW-1:0] l1_q[ZqStates];
   logic [HalfW:0] low_q[Pairs], rlow_q[Pairs];  // with the borrow out on top
   logic [1:0] upper_zero_q[Pairs], rupper_zero_q[Pairs];  // without and with a borrow
@@ -351,5 +350,40 @@ module zq_llr
   assign llr_o  = llr_q;
   assign hard_o = hard_q;
   assign leak_o = leak_q;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The pipeline has no reset, so unknown operands are passed over.
+  for (genvar p = 0; p < Pairs; p++) begin : g_check_pair
+    logic signed [DiffW-1:0] whole, rwhole;
+    logic split_right;
+
+    assign whole = DiffW'(l_i[PairA[p]]) - DiffW'(l_i[PairB[p]]);
+    assign rwhole = DiffW'(l_i[PairB[p]]) - DiffW'(l_i[PairA[p]]);
+    assign split_right = (negative[p] == whole[DiffW-1]) &&
+        (upper_zero[p][low[p][HalfW]] == (whole[DiffW-1:HalfW] == '0)) &&
+        (rupper_zero[p][rlow[p][HalfW]] == (rwhole[DiffW-1:HalfW] == '0)) &&
+        (low[p][HalfW-1:0] == whole[HalfW-1:0]) && (rlow[p][HalfW-1:0] == rwhole[HalfW-1:0]);
+
+    a_split_pair :
+    assert property (@(posedge clk_i) !$isunknown(whole) |-> split_right)
+    else $error("zq_llr: split difference of pair %0d disagrees with the whole one", p);
+  end
+
+  logic signed [DiffW-1:0] d_whole, leak_whole;
+  logic leak_hit;
+
+  assign d_whole = DiffW'(group0) - DiffW'(group1);
+  assign leak_whole = DiffW'(l3_q[2]) - DiffW'(star_q[0]);
+  assign leak_hit = leak_whole > DiffW'(group3_q.threshold);
+
+  a_split_group :
+  assert property (@(posedge clk_i) !$isunknown(d_whole) |=> d_raw == $past(d_whole))
+  else $error("zq_llr: split group difference disagrees with the whole one");
+
+  a_split_leak :
+  assert property (@(posedge clk_i) !$isunknown(leak_hit) |=> leak_above == $past(leak_hit))
+  else $error("zq_llr: split leak compare disagrees with the whole one");
+`endif
 
 endmodule
