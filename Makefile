@@ -11,7 +11,7 @@ RESET := rst_ni
 IQ_F := rtl/zq_iq.f
 MACROS_F := rtl/zq_macros_sim.f
 SDC := syn/zq_iq.sdc
-VLT := tools/lint_macros.vlt $(wildcard rtl/lint_waivers.vlt)
+VLT := rtl/macros/lint_waivers.vlt $(wildcard rtl/lint_waivers.vlt)
 SLANG_WAIVERS := $(wildcard rtl/lint_waivers.slang)
 B := build
 SYN_DIR := $(B)/synth
@@ -39,7 +39,7 @@ all: lint elab test
 
 $(B)/macros.txt: $(MACROS_F) $(wildcard rtl/macros/*)
 	mkdir -p $(@D)
-	tools/macros.sh $(MACROS_F) > $@
+	scripts/macros.sh $(MACROS_F) > $@
 
 # lint
 lint: lint-verilator lint-slang
@@ -62,7 +62,7 @@ elab: $(IQ_F) $(B)/macros.txt
 synth: $(IQ_F) $(SDC) $(B)/macros.txt
 	rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)
 	for f in $(SYNTH_LIBS) $(SYNTH_LEFS); do [[ -f $$f ]] || { echo "synth: missing $$f" >&2; exit 1; }; done
-	tools/flist.sh $(IQ_F) > $(SYN_DIR)/files.f
+	scripts/flist.sh $(IQ_F) > $(SYN_DIR)/files.f
 	$(SYNTH_CMD) 2>&1 | tee $(SYN_DIR)/synth.log
 	$(SYNTH_SUMMARY) $(SYN_DIR)/synth.log
 
@@ -126,9 +126,9 @@ test: test-model
 # coverage
 coverage: $(COV_F)
 	rm -rf $(B)/coverage && mkdir -p $(B)/coverage
-	tools/flist.sh $(COV_F) > $(B)/coverage/files.f
+	scripts/flist.sh $(COV_F) > $(B)/coverage/files.f
 	verilator --binary --timing --coverage -Wno-fatal -Wno-lint -Wno-style -j $(NPROC) \
-	  --top-module $(COV_TOP) -Mdir $(B)/coverage/obj -o sim tools/coverage.vlt -f $(B)/coverage/files.f $(abspath $(COV_C))
+	  --top-module $(COV_TOP) -Mdir $(B)/coverage/obj -o sim dv/coverage.vlt -f $(B)/coverage/files.f $(abspath $(COV_C))
 	cd $(B)/coverage && obj/sim $(COV_ARGS) +verilator+seed+1
 	verilator_coverage --annotate $(B)/coverage/annotated $(B)/coverage/coverage.dat | tee $(B)/coverage/summary.txt
 

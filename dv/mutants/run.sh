@@ -11,6 +11,7 @@ one() {
   cp -r rtl "$dir/rtl"
   ln -s "$root/dv" "$dir/dv"
   ln -s "$root/tools" "$dir/tools"
+  ln -s "$root/scripts" "$dir/scripts"
   if [[ $job == base:* ]]; then
     test=${job#base:}
   else
@@ -32,7 +33,7 @@ one() {
   # the test, with its rtl/ paths sent to the copy
   read -r name flist top seed extra < <(awk -v t="$test" '{ sub(/#.*/, "") } $1 == t' "$list") || true
   [[ -n ${name:-} ]] || { echo "no test $test" >"$dir/outcome"; return; }
-  tools/flist.sh "$flist" | while read -r -a words; do
+  scripts/flist.sh "$flist" | while read -r -a words; do
     for i in "${!words[@]}"; do
       w=${words[i]} pre=
       [[ $w == +incdir+* ]] && pre=+incdir+ w=${w#+incdir+}
