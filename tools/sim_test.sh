@@ -16,7 +16,7 @@ for w in "$@"; do
 done
 {
   echo "test $name: $list top $top seed $seed ${extra[*]}"
-  tools/flist.sh "$list" >"$dir/files.f" &&
+  scripts/flist.sh "$list" >"$dir/files.f" &&
     cd "$dir" &&
     timeout "${TEST_TIMEOUT:-900}" $SIM sim $SIM_FLAGS -f files.f "${extra[@]}" --top "$top" --seed "$seed"
 } >"$root/$dir/sim.log" 2>&1
