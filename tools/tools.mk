@@ -46,3 +46,8 @@ PNR_CMD = timeout $(PNR_LIMIT_S) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=
   PNR_MACRO_LIBS="$(foreach m,$(PNR_MACROS),$(ASAP7)/lib/NLDM/$m.lib)"
 PNR_EQUIV_CMD = EQ_REF="$(SYNTH) ref" EQ_CHECK=$(EQCHECK) tools/equiv.sh $(PNR_WORK)/equiv $(PNR_UNIT) $(CLOCK) \
   $(PNR_WORK)/routed $(IQ_F) $(SYNTH_LIBS)
+
+# coverage: the simulator's own options in dv/tests/tests.list, as Verilator takes them. Its random
+# start covers every 4-state variable without an initializer, the testbench's too, and its seed is
+# the test's seed.
+COV_SIM_OPTIONS := s/--two-state=random:[0-9]+/+verilator+rand+reset+2/g; s/--two-state-module +[^ ]+//g
