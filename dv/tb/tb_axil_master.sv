@@ -130,7 +130,7 @@ module tb_axil_master (
 
   // Outputs are checked from the second cycle of a reset on, after the
   // asynchronous reset has surely reached them.
-  logic reset_held;
+  logic reset_held = 1'b0;  // low in the first cycle of the first reset too
   always @(posedge clk_i) reset_held <= !rst_ni;
 
   a_b_held : assert property (p_held(rsp_i.b_valid, req_o.b_ready, {32'd0, rsp_i.b_resp}))

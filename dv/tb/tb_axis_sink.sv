@@ -51,7 +51,7 @@ module tb_axis_sink (
   end
 
   // PROTOCOL
-  logic reset_held;
+  logic reset_held = 1'b0;  // low in the first cycle of the first reset too
   always @(posedge clk_i) reset_held <= !rst_ni;
 
   a_held : assert property (@(posedge clk_i) disable iff (!rst_ni)

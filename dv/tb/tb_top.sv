@@ -7,7 +7,7 @@ module tb;
 
   // CLOCK, RESET AND CYCLE COUNT
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // falls at time 0, see the initial block
   logic [63:0] cycle;          // rising edges since the last reset release
   longint unsigned total_cycles = 0;
   longint unsigned max_cycles = 3_000_000;
@@ -381,7 +381,7 @@ module tb;
   endfunction
 
   // CYCLE MONITOR
-  logic reset_held;
+  logic reset_held = 1'b0;  // low in the first cycle of the first reset too
   always @(posedge clk) reset_held <= !rst_n;
 
   always @(posedge clk) begin
@@ -418,6 +418,11 @@ module tb;
 
   initial begin
     longint unsigned limit;
+    // The reset falls at time 0 rather than starting low, so that the
+    // asynchronous resets see an edge. Without one, Verilator keeps the flops
+    // at their random start values up to the first clock edge, where the
+    // assertions already sample them.
+    rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
     if ($value$plusargs("max_cycles=%d", limit)) max_cycles = limit;
     zqm_set_verbose(1);
