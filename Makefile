@@ -26,7 +26,11 @@ PNR_WORK = $(PNR_ROOT)/$(PNR_UNIT)
 COV_F ?= dv/tb/tb.f
 COV_TOP ?= tb
 COV_C ?= $(wildcard dv/model/*.c)
-COV_ARGS ?=
+COV_TESTS ?= $(shell awk -v f=$(COV_F) -v t=$(COV_TOP) '$$2 == f && $$3 == t { print $$1 }' dv/tests/tests.list)
+COV_DIR := $(B)/coverage
+COV_SIM := $(COV_DIR)/obj/sim
+COV_SOURCES = $(COV_F) $(COV_C) dv/coverage.vlt $(wildcard dv/model/*.h dv/tb/*.sv dv/tb/*.svh) \
+  $(IQ_F) $(MACROS_F) $(wildcard rtl/*.sv rtl/macros/*.sv)
 
 MACRO_NAMES = $(shell cut -d' ' -f1 $(B)/macros.txt)
 MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
@@ -124,13 +128,18 @@ test: test-model
 	  PYTHON=$(PYTHON) dv/tests/run_tests.sh $(TESTS)
 
 # coverage
-coverage: $(COV_F)
-	rm -rf $(B)/coverage && mkdir -p $(B)/coverage
-	scripts/flist.sh $(COV_F) > $(B)/coverage/files.f
-	verilator --binary --timing --coverage -Wno-fatal -Wno-lint -Wno-style -j $(NPROC) \
-	  --top-module $(COV_TOP) -Mdir $(B)/coverage/obj -o sim dv/coverage.vlt -f $(B)/coverage/files.f $(abspath $(COV_C))
-	cd $(B)/coverage && obj/sim $(COV_ARGS) +verilator+seed+1
-	verilator_coverage --annotate $(B)/coverage/annotated $(B)/coverage/coverage.dat | tee $(B)/coverage/summary.txt
+# The model is built once and kept until a source changes, so that other
+# COV_TESTS lists reuse it.
+$(COV_SIM): $(COV_SOURCES)
+	mkdir -p $(COV_DIR)
+	scripts/flist.sh $(COV_F) > $(COV_DIR)/files.f
+	verilator --binary --timing --assert --coverage -Wno-lint -Wno-style -j $(NPROC) \
+	  --top-module $(COV_TOP) -Mdir $(COV_DIR)/obj -o sim dv/coverage.vlt \
+	  -f $(COV_DIR)/files.f $(abspath $(COV_C)) 2>&1 | tee $(COV_DIR)/build.log
+
+coverage: $(COV_SIM)
+	COV_F=$(COV_F) COV_TOP=$(COV_TOP) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) \
+	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_SIM) $(COV_DIR) $(COV_TESTS)
 
 clean:
 	rm -rf $(B)
