@@ -27,6 +27,7 @@ COV_F ?= dv/tb/tb.f
 COV_TOP ?= tb
 COV_C ?= $(wildcard dv/model/*.c)
 COV_TESTS ?= $(shell awk -v f=$(COV_F) -v t=$(COV_TOP) '$$2 == f && $$3 == t { print $$1 }' dv/tests/tests.list)
+COV_OPT ?= -O0
 COV_DIR := $(B)/coverage
 COV_SIM := $(COV_DIR)/obj/sim
 COV_SOURCES = $(COV_F) $(COV_C) dv/coverage.vlt $(wildcard dv/model/*.h dv/tb/*.sv dv/tb/*.svh) \
@@ -129,12 +130,15 @@ test: test-model
 
 # coverage
 # The model is built once and kept until a source changes, so that other
-# COV_TESTS lists reuse it.
+# COV_TESTS lists reuse it. The test tasks end up in one C++ function that
+# takes over ten minutes to compile with -Os, so the build uses COV_OPT (-O0)
+# and the runs take about three times as long, which is less in total for the
+# whole list. Remove $(COV_DIR)/obj after changing COV_OPT.
 $(COV_SIM): $(COV_SOURCES)
 	mkdir -p $(COV_DIR)
 	scripts/flist.sh $(COV_F) > $(COV_DIR)/files.f
 	verilator --binary --timing --assert --coverage -Wno-lint -Wno-style -j $(NPROC) \
-	  --top-module $(COV_TOP) -Mdir $(COV_DIR)/obj -o sim dv/coverage.vlt \
+	  --top-module $(COV_TOP) -Mdir $(COV_DIR)/obj -o sim -MAKEFLAGS "OPT_FAST=$(COV_OPT)" dv/coverage.vlt \
 	  -f $(COV_DIR)/files.f $(abspath $(COV_C)) 2>&1 | tee $(COV_DIR)/build.log
 
 coverage: $(COV_SIM)
