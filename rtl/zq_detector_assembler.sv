@@ -200,16 +200,30 @@ module zq_detector_assembler #(
       .busy_o          (emitter_busy)
   );
 
-  // OUTPUT FIFO
+  // OUTPUT FIFO AND REGISTER STAGE
   // Frames are only started with credits for every beat, so the push never meets a full FIFO.
-  logic  out_ready;
-  logic  out_valid;
-  beat_t out_push;
-  beat_t out_beat;
+  // The FIFO and the skid stage together hold out_fifo_depth beats. A credit returns the cycle
+  // after its beat leaves the port, which keeps tready out of the credit sums.
+  localparam int unsigned SkidBeats = 2;
+  localparam int unsigned FifoBeats = Cfg.out_fifo_depth - SkidBeats;
+  localparam int unsigned FifoCntW = $clog2(FifoBeats + 1);
+  localparam int unsigned SkidCntW = 2;
+
+  logic                 out_ready;
+  logic                 out_valid;
+  beat_t                out_push;
+  beat_t                out_beat;
+  logic  [FifoCntW-1:0] fifo_count;
+  logic                 skid_ready;
+  logic                 skid_valid;
+  beat_t                skid_beat;
+  logic  [SkidCntW-1:0] skid_count;
+  logic                 beat_sent;
+  logic                 beat_pop_q;
 
   zq_fifo #(
       .T    (beat_t),
-      .Depth(Cfg.out_fifo_depth)
+      .Depth(FifoBeats)
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -218,19 +232,45 @@ module zq_detector_assembler #(
       .in_ready_o (out_ready),
       .in_data_i  (out_push),
       .out_valid_o(out_valid),
-      .out_ready_i(m_axis_det_rsp_i.tready),
+      .out_ready_i(skid_ready),
       .out_data_o (out_beat),
-      .count_o    (out_count)
+      .count_o    (fifo_count)
   );
 
-  assign out_push = '{tdata: beat_data, tlast: beat_last};
-  assign beat_pop = out_valid && m_axis_det_rsp_i.tready;
+  zq_axis_skid #(
+      .T(beat_t)
+  ) u_out_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_valid),
+      .in_ready_o (skid_ready),
+      .in_data_i  (out_beat),
+      .out_valid_o(skid_valid),
+      .out_ready_i(m_axis_det_rsp_i.tready),
+      .out_data_o (skid_beat),
+      .count_o    (skid_count)
+  );
+
+  assign out_push  = '{tdata: beat_data, tlast: beat_last};
+  assign beat_sent = skid_valid && m_axis_det_rsp_i.tready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_pop_q <= 1'b0;
+    end else begin
+      beat_pop_q <= beat_sent;
+    end
+  end
+
+  // Beats held, counting a sent beat until its credit is back
+  assign beat_pop  = beat_pop_q;
+  assign out_count = BeatW'(fifo_count) + BeatW'(skid_count) + BeatW'(beat_pop_q);
 
   always_comb begin
     m_axis_det_req_o = '0;
-    m_axis_det_req_o.tvalid = out_valid;
-    m_axis_det_req_o.tdata = out_beat.tdata;
-    m_axis_det_req_o.tlast = out_beat.tlast;
+    m_axis_det_req_o.tvalid = skid_valid;
+    m_axis_det_req_o.tdata = skid_beat.tdata;
+    m_axis_det_req_o.tlast = skid_beat.tlast;
   end
 
   // STATUS AND COUNTERS
@@ -283,6 +323,7 @@ module zq_detector_assembler #(
   logic [ZqCountW-1:0] data_count_seen_q;
   logic [ZqDepthW-1:0] depth_seen_q;
   logic config_moved;
+  logic [BeatW:0] beats_held_q;
 
   assign push_kind = zq_frame_kind_e'(beat_data[1:0]);
   assign push_round = beat_data[HeaderW-1-:ZqRoundW];
@@ -317,6 +358,15 @@ module zq_detector_assembler #(
       if (restart_i) begin
         pushed_any_q <= 1'b0;
       end
+    end
+  end
+
+  // Beats pushed and not yet sent, from the two handshakes alone
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_held_q <= '0;
+    end else begin
+      beats_held_q <= beats_held_q + (BeatW + 1)'(beat_valid) - (BeatW + 1)'(beat_sent);
     end
   end
 
@@ -403,6 +453,26 @@ module zq_detector_assembler #(
             push_gap_rounds
         )
     );
+
+  a_beats_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beats_held_q == (BeatW + 1)'(fifo_count) + (BeatW + 1)'(skid_count))
+  else
+    $error(
+        "zq_detector_assembler: %0d beats pushed and not sent, %0d held",
+        beats_held_q,
+        (BeatW + 1)'(fifo_count) + (BeatW + 1)'(skid_count)
+    );
+
+  a_beats_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      {1'b0, out_count} <= (BeatW + 1)'(Cfg.out_fifo_depth))
+  else $error("zq_detector_assembler: %0d beats held past the output depth", out_count);
+
+  a_axis_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axis_det_req_o.tvalid && !m_axis_det_rsp_i.tready |=> m_axis_det_req_o.tvalid)
+  else $error("zq_detector_assembler: tvalid dropped before tready");
 
   a_config_static :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !config_moved)

@@ -7,6 +7,7 @@ rtl/zq_prev_store.sv
 rtl/zq_round_buffer.sv
 rtl/zq_round_queue.sv
 rtl/zq_frame_emitter.sv
+rtl/zq_axis_skid.sv
 rtl/zq_detector_assembler.sv
 dv/unit/assembler/tb_zq_assembler_pkg.sv
 dv/unit/assembler/tb_zq_detector_assembler.sv
