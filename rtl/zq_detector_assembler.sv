@@ -208,6 +208,11 @@ module zq_detector_assembler #(
   localparam int unsigned FifoBeats = Cfg.out_fifo_depth - SkidBeats;
   localparam int unsigned FifoCntW = $clog2(FifoBeats + 1);
   localparam int unsigned SkidCntW = 2;
+  localparam int unsigned FrameBeatsMax = (MaskW + 5) / 4;
+
+  if (Cfg.out_fifo_depth < FrameBeatsMax) begin : g_bad_out_depth
+    $error("zq_detector_assembler: the output cannot hold a frame of %0d beats", FrameBeatsMax);
+  end
 
   logic                 out_ready;
   logic                 out_valid;
