@@ -83,29 +83,125 @@
     endcase
   endtask
 
+  // SWAP REQUESTS
   import "DPI-C" function int zqm_swap_pending();
 
   bit both_banks_loaded = 0;
   logic [15:0] last_r_swap;
+  int unsigned swap_bursts = 0;
+  int unsigned held_swaps = 0;
+  int unsigned held_swaps_pending = 0;
+  int unsigned swap_status_reads = 0;
 
-  task automatic random_swap();
+  task automatic load_shadow(output bit loaded);
     logic [31:0] status;
-    logic [1:0] resp;
-    logic [15:0] r_swap;
     read_status(status);
-    if (status[2]) return;
-    load_generated(64'($urandom), 0, 0.0);
+    loaded = !status[2];
+    if (loaded) load_generated(64'($urandom), 0, 0.0);
+  endtask
+
+  task automatic swap_after_load(output bit taken, output logic [15:0] r_swap);
+    logic [1:0] resp;
     request_swap(resp, r_swap);
-    if (resp != ZqRespOkay) fail("swap refused with none pending");
+    taken = resp == ZqRespOkay;
+    if (!taken) fail("swap refused with none pending");
     else last_r_swap = r_swap;
     both_banks_loaded = 1;
+  endtask
+
+  // Points on disabled channels for rounds below R_swap, which the rule puts
+  // on the old bank. Most name the rounds just below it, the others rounds
+  // far behind the window.
+  function automatic logic [63:0] unmapped_below(input logic [15:0] r_swap);
+    logic [15:0] round;
+    int channel;
+    channel = unmapped_channel();
+    if ($urandom_range(3, 0) != 0) round = r_swap - 16'($urandom_range(40, 1));
+    else round = r_swap - 16'($urandom_range(32767, 41));
+    return make_point(channel, round, 1'($urandom), $urandom_range(65535, 0) - 32768,
+                      $urandom_range(65535, 0) - 32768, $urandom_range(3, 0));
+  endfunction
+
+  task automatic random_swap();
+    logic [15:0] r_swap;
+    bit loaded, taken;
+    load_shadow(loaded);
+    if (!loaded) return;
+    swap_after_load(taken, r_swap);
+
+    // UNMAPPED burst behind the traffic
+    if (taken && unmapped_channel() >= 0 && $urandom_range(1, 0) == 0) begin
+      repeat ($urandom_range(cfg_timeout, 50)) u_source.push(unmapped_below(r_swap));
+      swap_bursts++;
+    end
     if ($urandom_range(1, 0) == 0) second_swap();
+  endtask
+
+  // SWAP BESIDE A STREAM OF UNMAPPED POINTS
+  // Some checks of a round are held back, so the round is still open at the
+  // swap request. Points on disabled channels for rounds below R_swap then
+  // follow for longer than the round's timeout, with a few LATE points first,
+  // and the held checks come in the stream or never. STATUS is read at random
+  // times until the swap shows complete.
+  task automatic swap_beside_unmapped(input logic [15:0] round);
+    logic [63:0] points[$];
+    logic [63:0] held[$];
+    logic [63:0] stream[$];
+    logic [15:0] r_swap;
+    logic [31:0] status;
+    int unsigned gap_percent;
+    int length, place, late_span;
+    bit loaded, taken;
+
+    if (unmapped_channel() < 0) return;
+    load_shadow(loaded);
+    if (!loaded) return;
+
+    // round with held checks
+    round_points(round, 1'b0, points);
+    if (points.size() > 1)
+      repeat ($urandom_range(points.size() > 3 ? 3 : points.size() - 1, 1))
+        held.push_back(points.pop_back());
+    push_points(points);
+    u_source.wait_idle();
+    swap_after_load(taken, r_swap);
+    if (!taken) return;
+
+    length = int'(cfg_timeout) + 400;
+    late_span = $urandom_range(100, 0);
+    for (int k = 0; k < length; k++) begin
+      if (k < late_span && $urandom_range(9, 0) == 0)
+        stream.push_back(shot_point(check_channel[$urandom_range(check_count - 1, 0)],
+                                    r_swap - 16'($urandom_range(40, 2)), 1'b0));
+      else stream.push_back(unmapped_below(r_swap));
+    end
+    if ($urandom_range(1, 0) == 0) begin
+      place = $urandom_range(length / 2, 0);
+      foreach (held[j]) stream.insert(place, held[j]);
+    end
+
+    // The stream has no gaps, so that records which wrongly hold the swap
+    // would hold it for the whole stream.
+    gap_percent = u_source.gap_percent;
+    u_source.gap_percent = 0;
+    foreach (stream[k]) u_source.push(stream[k]);
+    do begin
+      wait_cycles($urandom_range(120, 1));
+      read_status(status);
+      swap_status_reads++;
+    end while (status[2] && u_source.busy());
+    if (status[2]) held_swaps_pending++;
+    else u_source.flush();
+    u_source.wait_idle();
+    u_source.gap_percent = gap_percent;
+    held_swaps++;
   endtask
 
   // A request with no look at SWAP_PENDING. The response tells whether the
   // earlier swap had completed, and the model learns the outcome, so later
   // banks stay exact. The model completes a swap only once the block must
-  // have, so a refusal after that is a fault.
+  // have, so a refusal after that is a fault. Points keep coming through the
+  // request, and the model holds those accepted before it to the earlier one.
   int unsigned second_swaps_refused = 0;
   int unsigned second_swaps_taken = 0;
 
@@ -115,17 +211,6 @@
     logic [31:0] data;
     bit model_pending;
 
-    // The model settles an earlier request when the next one is answered, so
-    // it must have seen every point accepted before this request. The input
-    // waits for their records and resumes once the write is accepted.
-    u_source.hold = 1;
-    while (u_source.acc_data.size() != 0) @(posedge clk);
-    fork
-      begin
-        @(u_axil.write_accepted);
-        u_source.hold = 0;
-      end
-    join_none
     model_pending = zqm_swap_pending() != 0;
     request_swap(resp, r_swap);
     if (resp == ZqRespSlverr) begin
@@ -282,8 +367,12 @@
     logic [63:0] batch[$];
     logic [63:0] copy;
     int unsigned drop_rate, dup_rate, unmapped_rate, extra_rate, late_rate, oor_rate;
+    logic [15:0] unmapped_round;
+    logic [31:0] status;
+    logic [31:0] word;
     int channel;
     int clear_at;
+    int stream_at;
     bit final_round;
 
     rounds = int'(plusarg_or("rounds", 400));
@@ -299,13 +388,23 @@
     round = 16'($urandom);
     $display("random: %0d rounds, %0d checks, %0d data, first round %0d", rounds, checks, data,
              round);
+
+    // disabled map words with their other fields set
+    repeat ($urandom_range(4, 0)) begin
+      word = map_entry(1'($urandom), $urandom_range(255, 0), $urandom_range(255, 0));
+      word[31] = 1'b0;
+      write_map($urandom_range(Channels - 1, 0), word);
+    end
+
     bring_up(checks, data, $urandom_range(3000, 300), $urandom_range(16, 1), round,
              64'($urandom), 0, 0.0);
+    last_r_swap = round;
     u_source.gap_percent = $urandom_range(60, 0);
     u_source.max_gap = $urandom_range(6, 1);
     u_axil.max_delay = $urandom_range(4, 0);
     keep_fb_log = 1;
     clear_at = $urandom_range(rounds - 1, rounds / 4);
+    stream_at = $urandom_range(rounds / 2, 0);
     both_banks_loaded = 0;
 
     for (int k = 0; k < rounds; k++) begin
@@ -322,7 +421,12 @@
         end
         if ($urandom_range(999, 0) < unmapped_rate) begin
           channel = unmapped_channel();
-          if (channel >= 0) points.push_back(shot_point(channel, round, final_round));
+          case ($urandom_range(3, 0))
+            0: unmapped_round = round - 16'($urandom_range(40, 1));
+            1: unmapped_round = last_r_swap - 16'($urandom_range(8, 1));
+            default: unmapped_round = round;
+          endcase
+          if (channel >= 0) points.push_back(shot_point(channel, unmapped_round, final_round));
         end
         if ($urandom_range(999, 0) < late_rate)
           points.push_back(shot_point(check_channel[$urandom_range(check_count - 1, 0)],
@@ -361,6 +465,17 @@
       end
       if ($urandom_range(99, 0) < 2) random_swap();
       else if (both_banks_loaded && $urandom_range(99, 0) < 2) second_swap();
+      else if ($urandom_range(99, 0) < 2 || (k >= stream_at && held_swaps == 0)) begin
+        swap_beside_unmapped(round);
+        k++;
+        round++;
+      end
+
+      // STATUS at random times while the model holds a swap pending
+      if (zqm_swap_pending() != 0 && $urandom_range(3, 0) == 0) begin
+        read_status(status);
+        swap_status_reads++;
+      end
     end
     if (clear_open) begin
       u_source.wait_idle();
@@ -372,8 +487,12 @@
              quiet_checks);
     $display("random: second swap requests %0d refused, %0d taken", second_swaps_refused,
              second_swaps_taken);
+    $display("%s", $sformatf({"random: %0d UNMAPPED bursts behind swaps, %0d swaps beside an ",
+                              "UNMAPPED stream (%0d pending at its end), %0d STATUS reads"},
+                             swap_bursts, held_swaps, held_swaps_pending, swap_status_reads));
     expect_activity(longint'(rounds) * longint'(checks) / 2, rounds / 4);
     if (quiet_checks == 0) fail("no counter clear in mid-traffic was checked");
+    if (held_swaps == 0) fail("no swap beside a stream of UNMAPPED points");
   endtask
 
   // ACCURACY
