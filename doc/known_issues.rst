@@ -74,10 +74,6 @@ Weaknesses
   does not predict drops.
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
-* The random tests send few UNMAPPED points for rounds below ``R_swap`` while
-  a swap is pending, so only ``top_swap_unmapped`` shows a swap held off by
-  records that read no bank. The random test also pauses its points before a
-  second swap request, which the model no longer needs.
 * The specification gives no bound from a round's closing to its handover.
   The reference model allows 8 cycles, and its statuses and its swap deadline
   rely on that allowance.
