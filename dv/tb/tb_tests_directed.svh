@@ -453,9 +453,11 @@
       gap_beats.delete();
       in_frame = 0;
       watching = 1;
+      // Sampled on the falling edge, where the handshake of the next rising edge is already
+      // settled, so that the count does not depend on the simulator's order of processes.
       fork
         while (watching) begin
-          @(posedge clk);
+          @(negedge clk);
           if (rst_n && det_req.tvalid && det_rsp.tready) begin
             if (!in_frame && det_req.tdata[1:0] == 2'(ZqFrameGap))
               gap_beats.push_back(det_req.tdata);
