@@ -47,20 +47,16 @@ module zq_iq_ingress
     else $fatal(1, "zq_iq_ingress: used in a non-IQ build");
   end
 
-  // A reset held low from time zero has no falling edge, so the checks in reset start after the
-  // first clock edge in reset.
-  logic reset_seen_q;
+  logic reset_seen;
 
-  initial reset_seen_q = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  zq_reset_seen u_reset_seen (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .seen_o(reset_seen)
+  );
 
   a_ready_in_reset :
-  assert property (@(posedge clk_i) reset_seen_q && !rst_ni |-> !s_axis_rsp_o.tready)
+  assert property (@(posedge clk_i) reset_seen && !rst_ni |-> !s_axis_rsp_o.tready)
   else $error("zq_iq_ingress: tready high in reset");
 
   a_enabled :

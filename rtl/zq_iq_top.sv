@@ -71,17 +71,13 @@ module zq_iq_top
 
   assign point_accept = s_axis_iq_req_i.tvalid && s_axis_iq_rsp_o.tready;
 
-  // A reset held low from time zero has no falling edge, so the checks in reset start after the
-  // first clock edge in reset.
-  logic reset_seen_q;
+  logic reset_seen;
 
-  initial reset_seen_q = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_sync_n) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  zq_reset_seen u_reset_seen (
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_n),
+      .seen_o(reset_seen)
+  );
 
   // No port takes or offers a transfer until the synchronized reset has been released.
   logic port_active;
@@ -91,7 +87,7 @@ module zq_iq_top
       m_axis_det_req_o.tvalid || fb_o.valid;
 
   a_quiet_in_reset :
-  assert property (@(posedge clk_i) reset_seen_q && !rst_sync_n |-> !port_active)
+  assert property (@(posedge clk_i) reset_seen && !rst_sync_n |-> !port_active)
   else $error("zq_iq_top: port active in reset");
 
   a_point_held :

@@ -636,17 +636,13 @@ module zq_regfile #(
   else $error("zq_regfile: parameter window access while a swap is pending");
 
   // RESET
-  // A reset held low from time zero has no falling edge, so the checks in reset start after the
-  // first clock edge in reset.
-  logic reset_seen_q;
+  logic reset_seen;
 
-  initial reset_seen_q = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  zq_reset_seen u_reset_seen (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .seen_o(reset_seen)
+  );
 
   logic handshake_high;
 
@@ -654,7 +650,7 @@ module zq_regfile #(
       axil_rsp_o.b_valid || axil_rsp_o.r_valid;
 
   a_quiet_in_reset :
-  assert property (@(posedge clk_i) reset_seen_q && !rst_ni |-> !handshake_high)
+  assert property (@(posedge clk_i) reset_seen && !rst_ni |-> !handshake_high)
   else $error("zq_regfile: handshake signal high in reset");
 
   // RESPONSES

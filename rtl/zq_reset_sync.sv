@@ -16,20 +16,16 @@ module zq_reset_sync (
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // A reset held low from time zero has no falling edge, so the checks in reset start after the
-  // first clock edge in reset.
-  logic reset_seen_q;
+  logic reset_seen;
 
-  initial reset_seen_q = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reset_seen_q <= 1'b1;
-    end
-  end
+  zq_reset_seen u_reset_seen (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .seen_o(reset_seen)
+  );
 
   a_assert_at_once :
-  assert property (@(posedge clk_i) reset_seen_q && !rst_ni |-> !rst_no)
+  assert property (@(posedge clk_i) reset_seen && !rst_ni |-> !rst_no)
   else $error("zq_reset_sync: output released while the input reset is low");
 
   // Input reset at the last two edges
@@ -40,7 +36,7 @@ module zq_reset_sync (
   end
 
   a_release_two_edges :
-  assert property (@(posedge clk_i) reset_seen_q && $rose(rst_no) |-> &input_history_q)
+  assert property (@(posedge clk_i) reset_seen && $rose(rst_no) |-> &input_history_q)
   else $error("zq_reset_sync: output released less than two edges after the input");
 `endif
 

@@ -1,3 +1,4 @@
+rtl/zq_reset_seen.sv
 rtl/zq_macro_pkg.sv
 rtl/zq_sync_cell.sv
 rtl/zq_reset_sync.sv

@@ -8,5 +8,6 @@ rtl/zq_likelihood.sv
 rtl/zq_llr.sv
 rtl/zq_param_bank.sv
 rtl/zq_lane.sv
+rtl/zq_reset_seen.sv
 rtl/zq_feedback.sv
 dv/unit/lane/tb_zq_lane.sv
