@@ -83,6 +83,7 @@ package tb_pkg;
     int count;
     logic [15:0] round;
     logic [15:0] last;  // gap frames only
+    int rounds;  // gap frames only, as counted in the frame
     logic [15:0] entries[$];
     longint unsigned end_cycle;
   endclass

@@ -415,10 +415,7 @@
     logic [15:0] base;
     logic [15:0] round;
     logic [63:0] points[$];
-    logic [63:0] gap_beats[$];
     logic [31:0] value;
-    bit watching;
-    bit in_frame;
     int rounds;
     int gaps;
     tb_frame gap;
@@ -450,24 +447,8 @@
       wait_cycles(300);
 
       // the sink opens
-      gap_beats.delete();
-      in_frame = 0;
-      watching = 1;
-      // Sampled on the falling edge, where the handshake of the next rising edge is already
-      // settled, so that the count does not depend on the simulator's order of processes.
-      fork
-        while (watching) begin
-          @(negedge clk);
-          if (rst_n && det_req.tvalid && det_rsp.tready) begin
-            if (!in_frame && det_req.tdata[1:0] == 2'(ZqFrameGap))
-              gap_beats.push_back(det_req.tdata);
-            in_frame = !det_req.tlast;
-          end
-        end
-      join_none
       u_sink.set_mode(SinkAlways);
       finish_run();
-      watching = 0;
 
       rounds = outages[o] * jump;
       gaps = 0;
@@ -476,14 +457,14 @@
           gaps++;
           gap = frames[f];
         end
-      if (gaps != 1 || gap_beats.size() != 1) begin
+      if (gaps != 1) begin
         fail($sformatf("%0d outages: %0d gap frames, expected 1", outages[o], gaps));
       end else begin
         if (gap.round != start + 16'(fill) || gap.last != base - 16'd1)
           fail($sformatf("gap frame names %0d to %0d, expected %0d to %0d", gap.round, gap.last,
                          start + 16'(fill), base - 16'd1));
-        if (gap_beats[0][63:48] != 16'(rounds < 65535 ? rounds : 65535))
-          fail($sformatf("gap frame counts %0d rounds, expected %0d of %0d", gap_beats[0][63:48],
+        if (gap.rounds != (rounds < 65535 ? rounds : 65535))
+          fail($sformatf("gap frame counts %0d rounds, expected %0d of %0d", gap.rounds,
                          rounds < 65535 ? rounds : 65535, rounds));
       end
       expect_all_erased(base, "first frame after a gap frame");

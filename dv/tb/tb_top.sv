@@ -261,6 +261,7 @@ module tb;
         ZqFrameGap: begin
           cur_frame.last = tdata[47:32];
           gap_rounds = int'(tdata[63:48]);
+          cur_frame.rounds = gap_rounds;
           frame_beats = 1;
           if (header.count != 0 || gap_rounds == 0)
             fail($sformatf("gap frame 0x%016h: entry count set or no round counted", tdata));
