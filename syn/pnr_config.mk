@@ -28,6 +28,8 @@ export CORE_UTILIZATION ?= 40
 endif
 export PLACE_DENSITY ?= 0.6
 
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))pnr_macro_pins.tcl
+
 # REPAIR
 export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))pnr_floorplan.tcl
 
