@@ -14,25 +14,29 @@ Features not built
   already produces raw samples for it.
 * Calibration statistics (moments, histogram, capture buffer) are not built.
   The specification gives the rule for which records they take.
-* ``make coverage``, ``make equiv`` and ``make pnr`` exist as scripts but have
-  not been run on the block, and CI does not run them. No SymbiYosys proof of
-  the round buffer or the swap has been written yet. The properties are
-  written as concurrent assertions in the RTL and run in every simulation.
+* ``make coverage`` reports line and branch coverage of the top-level tests
+  in Verilator. The test plan's cover points are not written yet.
+* ``make equiv`` of the whole block has not been run, and CI runs neither
+  ``make coverage`` nor ``make pnr``. No SymbiYosys proof of the round buffer
+  or the swap has been written yet. The properties are written as concurrent
+  assertions in the RTL and run in every simulation.
 
 Missed targets
 --------------
 
 * Setup timing at 600 MHz on the ASAP7 slow corner after synthesis.
-  ``make synth`` meets the clock by 36 ps on its layout estimate, but its
-  ideal-clock timing with fan-out wire loads misses by 153.8 ps, in the square
-  partial products of ``zq_likelihood`` (high fan-out of the ``y``
-  registers). Two RTL attempts were made and measured on the lane alone
-  (duplicating the ``y`` and ``d2`` registers per product, and splitting the
-  14x15 cross product), and neither improved the lane's worst slack of -66 ps,
-  because synthesis spends any margin on smaller cells. One trial of
-  ``make pnr`` met setup timing after placement, clock tree and global route
-  (worst slack +152 ps at the slow corner), but its detailed routing stopped
-  with unrouted nets, so no routed figure, hold check or fast corner exists.
+  ``make synth`` meets the clock by 40 ps on its layout estimate, but its
+  ideal-clock timing with fan-out wire loads misses by 31.6 ps on three
+  endpoints: the scale product of ``zq_llr`` (``scale5_q`` to ``v_low_q``,
+  -31.6 ps and -29.2 ps) and one register of the tagger's read stage
+  (-27.7 ps). Every unit has been through at least two RTL attempts: the
+  likelihood was rebuilt from 9x9 partial products summed in columns, the
+  LLR's 33-bit differences were split across a register, the tagger's round
+  distances moved one stage earlier, and the detector output got a registered
+  skid stage. The feedback latency is now 24 cycles, the limit, so no further
+  stage can be added on the feedback path. The worst figure moves by tens of
+  picoseconds between runs with no RTL change, because synthesis sizes cells
+  against its layout estimate only.
 
 Failing tests
 -------------
