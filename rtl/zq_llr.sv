@@ -30,6 +30,11 @@ module zq_llr
   localparam int unsigned LowW = 12;  // low, unsigned part of D
   localparam int unsigned HighW = DW - LowW;  // high, signed part of D
   localparam int unsigned VW = DW + ScaleW;
+  localparam int unsigned ProductW = LowW + ScaleW;  // both partial products, modulo 2^ProductW
+  localparam int unsigned Digits = ScaleW / 2 + 1;  // radix-4 digits of the unsigned scale
+  localparam int unsigned Products = 2;  // low, high
+  localparam int unsigned SumLowW = ProductW / 2;
+  localparam int unsigned SumUpperW = ProductW - SumLowW;
   localparam int unsigned LlrDrop = 14;  // the last bit of the rounding shift goes after the add
   localparam int unsigned RoundW = VW - LlrDrop + 1;
 
@@ -50,6 +55,17 @@ module zq_llr
     logic signed [ThresholdW-1:0] threshold;
     logic [ScaleW-1:0]            scale;
   } group_t;
+
+  typedef struct packed {
+    logic negative;
+    logic one;
+    logic two;
+  } digit_t;
+
+  typedef struct packed {
+    logic [ProductW-1:0] sum;
+    logic [ProductW-1:0] carry;
+  } rows_t;
 
   // Difference split at HalfW across a register: the lower half with its borrow out on top, and
   // the upper half for both borrows, picked in the next stage.
@@ -75,6 +91,43 @@ module zq_llr
   function automatic logic upper_above(logic [UpperW-1:0] upper, logic [UpperW-1:0] limit,
                                        logic low_above);
     return ($signed(upper) > $signed(limit)) || ((upper == limit) && low_above);
+  endfunction
+
+  // SCALE DIGITS
+  // Radix-4 recoding of the scale, whose top digit reads only the zero extension and is never
+  // negative.
+  function automatic digit_t scale_digit(logic [ScaleW-1:0] scale, int unsigned k);
+    logic [ScaleW+2:0] padded;
+    logic [2:0] bits;
+    digit_t digit;
+    padded = {2'b00, scale, 1'b0};
+    bits = padded[2*k+:3];
+    digit.negative = bits[2] && !(bits[1] && bits[0]);
+    digit.one = bits[1] ^ bits[0];
+    digit.two = (bits[2] && !bits[1] && !bits[0]) || (!bits[2] && bits[1] && bits[0]);
+    return digit;
+  endfunction
+
+  // Digit rows reduced to two by full adders written out, as synthesis builds a sum of many terms
+  // as a chain of ripple adders. The correction for a negative row goes into the free low bits of
+  // the next row.
+  function automatic rows_t reduced(logic [ProductW-1:0] multiplicand, digit_t digit[Digits]);
+    logic [ProductW-1:0] magnitude;
+    logic [ProductW-1:0] row[3*Digits];
+    int unsigned rows;
+    rows = Digits;
+    for (int unsigned k = 0; k < Digits; k++) begin
+      magnitude = digit[k].one ? multiplicand : (digit[k].two ? multiplicand << 1 : '0);
+      row[k] = (digit[k].negative ? ~magnitude : magnitude) << (2 * k);
+      if (k > 0) row[k][2*k-2] = digit[k-1].negative;
+    end
+    for (int unsigned first = 0; rows - first > 2; first += 3) begin
+      row[rows] = row[first] ^ row[first+1] ^ row[first+2];
+      row[rows+1] = ((row[first] & row[first+1]) | (row[first] & row[first+2]) |
+                     (row[first+1] & row[first+2])) << 1;
+      rows += 2;
+    end
+    return '{sum: row[rows-2], carry: row[rows-1]};
   endfunction
 
   // GROUPING
@@ -107,6 +160,10 @@ module zq_llr
     group_in.leak_on = chan_i.three_states & chan_i.leak_enable;
     group_in.threshold = ThresholdW'(chan_i.leak_threshold) <<< ThresholdShift;
     group_in.scale = chan_i.llr_scale;
+  end
+
+  if (HighW + ScaleW + 1 > ProductW) begin : g_bad_product
+    $error("zq_llr: the high product must fit the width of the low one");
   end
 
   if (IndexDrop + IndexW > HalfW) begin : g_bad_index
@@ -206,9 +263,22 @@ module zq_llr
   (* keep *) logic [Sources-1:0] select0_q[1:SelectCopies-1];
   (* keep *) logic [Sources-1:0] select1_q[1:SelectCopies-1];
 
+  // The correction reaches the upper half only as a carry, so that half is formed both plain and
+  // incremented, and kept apart so that synthesis does not ripple through all LlW bits.
+  logic signed [LlW-1:0] star[Pairs];
+
+  for (genvar p = 0; p < Pairs; p++) begin : g_star
+    logic [HalfW:0] star_low;
+    (* keep *) logic [LlW-HalfW-1:0] star_upper;
+
+    assign star_low = {1'b0, max_q[p][HalfW-1:0]} + (HalfW + 1)'(corr_q[p]);
+    assign star_upper = max_q[p][LlW-1:HalfW] + (LlW - HalfW)'(1);
+    assign star[p] = {star_low[HalfW] ? star_upper : max_q[p][LlW-1:HalfW], star_low[HalfW-1:0]};
+  end
+
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < Pairs; p++) begin
-      star_q[p] <= max_q[p] + LlW'($signed({1'b0, corr_q[p]}));
+      star_q[p] <= star[p];
     end
     for (int c = 1; c < SelectCopies; c++) begin
       select0_q[c] <= group2_q.select0;
@@ -267,7 +337,6 @@ module zq_llr
   // STAGE 5: CLAMP AND LEAK DECISION
   logic signed [DW-1:0] d_q;
   logic leak5_q;
-  logic [ScaleW-1:0] scale5_q;
   logic signed [DiffW-1:0] d_raw;
   logic [DiffW-1:0] threshold;
   logic low_above;
@@ -289,9 +358,10 @@ module zq_llr
     end
   end
 
-  // The high product reads a copy of the scale that synthesis must not join with scale5_q, so
-  // that the two products do not share one set of Booth digits.
-  (* keep *) logic [ScaleW-1:0] scale5_copy_q;
+  // The scale is recoded here, a stage ahead of its products, because it is ready long before
+  // the difference. The high product reads its own copy of the digits.
+  digit_t digit5_q[Digits];
+  (* keep *) digit_t digit5_copy_q[Digits];
 
   always_ff @(posedge clk_i) begin
     if (empty1_q || (!empty0_q && d_raw > DMax)) begin
@@ -302,8 +372,10 @@ module zq_llr
       d_q <= DW'(d_raw);
     end
     leak5_q <= leak_on_q && leak_above;
-    scale5_q <= scale4_q;
-    scale5_copy_q <= scale4_q;
+    for (int unsigned k = 0; k < Digits; k++) begin
+      digit5_q[k] <= scale_digit(scale4_q, k);
+      digit5_copy_q[k] <= scale_digit(scale4_q, k);
+    end
   end
 
   // STAGE 6: SCALING PARTIAL PRODUCTS
@@ -311,9 +383,30 @@ module zq_llr
   logic [LowW+ScaleW-1:0] v_low_q;
   logic leak6_q;
 
+  rows_t reduction[Products];
+  logic [ProductW-1:0] product[Products];
+
+  assign reduction[0] = reduced(ProductW'(d_q[LowW-1:0]), digit5_q);
+  assign reduction[1] = reduced(ProductW'($signed(d_q[DW-1:LowW])), digit5_copy_q);
+
+  // The last add is split in two, with the upper half formed for both carries out of the lower
+  // one. Both candidates are kept, else synthesis joins them into one ripple chain again.
+  for (genvar p = 0; p < Products; p++) begin : g_product
+    logic [ProductW-1:0] sum, carry;
+    logic [SumLowW:0] sum_low;
+    (* keep *) logic [SumUpperW-1:0] upper, upper_carry;
+
+    assign sum = reduction[p].sum;
+    assign carry = reduction[p].carry;
+    assign sum_low = {1'b0, sum[SumLowW-1:0]} + {1'b0, carry[SumLowW-1:0]};
+    assign upper = sum[ProductW-1:SumLowW] + carry[ProductW-1:SumLowW];
+    assign upper_carry = sum[ProductW-1:SumLowW] + carry[ProductW-1:SumLowW] + SumUpperW'(1);
+    assign product[p] = {sum_low[SumLowW] ? upper_carry : upper, sum_low[SumLowW-1:0]};
+  end
+
   always_ff @(posedge clk_i) begin
-    v_high_q <= $signed(d_q[DW-1:LowW]) * $signed({1'b0, scale5_copy_q});
-    v_low_q  <= d_q[LowW-1:0] * scale5_q;
+    v_low_q  <= product[0];
+    v_high_q <= product[1];
     leak6_q  <= leak5_q;
   end
 
@@ -370,6 +463,16 @@ module zq_llr
     else $error("zq_llr: split difference of pair %0d disagrees with the whole one", p);
   end
 
+  for (genvar p = 0; p < Pairs; p++) begin : g_check_star
+    logic signed [LlW-1:0] whole;
+
+    assign whole = max_q[p] + LlW'($signed({1'b0, corr_q[p]}));
+
+    a_split_star :
+    assert property (@(posedge clk_i) !$isunknown(whole) |-> star[p] == whole)
+    else $error("zq_llr: split max-star of pair %0d disagrees with the whole one", p);
+  end
+
   logic signed [DiffW-1:0] d_whole, leak_whole;
   logic leak_hit;
 
@@ -384,6 +487,25 @@ module zq_llr
   a_split_leak :
   assert property (@(posedge clk_i) !$isunknown(leak_hit) |=> leak_above == $past(leak_hit))
   else $error("zq_llr: split leak compare disagrees with the whole one");
+
+  logic [ScaleW-1:0] scale5_q;
+  logic [ProductW-1:0] low_whole;
+  logic signed [ProductW-1:0] high_whole;
+
+  always_ff @(posedge clk_i) begin
+    scale5_q <= scale4_q;
+  end
+
+  assign low_whole  = ProductW'(d_q[LowW-1:0]) * ProductW'(scale5_q);
+  assign high_whole = $signed(d_q[DW-1:LowW]) * $signed({1'b0, scale5_q});
+
+  a_scaled_low :
+  assert property (@(posedge clk_i) !$isunknown(low_whole) |=> v_low_q == $past(low_whole))
+  else $error("zq_llr: low product from the scale digits disagrees with the plain one");
+
+  a_scaled_high :
+  assert property (@(posedge clk_i) !$isunknown(high_whole) |=> v_high_q == $past(high_whole))
+  else $error("zq_llr: high product from the scale digits disagrees with the plain one");
 `endif
 
 endmodule
