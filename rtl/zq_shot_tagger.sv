@@ -41,6 +41,8 @@ module zq_shot_tagger
   localparam int unsigned ChanIdxW = $clog2(Cfg.channels);
   localparam int unsigned DeadlineW = ZqTimeoutW + 1;
   localparam int unsigned MaskW = 2 ** ZqPosW;
+  localparam int unsigned DeadlineLowW = DeadlineW / 2;
+  localparam int unsigned DeadlineUpperW = DeadlineW - DeadlineLowW;
 
   if ((Held != (1 << CtxW)) || (Open >= Held) || (Open < 1)) begin : g_bad_rounds
     $error("zq_shot_tagger: held rounds must be a power of two above the open rounds");
@@ -132,10 +134,10 @@ module zq_shot_tagger
 
   // Lowest set bit. The prefix OR is written out as a tree, as synthesis builds the usual
   // value & -value as a ripple chain when it sees time to spare.
-  function automatic ctx_vec_t lowest(ctx_vec_t value);
-    ctx_vec_t seen;
+  function automatic logic [2*Held-1:0] lowest(logic [2*Held-1:0] value);
+    logic [2*Held-1:0] seen;
     seen = value;
-    for (int unsigned step = 1; step < Held; step *= 2) begin
+    for (int unsigned step = 1; step < 2 * Held; step *= 2) begin
       seen |= seen << step;
     end
     return value & ~(seen << 1);
@@ -239,6 +241,10 @@ module zq_shot_tagger
   (* keep *) zq_round_t read_round_q;
   (* keep *) zq_round_t window_base_q;
 
+  // Context of the lookup round, decoded a stage early for the arrival mask read, so that the
+  // read stage does not decode it behind the heavily loaded round bits of lookup_q.
+  (* keep *) ctx_vec_t lookup_ctx_q;
+
   // LOOKUP STAGE
   entry_t lookup_d;
   entry_t lookup_q;
@@ -307,6 +313,24 @@ module zq_shot_tagger
     end
   end
 
+  // Deadline of the point. The add is split in two, with the upper half formed for both carries
+  // out of the lower one, and both are kept, else synthesis joins them into one ripple chain.
+  deadline_t timeout_wide;
+  deadline_t lookup_deadline_d;
+  logic [DeadlineLowW:0] deadline_low;
+  (* keep *) logic [DeadlineUpperW-1:0] deadline_upper, deadline_upper_carry;
+
+  assign timeout_wide = deadline_t'(timeout_i);
+  assign deadline_low = {1'b0, time_q[DeadlineLowW-1:0]} + {1'b0, timeout_wide[DeadlineLowW-1:0]} +
+      (DeadlineLowW + 1)'(1);
+  assign deadline_upper = time_q[DeadlineW-1:DeadlineLowW] + timeout_wide[DeadlineW-1:DeadlineLowW];
+  assign deadline_upper_carry = time_q[DeadlineW-1:DeadlineLowW] +
+      timeout_wide[DeadlineW-1:DeadlineLowW] + DeadlineUpperW'(1);
+  assign lookup_deadline_d = {
+    deadline_low[DeadlineLowW] ? deadline_upper_carry : deadline_upper,
+    deadline_low[DeadlineLowW-1:0]
+  };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_valid_q <= 1'b0;
@@ -319,7 +343,8 @@ module zq_shot_tagger
     if (point_valid_i) begin
       lookup_q <= lookup_d;
       lookup_round_q <= point_round;
-      lookup_deadline_q <= time_q[DeadlineW-1:0] + deadline_t'(timeout_i) + deadline_t'(1);
+      lookup_ctx_q <= ctx_vec_t'(1) << point_round[CtxW-1:0];
+      lookup_deadline_q <= lookup_deadline_d;
       distance_q <= distance_d;
     end
   end
@@ -344,7 +369,13 @@ module zq_shot_tagger
   assign read_round = lookup_q.point.round;
   assign read_ctx = read_round[CtxW-1:0];
   assign read_forced_ctx = read_ctx - CtxW'(Open);
-  assign read_arrived = mask_q[read_ctx][lookup_q.position[PosIdxW-1:0]];
+
+  always_comb begin
+    read_arrived = 1'b0;
+    for (int unsigned c = 0; c < Held; c++) begin
+      read_arrived |= lookup_ctx_q[c] && !free[c] && mask_q[c][lookup_q.position[PosIdxW-1:0]];
+    end
+  end
 
   always_comb begin
     read_d.entry = lookup_q;
@@ -353,7 +384,7 @@ module zq_shot_tagger
     read_d.deadline = lookup_deadline_q;
 
     // An arrival marked by the entry now deciding is forwarded.
-    read_d.arrived = (read_arrived && !free[read_ctx]) ||
+    read_d.arrived = read_arrived ||
         (decide_normal && distance_q.last_same && (decide_position == lookup_q.position));
 
     // window distances after the move of the last cycle
@@ -526,6 +557,7 @@ module zq_shot_tagger
   ctx_vec_t timer_from_base;
   ctx_vec_t timer_from_next;
   ctx_vec_t timer_upper;
+  logic [2*Held-1:0] timer_first;
 
   // Copies of the window ends, apart from the heavy load of the round state.
   (* keep *) span_t timer_base_q;
@@ -538,6 +570,8 @@ module zq_shot_tagger
 
   // Held rounds run from the base up to the next round to open and can wrap past the last
   // context. The oldest candidate is the first at or above the base, else the first below it.
+  // Both are searched as one vector of twice the width, so that no select over every context
+  // waits on whether a candidate lies above the base.
   always_comb begin
     if (timer_held_count == '0) begin
       timer_held = '0;
@@ -555,7 +589,8 @@ module zq_shot_tagger
     end
     timer_candidates &= timer_held;
     timer_upper  = timer_candidates & timer_from_base;
-    timer_oldest = (timer_upper != '0) ? lowest(timer_upper) : lowest(timer_candidates);
+    timer_first  = lowest({timer_candidates, timer_upper});
+    timer_oldest = timer_first[Held-1:0] | timer_first[2*Held-1:Held];
   end
 
   always_comb begin
@@ -923,6 +958,16 @@ module zq_shot_tagger
       window_base_q == base_q && (!lookup_valid_q || lookup_round_q == lookup_q.point.round) &&
       (!read_valid_q || read_round_q == decide_round))
   else $error("zq_shot_tagger: copies of the pipeline rounds or window base disagree");
+
+  a_lookup_ctx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_valid_q |-> lookup_ctx_q == ctx_vec_t'(1) << lookup_q.point.round[CtxW-1:0])
+  else $error("zq_shot_tagger: decoded lookup context and round disagree");
+
+  a_split_deadline :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_deadline_d == time_q[DeadlineW-1:0] + deadline_t'(timeout_i) + deadline_t'(1))
+  else $error("zq_shot_tagger: split deadline disagrees with the whole sum");
 
   a_timer_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timer_held == held_vec)
