@@ -110,15 +110,17 @@ module zq_llr
 
   // Digit rows reduced to two by full adders written out, as synthesis builds a sum of many terms
   // as a chain of ripple adders. The correction for a negative row goes into the free low bits of
-  // the next row.
+  // the next row. The top digit has no next row, and its sign is not read.
   function automatic rows_t reduced(logic [ProductW-1:0] multiplicand, digit_t digit[Digits]);
     logic [ProductW-1:0] magnitude;
     logic [ProductW-1:0] row[3*Digits];
+    logic negative;
     int unsigned rows;
     rows = Digits;
     for (int unsigned k = 0; k < Digits; k++) begin
       magnitude = digit[k].one ? multiplicand : (digit[k].two ? multiplicand << 1 : '0);
-      row[k] = (digit[k].negative ? ~magnitude : magnitude) << (2 * k);
+      negative = digit[k].negative && (k + 1 < Digits);
+      row[k] = (negative ? ~magnitude : magnitude) << (2 * k);
       if (k > 0) row[k][2*k-2] = digit[k-1].negative;
     end
     for (int unsigned first = 0; rows - first > 2; first += 3) begin
@@ -488,16 +490,36 @@ module zq_llr
   assert property (@(posedge clk_i) !$isunknown(leak_hit) |=> leak_above == $past(leak_hit))
   else $error("zq_llr: split leak compare disagrees with the whole one");
 
-  logic [ScaleW-1:0] scale5_q;
+  // The checks read the scale back from the digits, as a separate register of it would start
+  // apart from them under a random start state.
+  function automatic logic signed [ScaleW+3:0] digits_value(digit_t digit[Digits]);
+    logic signed [ScaleW+3:0] value;
+    logic signed [ScaleW+3:0] magnitude;
+    value = '0;
+    for (int unsigned k = 0; k < Digits; k++) begin
+      magnitude = digit[k].one ? 1 : (digit[k].two ? 2 : 0);
+      value += ((digit[k].negative && (k + 1 < Digits)) ? -magnitude : magnitude) <<< (2 * k);
+    end
+    return value;
+  endfunction
+
+  logic signed [ScaleW+3:0] scale_wide, scale_back, scale_copy;
   logic [ProductW-1:0] low_whole;
   logic signed [ProductW-1:0] high_whole;
 
-  always_ff @(posedge clk_i) begin
-    scale5_q <= scale4_q;
-  end
+  assign scale_wide = (ScaleW + 4)'(scale4_q);
+  assign scale_back = digits_value(digit5_q);
+  assign scale_copy = digits_value(digit5_copy_q);
+  assign low_whole  = ProductW'(d_q[LowW-1:0]) * ProductW'(scale_back);
+  assign high_whole = $signed(d_q[DW-1:LowW]) * scale_copy;
 
-  assign low_whole  = ProductW'(d_q[LowW-1:0]) * ProductW'(scale5_q);
-  assign high_whole = $signed(d_q[DW-1:LowW]) * $signed({1'b0, scale5_q});
+  a_scale_digits :
+  assert property (@(posedge clk_i) !$isunknown(scale_wide) |=> scale_back == $past(scale_wide))
+  else $error("zq_llr: scale digits disagree with the scale");
+
+  a_scale_copy :
+  assert property (@(posedge clk_i) !$isunknown(scale_wide) |=> scale_copy == $past(scale_wide))
+  else $error("zq_llr: copied scale digits disagree with the scale");
 
   a_scaled_low :
   assert property (@(posedge clk_i) !$isunknown(low_whole) |=> v_low_q == $past(low_whole))
