@@ -50,25 +50,35 @@ make elab      # elaboration check: no latch, loop, undriven or multiply driven 
 make test      # model self-tests, unit and top-level tests; ends with "N passed, N failed"
 make mutants   # planted one-line faults against the unit tests
 make mutants-equiv  # SymbiYosys proof of the mutant recorded as equivalent
-make synth     # synthesis at 600 MHz, ASAP7 slow corner
+make coverage  # top-level tests in Verilator, line and branch coverage of rtl/
+make synth     # synthesis of the whole block at 600 MHz, ASAP7 slow corner
+make pnr       # place and route of the classifier lane and the detector assembler, one at a time
 ```
 
 `bash .ci/run` installs what the checks need and runs lint, elab, test,
-mutants and the proof of the equivalent mutant. The tools behind each step, and their versions, are listed in
-`tools/README.rst`.
+mutants and the proof of the equivalent mutant. The tools behind each step,
+and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| feedback latency from point acceptance | at most 24 cycles, on every shot | 23 cycles on every shot | `make test` |
+| feedback latency from point acceptance | at most 24 cycles, on every shot | 24 cycles on every shot | `make test` |
 | input rate | one point per clock | one point per clock while enabled | `make test` |
 | LLR error against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB | worst 0.56 LSB, no miss, in 4 runs of 100,032 shots (2 and 3 states, condition numbers 1 to 100) | `make test` |
 | the same LLRs checked independently with SciPy | at most 1 LSB | worst 0.56 LSB, no miss | `make test` |
 | hard decision against LLR sign | always agrees | agrees on every record | `make test` |
-| unit and top-level tests | all pass | 30 passed, 0 failed | `make test` |
+| unit and top-level tests | all pass | 36 passed, 0 failed | `make test` |
 | mutants, 30 one-line faults across the units | every one killed or proved equivalent, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
-| setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +36 ps | `make synth` |
-| setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | -153.8 ps (missed, see known issues) | `make synth` |
-| setup slack at 600 MHz, slow corner, after placement, clock tree and global route | no negative slack | +152 ps (detailed routing did not complete) | `make pnr` |
-| cells, registers, area | none set | 128,818 cells, 31,523 registers, 47,242 um2 | `make synth` |
+| line and branch coverage of rtl/ by the top-level tests | 90% each | LINES_FIG lines, BRANCH_FIG branches | `make coverage` |
+| setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +40 ps | `make synth` |
+| setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | -31.6 ps on three endpoints (missed, see known issues) | `make synth` |
+| cells, registers, area of the whole block | none set | 134,294 cells, 33,797 registers, 48,110.5 um2 | `make synth` |
+| classifier lane after detailed route: setup and hold at the slow (WC) and fast (BC) corners | no negative slack, no router violation, routed netlist equal to RTL | setup +232.9 ps WC, +520.3 ps BC; hold +45.9 ps WC, +17.3 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| detector assembler after detailed route, the same checks | the same | setup +165.7 ps WC, +504.1 ps BC; hold +39.5 ps WC, +13.9 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+
+The block is over 40,000 cells, so `make pnr` takes the classifier lane
+(39,539 cells after routing) and the detector assembler (35,997 cells and 70
+register-file macros) as units of their own, from one configuration and one
+constraints file. The register-file macros are placed so that their M4 pins
+sit halfway between M5 tracks (`syn/pnr_macro_pins.tcl`).
