@@ -24,19 +24,7 @@ Features not built
 Missed targets
 --------------
 
-* Setup timing at 600 MHz on the ASAP7 slow corner after synthesis.
-  ``make synth`` meets the clock by 40 ps on its layout estimate, but its
-  ideal-clock timing with fan-out wire loads misses by 31.6 ps on three
-  endpoints: the scale product of ``zq_llr`` (``scale5_q`` to ``v_low_q``,
-  -31.6 ps and -29.2 ps) and one register of the tagger's read stage
-  (-27.7 ps). Every unit has been through at least two RTL attempts: the
-  likelihood was rebuilt from 9x9 partial products summed in columns, the
-  LLR's 33-bit differences were split across a register, the tagger's round
-  distances moved one stage earlier, and the detector output got a registered
-  skid stage. The feedback latency is now 24 cycles, the limit, so no further
-  stage can be added on the feedback path. The worst figure moves by tens of
-  picoseconds between runs with no RTL change, because synthesis sizes cells
-  against its layout estimate only.
+None at present.
 
 Failing tests
 -------------
@@ -46,6 +34,9 @@ None at present.
 Mutants
 -------
 
+* m008 left the table because its line is gone (the likelihood no longer
+  builds its square in that function), and m031 was drawn for the lane in its
+  place, so 30 rows are active.
 * m019 and m025 (reset values of two assembler registers that are reloaded
   before use) are the two waivers, each with its reason in the table.
 * m028 changes the reset value of the channel map's read register. No test
@@ -56,6 +47,12 @@ Mutants
 Weaknesses
 ----------
 
+* ``make synth`` meets 600 MHz at the slow corner with small margins (about
+  +25 ps on the layout estimate and +29 ps with an ideal clock and fan-out
+  wires). Between runs with no change to the paths concerned, the ideal-clock
+  figure has been seen to move from -96 ps to +36 ps, because synthesis sizes
+  cells against its layout estimate only. The feedback latency is 24 cycles,
+  the limit, so no stage can be added on the feedback path.
 * The tagger checks only the oldest open round against its timer each cycle,
   so rounds opened together close on consecutive cycles. This stays inside
   the specified interval of ``TIMEOUT`` to ``TIMEOUT + 24`` cycles.

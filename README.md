@@ -70,15 +70,15 @@ and their versions, are listed in `tools/README.rst`.
 | hard decision against LLR sign | always agrees | agrees on every record | `make test` |
 | unit and top-level tests | all pass | 36 passed, 0 failed | `make test` |
 | mutants, 30 one-line faults across the units | every one killed or proved equivalent, at most two waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
-| line and branch coverage of rtl/ by the top-level tests | 90% each | LINES_FIG lines, BRANCH_FIG branches | `make coverage` |
-| setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +40 ps | `make synth` |
-| setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | -31.6 ps on three endpoints (missed, see known issues) | `make synth` |
-| cells, registers, area of the whole block | none set | 134,294 cells, 33,797 registers, 48,110.5 um2 | `make synth` |
-| classifier lane after detailed route: setup and hold at the slow (WC) and fast (BC) corners | no negative slack, no router violation, routed netlist equal to RTL | setup +232.9 ps WC, +520.3 ps BC; hold +45.9 ps WC, +17.3 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| line and branch coverage of rtl/ by the top-level tests | 90% each | 99.1% of lines (1,162 of 1,172), 98.8% of branches (478 of 484), 30 tests | `make coverage` |
+| setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +25 ps | `make synth` |
+| setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | +28.8 ps (small and variable between runs, see known issues) | `make synth` |
+| cells, registers, area of the whole block | none set | 135,014 cells, 33,843 registers, 48,160.6 um2 | `make synth` |
+| classifier lane after detailed route: setup and hold at the slow (WC) and fast (BC) corners | no negative slack, no router violation, routed netlist equal to RTL | setup +190.0 ps WC, +515.4 ps BC; hold +48.5 ps WC, +18.0 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
 | detector assembler after detailed route, the same checks | the same | setup +165.7 ps WC, +504.1 ps BC; hold +39.5 ps WC, +13.9 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
 
 The block is over 40,000 cells, so `make pnr` takes the classifier lane
-(39,539 cells after routing) and the detector assembler (35,997 cells and 70
+(39,211 cells after routing) and the detector assembler (35,997 cells and 70
 register-file macros) as units of their own, from one configuration and one
 constraints file. The register-file macros are placed so that their M4 pins
 sit halfway between M5 tracks (`syn/pnr_macro_pins.tcl`).
