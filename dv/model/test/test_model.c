@@ -539,19 +539,27 @@ static void test_block_long_gap(void)
     CHECK_EQ(zqm_beat(zqm_gap_beat(103, 20102, 20000), 1), 0);
 }
 
+/* One check on channel 10 with bank 0 and bank 1 loaded, timeout 1000 and
+   depth 16, restarted at round_start. Returns the error count after the reset. */
+static int swap_bench(const unsigned int *w0, const unsigned int *w1, int round_start)
+{
+    zqm_reset();
+    int base_errors = zqm_errors();
+    zqm_write_map(10, 0x80000005u);
+    write_params(0, 10, w0);
+    write_params(1, 10, w1);
+    zqm_set_static(1000, 16, round_start);
+    zqm_restart();
+    return base_errors;
+}
+
 static void test_swap(void)
 {
     unsigned int w0[12], w1[12];
     point_t p;
-    zqm_reset();
-    int base_errors = zqm_errors();
-    zqm_write_map(10, 0x80000005u);
     two_state(w0, 256);
     two_state(w1, 128);
-    write_params(0, 10, w0);
-    write_params(1, 10, w1);
-    zqm_set_static(1000, 16, 0);
-    zqm_restart();
+    int base_errors = swap_bench(w0, w1, 0);
 
     /* rounds 0 to 3, then a request with round 4 opened in its window */
     for (int r = 0; r < 4; r++)
@@ -586,12 +594,7 @@ static void test_swap(void)
     CHECK_EQ(zqm_errors() - base_errors, 2);
 
     /* a request with no round opened completes at once */
-    zqm_reset();
-    zqm_write_map(10, 0x80000005u);
-    write_params(0, 10, w0);
-    write_params(1, 10, w1);
-    zqm_set_static(1000, 16, 9);
-    zqm_restart();
+    swap_bench(w0, w1, 9);
     zqm_swap_write(50);
     CHECK_EQ(zqm_swap_requested(9, 50, 51), 0);
     CHECK_EQ(zqm_active_bank(), 1);
@@ -610,13 +613,7 @@ static void test_swap_due(void)
     two_state(w1, 128);
 
     /* one check: rounds 0 to 3 complete, handed over by cycle 111 */
-    zqm_reset();
-    int base_errors = zqm_errors();
-    zqm_write_map(10, 0x80000005u);
-    write_params(0, 10, w0);
-    write_params(1, 10, w1);
-    zqm_set_static(1000, 16, 0);
-    zqm_restart();
+    int base_errors = swap_bench(w0, w1, 0);
     for (int r = 0; r < 4; r++)
         point(100 + r, 49, 10, r, 0, 0, 0);
     zqm_swap_write(150);
@@ -684,13 +681,7 @@ static void test_swap_close(void)
     point_t p;
     two_state(w0, 256);
     two_state(w1, 128);
-    zqm_reset();
-    int base_errors = zqm_errors();
-    zqm_write_map(10, 0x80000005u);
-    write_params(0, 10, w0);
-    write_params(1, 10, w1);
-    zqm_set_static(1000, 16, 0);
-    zqm_restart();
+    int base_errors = swap_bench(w0, w1, 0);
     point(100, 49, 10, 0, 0, 0, 0);
 
     /* round 1 opened in the first request's window, its record still in the lane */
