@@ -444,6 +444,14 @@ package tb_zq_assembler_pkg;
     return mask;
   endfunction
 
+  // Empty event lists for a new phase, whose rounds take its check and data counts
+  function automatic void start_events(phase_t ph);
+    rec_ev.delete();
+    close_ev.delete();
+    gen_check[gen] = ph.check_count;
+    gen_data[gen] = ph.data_count;
+  endfunction
+
   // Directed resynchronisation behind a stalled decoder. Old rounds are handed over while the
   // output is stalled, then a resync skips resync_jump rounds (records of three abandoned
   // rounds still arrive), then the records of resync_fresh rounds reach their slots while the
@@ -455,10 +463,7 @@ package tb_zq_assembler_pkg;
     int fresh_first, fresh_slot;
     logic [Positions-1:0] masks[$];
     int kinds[$];
-    rec_ev.delete();
-    close_ev.delete();
-    gen_check[gen] = ph.check_count;
-    gen_data[gen] = ph.data_count;
+    start_events(ph);
     r = ph.start;
     slot = 0;
     for (int i = 0; i < ph.resync_old; i++) begin
@@ -508,10 +513,7 @@ package tb_zq_assembler_pkg;
   function automatic int generate_far_resync(phase_t ph);
     int r, slot;
     logic [Positions-1:0] mask;
-    rec_ev.delete();
-    close_ev.delete();
-    gen_check[gen] = ph.check_count;
-    gen_data[gen] = ph.data_count;
+    start_events(ph);
     r = ph.start;
     slot = 0;
     for (int i = 0; i < ph.resync_old; i++) begin
@@ -554,10 +556,7 @@ package tb_zq_assembler_pkg;
     int beats_detector, beats_final;
     int kinds[$];
     logic [Positions-1:0] mask;
-    rec_ev.delete();
-    close_ev.delete();
-    gen_check[gen] = ph.check_count;
-    gen_data[gen] = ph.data_count;
+    start_events(ph);
     ready_at = 0;
     beats_detector = frame_beats(ph.check_count);
     beats_final = frame_beats(ph.check_count + ph.data_count);
@@ -618,10 +617,7 @@ package tb_zq_assembler_pkg;
   function automatic int generate_long_gap(phase_t ph);
     int r, slot, frames;
     logic [Positions-1:0] mask;
-    rec_ev.delete();
-    close_ev.delete();
-    gen_check[gen] = ph.check_count;
-    gen_data[gen]  = ph.data_count;
+    start_events(ph);
     if (OutBeats % frame_beats(ph.check_count) != 0) begin
       $fatal(1, "long gap: frames of %0d beats do not fill %0d beats", frame_beats(ph.check_count),
              OutBeats);
