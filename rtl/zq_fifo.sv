@@ -158,6 +158,7 @@ module zq_fifo #(
         .Width(DataW)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .we_i   (ram_we),
         .waddr_i(wptr_q),
         .wdata_i(in_data_i),

@@ -56,6 +56,7 @@ module zq_param_bank
           .Width(ZqParamW)
       ) u_ram (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .req_i  (req),
           .we_i   (we),
           .addr_i (addr),

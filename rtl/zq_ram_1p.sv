@@ -5,6 +5,7 @@ module zq_ram_1p #(
     localparam int unsigned Aw = $clog2(Depth)
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             req_i,
     input  logic             we_i,
     input  logic [   Aw-1:0] addr_i,
@@ -242,15 +243,21 @@ module zq_ram_1p #(
     end
 
     // Read-valid of the access whose data the macros show this cycle.
-    always_ff @(posedge clk_i) begin
-      rvalid_q <= req_i & ~we_i;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rvalid_q <= 1'b0;
+      end else begin
+        rvalid_q <= req_i & ~we_i;
+      end
     end
 
     if (NumBanks > 1) begin : g_rmux
       // Bank of the last read, for the read mux in the read-data cycle and after.
       logic [BankW-1:0] bank_q;
-      always_ff @(posedge clk_i) begin
-        if (req_i && !we_i) begin
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          bank_q <= '0;
+        end else if (req_i && !we_i) begin
           bank_q <= bank_sel;
         end
       end
@@ -271,7 +278,7 @@ module zq_ram_1p #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The wrapper has no reset, so the checks hold from the first clock. The range check is
+  // The checks hold in reset too. The range check is
   // constant-true when Depth is a power of two.
   /* verilator lint_off CMPCONST */
   /* verilator lint_off UNSIGNED */

@@ -5,6 +5,7 @@ module zq_ram_1r1w #(
     localparam int unsigned Aw = $clog2(Depth)
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             we_i,
     input  logic [   Aw-1:0] waddr_i,
     input  logic [Width-1:0] wdata_i,
@@ -164,15 +165,21 @@ module zq_ram_1r1w #(
     end
 
     // Read-valid of the read whose data the macros show this cycle.
-    always_ff @(posedge clk_i) begin
-      rvalid_q <= re_i;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rvalid_q <= 1'b0;
+      end else begin
+        rvalid_q <= re_i;
+      end
     end
 
     if (NumBanks > 1) begin : g_rmux
       // Bank of the last read, for the read mux in the read-data cycle and after.
       logic [BankW-1:0] bank_q;
-      always_ff @(posedge clk_i) begin
-        if (re_i) begin
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          bank_q <= '0;
+        end else if (re_i) begin
           bank_q <= rbank;
         end
       end
@@ -193,7 +200,7 @@ module zq_ram_1r1w #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The wrapper has no reset, so the checks hold from the first clock. The range checks are
+  // The checks hold in reset too. The range checks are
   // constant-true when Depth is a power of two.
   /* verilator lint_off CMPCONST */
   /* verilator lint_off UNSIGNED */

@@ -148,6 +148,7 @@ module zq_round_buffer #(
       .Width(DataW)
   ) u_entries (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (write),
       .waddr_i({record_slot_q, record_position_q[ZqPosW-1:LaneW]}),
       .wdata_i({LanesPerWord{record_entry_q}}),
@@ -182,6 +183,7 @@ module zq_round_buffer #(
       .Width(MaskW)
   ) u_masks (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (mask_write),
       .waddr_i(mask_slot_q),
       .wdata_i(mask_q),

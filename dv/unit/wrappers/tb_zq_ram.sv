@@ -13,6 +13,7 @@ module tb_zq_ram_1p_harness #(
     parameter string Name = "ram_1p"
 ) (
     input  logic clk_i,
+    input  logic rst_ni,
     output logic done_o,
     output int   errors_o
 );
@@ -31,6 +32,7 @@ module tb_zq_ram_1p_harness #(
       .Width(Width)
   ) u_dut (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (req),
       .we_i   (we),
       .addr_i (addr),
@@ -124,6 +126,7 @@ module tb_zq_ram_1r1w_harness #(
     parameter string Name = "ram_1r1w"
 ) (
     input  logic clk_i,
+    input  logic rst_ni,
     output logic done_o,
     output int   errors_o
 );
@@ -144,6 +147,7 @@ module tb_zq_ram_1r1w_harness #(
       .Width(Width)
   ) u_dut (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (we),
       .waddr_i(waddr),
       .wdata_i(wdata),
@@ -271,12 +275,18 @@ module tb_zq_ram #(
   localparam int unsigned N = 8;
 
   logic clk;
+  logic rst_n;
   logic [N-1:0] done;
   int errors[N];
 
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    #12 rst_n = 1'b1;
   end
 
   // zq_ram_1p: flops (32 x 32); one fakeram_256x128; 300 x 100 (banks and columns of
@@ -287,6 +297,7 @@ module tb_zq_ram #(
       .Name ("ram_1p_32x32")
   ) u_p0 (
       .clk_i(clk),
+      .rst_ni(rst_n),
       .done_o(done[0]),
       .errors_o(errors[0])
   );
@@ -296,6 +307,7 @@ module tb_zq_ram #(
       .Name ("ram_1p_256x128")
   ) u_p1 (
       .clk_i(clk),
+      .rst_ni(rst_n),
       .done_o(done[1]),
       .errors_o(errors[1])
   );
@@ -305,6 +317,7 @@ module tb_zq_ram #(
       .Name ("ram_1p_300x100")
   ) u_p2 (
       .clk_i(clk),
+      .rst_ni(rst_n),
       .done_o(done[2]),
       .errors_o(errors[2])
   );
@@ -314,6 +327,7 @@ module tb_zq_ram #(
       .Name ("ram_1p_256x256")
   ) u_p3 (
       .clk_i(clk),
+      .rst_ni(rst_n),
       .done_o(done[3]),
       .errors_o(errors[3])
   );
@@ -326,6 +340,7 @@ module tb_zq_ram #(
       .Name ("ram_1r1w_64x64")
   ) u_r0 (
       .clk_i(clk),
+      .rst_ni(rst_n),
       .done_o(done[4]),
       .errors_o(errors[4])
   );
@@ -336,6 +351,7 @@ module tb_zq_ram #(
       .Name  ("ram_1r1w_8192x64")
   ) u_r1 (
       .clk_i(clk),
+      .rst_ni(rst_n),
       .done_o(done[5]),
       .errors_o(errors[5])
   );
@@ -345,6 +361,7 @@ module tb_zq_ram #(
       .Name ("ram_1r1w_128x256")
   ) u_r2 (
       .clk_i(clk),
+      .rst_ni(rst_n),
       .done_o(done[6]),
       .errors_o(errors[6])
   );
@@ -354,6 +371,7 @@ module tb_zq_ram #(
       .Name ("ram_1r1w_200x30")
   ) u_r3 (
       .clk_i(clk),
+      .rst_ni(rst_n),
       .done_o(done[7]),
       .errors_o(errors[7])
   );
