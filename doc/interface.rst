@@ -603,11 +603,247 @@ ADC build
 ---------
 
 The ADC build replaces the input stream with four feedlines of four 14-bit
-samples per clock and per-feedline triggers, adds the NCO and mixer bank, the
-decimating integrator and the kernel filter, and runs four classifier lanes.
-Each trigger yields one record for each tone in its mask. Its ports and
-registers are specified when it is built; the rules above for rounds, banks,
-frames and registers apply to it unchanged.
+samples per clock and per-feedline triggers, and runs four classifier lanes.
+Each trigger yields one record for each tone in its mask. The ADC top's ports
+and registers are specified when it is built; the rules above for rounds,
+banks, frames and registers apply to it unchanged.
+
+ADC front end
+~~~~~~~~~~~~~
+
+Each feedline has a front end of its own, ``zq_adc_feedline``, which the ADC
+top instantiates four times. It takes the feedline's samples and triggers and
+gives, for every window, one integrated IQ point per tone. Its four units are
+the sample ingress, the NCO and mixer bank, the decimating integrator and the
+kernel filter. This section specifies the feedline at its own ports, which is
+where its testbench drives it.
+
+Samples and triggers
+^^^^^^^^^^^^^^^^^^^^
+
+The feedline counts clock cycles from its reset release: cycle 0 is the first
+rising edge of ``clk_i`` at which ``rst_ni`` is high, and the word sampled from
+``adc_i`` at cycle ``c`` holds samples ``4c`` to ``4c + 3``, lane 0 first.
+Samples are s14 and there is no valid or backpressure on ``adc_i``.
+
+A trigger is accepted at the rising edge at which ``trig_valid_i`` and
+``trig_ready_o`` are both high. A trigger accepted at cycle ``c`` names sample
+``4c + lane``, and its window starts ``ALIGN`` samples later, at
+
+    S = 4c + lane + ALIGN
+
+The window holds ``W = B * D`` samples, ``S`` to ``S + W - 1``, in ``B``
+boxcars of ``D`` samples. Boxcar ``k`` holds samples ``S + kD`` to
+``S + kD + D - 1``.
+
+============  ======  =========================================
+setting       width   range
+============  ======  =========================================
+``D``         u7      4 to 64
+``B``         u11     1 to 1,200, with ``W = B * D`` 240 to 4,800
+``ALIGN``     u5      0 to 31 samples
+``K``         u9      1 to 256 kernel taps (banked)
+``SHIFT[t]``  u6      0 to 47, output shift of tone ``t`` (banked)
+``FREQ[t]``   u32     phase step per sample, 2^-32 cycle
+``PHASE[t]``  u32     phase at the window's first sample, 2^-32 cycle
+============  ======  =========================================
+
+``D``, ``B``, ``ALIGN``, ``FREQ`` and ``PHASE`` are static: they change only
+while the feedline is idle (``busy_o`` low) and ``enable_i`` is low, and the
+feedline may assume so. ``K`` and ``SHIFT`` are held for both banks, and a
+window uses its trigger's bank for its whole length.
+
+A trigger is **OVERRUN** when its window would start before the previous
+window ends, that is ``S < E``, where ``E`` is one past the last sample of the
+latest window since reset (0 after reset). An OVERRUN trigger has no window
+and leaves ``E`` as it was. ``S = E`` (zero gap) is legal, and so is any gap.
+Because a window lasts at least 60 cycles and ``ALIGN`` is under 8 cycles, at
+most one window waits to start while another runs.
+
+``trig_ready_o`` is low in reset and at cycle 0. From cycle 1 on it is high
+unless ``enable_i`` is low or the trigger queue is full, and it does not depend
+on ``trig_valid_i``. A trigger held
+by a low ready names the word of the cycle in which it is finally accepted.
+Every accepted trigger, OVERRUN or not, enters the trigger queue (``ZqTrigQueueDepth``
+entries, first in first out) and leaves it on the ``entry`` stream, valid and
+ready, no earlier than the cycle after its acceptance:
+
+=================  ========  =====================================================
+field              width     meaning
+=================  ========  =====================================================
+``trig``           32        the trigger as accepted
+``timestamp``      u64       ``S``, also for an OVERRUN trigger
+``overrun``        1         OVERRUN
+``bank``           1         ``trig_bank_i`` in the acceptance cycle
+=================  ========  =====================================================
+
+``trig_bank_i`` is the bank that the epoch controller chooses for the trigger
+offered in the same cycle; the feedline samples it on acceptance.
+
+NCO and mixer
+^^^^^^^^^^^^^
+
+Sample ``S + n`` of a window (``0 <= n < W``) is mixed with tone ``t`` at the
+phase ``p = PHASE[t] + n * FREQ[t]`` modulo 2^32. Phases outside windows are
+not specified. With ``QW[j] = round(32767 * sin((j + 0.5) * pi / 512))`` for
+``j`` from 0 to 255 (a constant table, 101 to 32767), all integer arithmetic
+and ``>>>`` an arithmetic shift right:
+
+#. ``j = p[29:22]`` and ``u = p[21:10] - 2048`` (s12).
+#. ``d = (u * 25736 + 2^13) >>> 14`` (s13, the phase offset from the table
+   point in 2^-20 rad).
+#. ``s = QW[j]`` and ``c = QW[255 - j]``.
+#. ``sq = s + ((d * c + 2^19) >>> 20)`` and ``cq = c - ((d * s + 2^19) >>> 20)``.
+#. By the quadrant ``p[31:30]``: 0 gives ``(sin, cos) = (sq, cq)``, 1 gives
+   ``(cq, -sq)``, 2 gives ``(-sq, -cq)`` and 3 gives ``(-cq, sq)``, each then
+   clamped to ``[-32767, 32767]``.
+#. For the sample ``x`` (s14), the mixed sample is
+   ``mi = (x * cos + 2^12) >>> 13`` and ``mq = (x * (-sin) + 2^12) >>> 13``
+   (s16 each), so the tone is moved to 0 Hz.
+
+Spurs of ``cos + j sin`` over a long run at a fixed ``FREQ`` are at least
+84 dB below the tone, for every ``FREQ``.
+
+Integrator and kernel
+^^^^^^^^^^^^^^^^^^^^^
+
+The boxcar sum ``b_k`` of tone ``t`` is the sum of ``mi`` and of ``mq`` over
+the samples of boxcar ``k`` (s22 each). No sample outside the window is
+counted, and none is counted twice, whatever the start lane and the gap to the
+next window.
+
+The kernel of each bank holds 256 complex taps per tone, ``w_j = wi + j wq``
+(s16 each). The window's point of tone ``t`` is the exact complex sum
+
+    A = sum over k from 0 to B - 1 of b_k * w_min(k, K - 1)
+
+with ``Re(b w) = bi wi - bq wq`` and ``Im(b w) = bi wq + bq wi``. ``A`` fits in
+s48 for every legal setting. With ``s = SHIFT[t]`` of the window's bank, the
+point is ``I = sat((Re A + r) >>> s)`` and ``Q = sat((Im A + r) >>> s)``, where
+``r = 2^(s-1)`` for ``s > 0`` and 0 for ``s = 0``, and ``sat`` clamps to
+``[-32768, 32767]``.
+
+Results
+^^^^^^^
+
+Every window gives exactly one result: ``res_valid_o`` high for one cycle with
+``res_o`` (``zq_window_result_t``) holding the I and Q of all eight tones and
+the window's bank. It comes exactly ``ZqFeLatency`` cycles (a package constant,
+at most 16) after the cycle at which the window's last sample was sampled from
+``adc_i``. Results leave in window order, and the n-th result belongs to the
+n-th accepted trigger that was not OVERRUN, so a consumer matches them with
+the ``entry`` stream by order. Every tone is computed, whatever the tone mask.
+
+``busy_o`` is high from a trigger's acceptance until its entry has left the
+queue and, for a window, until its result has left. ``bank_busy_o[b]`` is high
+while a window of bank ``b`` is waiting to start or running, from its
+trigger's acceptance to its result.
+
+Kernel firmware port
+^^^^^^^^^^^^^^^^^^^^
+
+Each bank's taps are one 256 x 256-bit single-port SRAM. Word ``j`` holds tap
+``j`` of all eight tones, tone ``t`` in bits ``[32t + 31 : 32t]`` with ``wi`` in
+the low half. Firmware reaches one tap of one tone at a time, by
+read-modify-write of the word.
+
+=================  =====  ============================================================
+signal             width  meaning
+=================  =====  ============================================================
+``fw_req_i``       1      one-cycle request; a new request only after ``fw_done_o``
+``fw_we_i``        1      1 write, 0 read
+``fw_bank_i``      1      bank to access
+``fw_tap_i``       8      tap ``j``
+``fw_tone_i``      3      tone ``t``
+``fw_wdata_i``     32     ``{wq, wi}`` for a write
+``fw_done_o``      1      one-cycle pulse, at most 4 cycles after the request
+``fw_rdata_o``     32     ``{wq, wi}`` read, with ``fw_done_o`` and held until the next request
+=================  =====  ============================================================
+
+A write changes only the addressed tap. Firmware may reach only a bank that no
+window uses (``bank_busy_o[b]`` low), which the register file guarantees by
+refusing parameter accesses while a swap is pending. A firmware access to a
+bank in use is a fault that the feedline asserts against; its outcome is not
+specified.
+
+Reset
+^^^^^
+
+Reset in mid-window discards every pending and running window, the trigger
+queue and any firmware access. After reset the sample count restarts at 0, the
+previous window end ``E`` is 0, and a trigger offered from the first cycle
+after reset is accepted at cycle 1 when ``enable_i`` is high. The kernel SRAMs keep their
+contents.
+
+Feedline ports
+^^^^^^^^^^^^^^
+
+=====================  =========  ========================  ======================================
+port                   direction  type                      contents
+=====================  =========  ========================  ======================================
+``clk_i``, ``rst_ni``  in         logic                     clock, synchronized reset
+``enable_i``           in         logic                     triggers may be accepted
+``adc_i``              in         ``zq_adc_word_t``         four samples, lane 0 first
+``trig_valid_i``       in         logic                     trigger offered
+``trig_i``             in         ``zq_trigger_t``          lane, tone mask, round, final, prepared
+``trig_bank_i``        in         logic                     bank chosen for the offered trigger
+``trig_ready_o``       out        logic                     trigger accepted when valid
+``entry_valid_o``      out        logic                     accepted trigger out of the queue
+``entry_o``            out        ``zq_trig_entry_t``
+``entry_ready_i``      in         logic
+``res_valid_o``        out        logic                     one cycle per window
+``res_o``              out        ``zq_window_result_t``    eight tones' I and Q, bank
+``decim_i``            in         u7                        ``D``
+``boxcars_i``          in         u11                       ``B``
+``align_i``            in         u5                        ``ALIGN``
+``freq_i[8]``          in         u32                       ``FREQ`` per tone
+``phase_i[8]``         in         u32                       ``PHASE`` per tone
+``kernel_len_i[2]``    in         u9                        ``K`` per bank
+``out_shift_i[2][8]``  in         u6                        ``SHIFT`` per bank and tone
+``fw_*``               in/out                               kernel firmware port, above
+``busy_o``             out        logic                     trigger, window or entry in flight
+``bank_busy_o[2]``     out        logic                     bank used by a pending or running window
+=====================  =========  ========================  ======================================
+
+Front-end internal interfaces
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The sample ingress registers each sample word and gives it, ``ZqSampleIngressLatency``
+cycles after it was sampled from ``adc_i``, with a ``zq_word_ctrl_t`` that
+describes it: which lanes lie inside a window, whether and at which lane a
+window starts, and whether and at which lane a boxcar closes, with the
+boxcar's index, whether it is the window's last and its bank. A word holds at
+most one window start and one boxcar close, because ``D`` is at least 4. When
+both occur, the close belongs to the window before the start (zero gap or a
+gap of one to three samples) or, with ``D = 4`` and start lane 0, to the new
+window's first boxcar.
+
+=======================  ======================================  ==========================================
+unit                     inputs                                  outputs
+=======================  ======================================  ==========================================
+``zq_sample_ingress``    ``adc_i``, trigger port,                ``word_o`` (``zq_adc_word_t``),
+                         ``trig_bank_i``, ``enable_i``,          ``ctrl_o`` (``zq_word_ctrl_t``),
+                         ``decim_i``, ``boxcars_i``,             ``ZqSampleIngressLatency`` cycles after
+                         ``align_i``                             the word; ``entry`` stream; window
+                                                                 state for ``busy_o`` and ``bank_busy_o``
+``zq_nco_mixer``         ``word_i``, ``ctrl_i``, ``freq_i``,     ``mix_o`` (``zq_mix_word_t``, tone and
+                         ``phase_i``                             lane), ``ctrl_o``, exactly
+                                                                 ``ZqMixerLatency`` cycles later
+``zq_integrator``        ``mix_i``, ``ctrl_i``                   ``box_valid_o``, ``box_o``
+                                                                 (``zq_boxcar_t``), exactly
+                                                                 ``ZqIntegratorLatency`` cycles after the
+                                                                 word in which the boxcar closes
+``zq_kernel_filter``     ``ctrl_i`` from the ingress (to fetch   ``res_valid_o``, ``res_o``, firmware
+                         taps ahead), ``box_valid_i``,           port outputs
+                         ``box_i``, ``kernel_len_i``,
+                         ``out_shift_i``, firmware port
+=======================  ======================================  ==========================================
+
+The ingress ``ctrl_o`` reaches the kernel filter ``ZqMixerLatency +
+ZqIntegratorLatency`` cycles before the matching boxcar sum, so the filter can
+read tap ``min(k, K - 1)`` from its bank's SRAM in time. ``ZqFeLatency`` is
+``ZqSampleIngressLatency + ZqMixerLatency + ZqIntegratorLatency`` plus the
+kernel filter's own latency from ``box_valid_i`` to ``res_valid_o``.
 
 Internal interfaces
 -------------------

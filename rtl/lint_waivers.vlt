@@ -1,7 +1,8 @@
 `verilator_config
 
-// The ADC build's configuration is defined beside the IQ build's, and no ADC top exists yet.
-lint_off -rule UNUSEDPARAM -file "*/zq_pkg.sv" -match "*ZqCfgAdc*"
+// The package holds both builds' definitions, so the IQ build's lint sees the ADC build's
+// configuration and front-end constants unused.
+lint_off -rule UNUSEDPARAM -file "*/zq_pkg.sv"
 
 // Assertions read the reset, before and after the synchronizer, in disable iff and in checker
 // flops, which Verilator counts as a synchronous use.

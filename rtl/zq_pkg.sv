@@ -296,6 +296,110 @@ package zq_pkg;
   typedef logic [15:0] zq_inc_t;
   typedef zq_inc_t [ZqCounters-1:0] zq_counter_inc_t;
 
+  // ADC FRONT END
+  localparam int unsigned ZqFeedlines = 4;
+  localparam int unsigned ZqTones = 8;  // tones of one feedline
+  localparam int unsigned ZqWordLanes = 4;  // samples per clock
+  localparam int unsigned ZqAdcW = 14;
+  localparam int unsigned ZqPhaseW = 32;
+  localparam int unsigned ZqLoW = 16;
+  localparam int unsigned ZqMixW = 16;
+  localparam int unsigned ZqBoxW = 22;
+  localparam int unsigned ZqTapW = 16;
+  localparam int unsigned ZqKernelAccW = 48;
+  localparam int unsigned ZqDecimW = 7;  // D, 4 to 64
+  localparam int unsigned ZqBoxcarsW = 11;  // B, 1 to 1,200
+  localparam int unsigned ZqAlignW = 5;  // 0 to 31 samples
+  localparam int unsigned ZqKernelLenW = 9;  // K, 1 to 256
+  localparam int unsigned ZqTapAddrW = 8;
+  localparam int unsigned ZqOutShiftW = 6;  // 0 to 47
+  localparam int unsigned ZqToneW = 3;
+  localparam int unsigned ZqTrigQueueDepth = 4;
+
+  localparam int unsigned ZqDecimMin = 4;
+  localparam int unsigned ZqDecimMax = 64;
+  localparam int unsigned ZqWindowMin = 240;
+  localparam int unsigned ZqWindowMax = 4800;
+  localparam int unsigned ZqOutShiftMax = 47;
+
+  typedef logic signed [ZqAdcW-1:0] zq_adc_t;
+  typedef zq_adc_t [ZqWordLanes-1:0] zq_adc_word_t;  // lane 0 is the earliest sample
+
+  typedef struct packed {
+    logic [1:0]         lane;
+    logic [ZqTones-1:0] tone_mask;
+    zq_round_t          round;
+    logic               final_round;
+    logic [ZqPrepW-1:0] prepared;
+  } zq_trigger_t;
+
+  // accepted trigger, front end to trigger expander
+  typedef struct packed {
+    zq_trigger_t        trig;
+    logic [ZqTimeW-1:0] timestamp;  // first sample of the window, after alignment
+    logic               overrun;
+    logic               bank;
+  } zq_trig_entry_t;
+
+  // window control of one sample word
+  typedef struct packed {
+    logic [ZqWordLanes-1:0] lane_valid;  // lane lies inside a window
+    logic                   start;
+    logic [1:0]             start_lane;
+    logic                   close;       // a boxcar ends in this word
+    logic [1:0]             close_lane;
+    logic [ZqBoxcarsW-1:0]  boxcar;      // index of the closing boxcar in its window
+    logic                   last;        // closing boxcar is the window's last
+    logic                   bank;        // bank of the window whose boxcar closes
+  } zq_word_ctrl_t;
+
+  typedef struct packed {
+    logic signed [ZqMixW-1:0] q;
+    logic signed [ZqMixW-1:0] i;
+  } zq_mix_t;
+
+  typedef zq_mix_t [ZqWordLanes-1:0] zq_mix_lanes_t;
+  typedef zq_mix_lanes_t [ZqTones-1:0] zq_mix_word_t;
+
+  typedef struct packed {
+    logic signed [ZqBoxW-1:0] q;
+    logic signed [ZqBoxW-1:0] i;
+  } zq_box_t;
+
+  // closed boxcar of every tone, integrator to kernel filter
+  typedef struct packed {
+    logic [ZqBoxcarsW-1:0] boxcar;
+    logic                  last;
+    logic                  bank;
+    zq_box_t [ZqTones-1:0] sum;
+  } zq_boxcar_t;
+
+  typedef struct packed {
+    logic signed [ZqTapW-1:0] q;
+    logic signed [ZqTapW-1:0] i;
+  } zq_tap_t;
+
+  typedef zq_tap_t [ZqTones-1:0] zq_kernel_word_t;
+
+  typedef struct packed {
+    zq_sample_t q;
+    zq_sample_t i;
+  } zq_iq_t;
+
+  // integrated point of every tone at window end
+  typedef struct packed {
+    logic                 bank;
+    zq_iq_t [ZqTones-1:0] tone;
+  } zq_window_result_t;
+
+  // PIPELINE LATENCIES OF THE ADC FRONT END
+  // sample word at adc_i to word and control out of the ingress
+  localparam int unsigned ZqSampleIngressLatency = 2;
+  localparam int unsigned ZqMixerLatency = 5;
+  localparam int unsigned ZqIntegratorLatency = 1;
+  // window's last sample at adc_i to its result out of the feedline, at most 16
+  localparam int unsigned ZqFeLatency = 14;
+
   // PIPELINE LATENCIES OF THE IQ BUILD
   localparam int unsigned ZqIngressLatency = 1;
   localparam int unsigned ZqTaggerLatency = 3;
