@@ -504,10 +504,26 @@ address     name                     access  fields
 0x006C      ``CNT_GAP_FRAMES``       RO      gap frames written
 0x0070      ``CNT_DROPPED_ROUNDS``   RO      rounds dropped by the DEPTH rule
 0x0074      ``CNT_DISCARDED``        RO      records discarded by the assembler
-0x0078      ``CNT_REFUSED``          RO      refused static writes, parameter accesses and swaps
+0x0078      ``CNT_REFUSED``          RO      refused static writes, parameter accesses, swaps and
+                                             statistics accesses
 0x007C      ``CNT_SWAPS``            RO      completed swaps
+0x0080      ``CNT_STAT_OVERFLOW``    RO      records that saturated a moment field or a histogram bin
+0x0084      ``CNT_STAT_SKIPPED``     RO      labelled records the moments skipped (frozen, clearing)
+0x0100      ``STATS_CTRL``           RW      [0] FREEZE; [1] CLEAR_MOMENTS, [2] CLEAR_HIST (write 1,
+                                             read 0)
+0x0104      ``STATS_STATUS``         RO      [0] CLEARING_MOMENTS, [1] CLEARING_HIST, [2] FROZEN
+0x0108      ``HIST_SELECT``          RW      [7:0] CHANNEL, [9:8] STATE (3 any); frozen only
+0x010C      ``HIST_OFFSET``          RW      [15:0] OFFSET_I, [31:16] OFFSET_Q (s16); frozen only
+0x0110      ``HIST_SHIFT``           RW      [3:0] SHIFT_I, [11:8] SHIFT_Q; frozen only
+0x0114      ``CAPTURE_CTRL``         RW      [0] ARM (write 1, reads 0), [1] FILTER, [15:8] CHANNEL
+0x0118      ``CAPTURE_STATUS``       RO      [10:0] records stored, [16] RUNNING
+0x0120      ``MOMENT_SELECT``        RW      [7:0] channel, [9:8] state (3 refused); frozen only,
+                                             a write loads the snapshot
+0x0140      ``MOMENT[12]``           RO      snapshot words at 0x0140 + 4i
 0x0400      ``CHANNEL_MAP[256]``     static  one word per channel at 0x0400 + 4c, see below
 0x4000      ``PARAM``                shadow  channel c, state s, word w at 0x4000 + 64c + 16s + 4w
+0x8000      ``HIST[4096]``           RO      bin at 0x8000 + 4 * bin; frozen only
+0xC000      ``CAPTURE[1024]``        RO      record n, word w at 0xC000 + 16n + 4w; not while running
 ==========  =======================  ======  =======================================================
 
 Counters are 32 bits and wrap. ``CTRL.CLEAR_COUNTERS`` clears them all; an
@@ -575,6 +591,13 @@ parameter window access while a swap is pending  SLVERR, counted, nothing change
 static write while not drained                   SLVERR, counted, nothing changes
 timeout and an entry for the same round          either order, within the timeout interval above
 counter clear and increment in one cycle         the clear wins
+statistics read while not frozen or clearing     SLVERR, counted, nothing changes
+clear request while that clear runs              SLVERR, counted, nothing changes
+histogram setting written while not frozen       SLVERR, counted, nothing changes
+capture read while a capture runs                SLVERR, counted
+arm while a capture runs                         the capture restarts empty
+records of one moment entry or bin back to back  every one is counted
+record update and firmware read of one entry     cannot happen: reads are served only while frozen
 record and emitter on one slot                   cannot happen: slots are used in round order and span
                                                  at most 128 rounds in use
 ===============================================  =====================================================
@@ -594,10 +617,119 @@ banks hold unknown data until firmware writes them.
 Calibration statistics
 ----------------------
 
-The statistics unit is not built yet. When it is, its moments and histogram
-take only records whose I and Q come from a real measurement: classified
-records (every status but UNMAPPED and OVERRUN) with a prepared label of 0, 1
-or 2. Timeout erasures are not records and never reach it.
+The statistics unit watches the classified record stream, the records that
+also reach the feedback port. It keeps moments per channel and prepared
+state, a histogram of one selected channel, and a capture buffer of raw
+records. Firmware freezes the moments and the histogram to read them, clears
+them, and arms the capture.
+
+A record is **labelled** when it is classified (every status but UNMAPPED and
+OVERRUN) and its prepared label is 0, 1 or 2. Only labelled records update the
+moments and the histogram, because only they carry an I and Q from a real
+measurement with a known state. Timeout erasures are not records and never
+reach the unit.
+
+Moments
+~~~~~~~
+
+For every channel ``c`` and prepared state ``s`` from 0 to 2 the unit keeps six
+48-bit accumulators, updated by every labelled record of that channel and
+label while the moments are neither frozen nor being cleared:
+
+=====  ===========  =====  ================================
+field  name         type   update
+=====  ===========  =====  ================================
+0      COUNT        u48    ``+ 1``
+1      SUM_I        s48    ``+ I``
+2      SUM_Q        s48    ``+ Q``
+3      SUM_II       u48    ``+ I * I``
+4      SUM_QQ       u48    ``+ Q * Q``
+5      SUM_IQ       s48    ``+ I * Q``
+=====  ===========  =====  ================================
+
+Each field saturates at the end of its range (``2^48 - 1`` unsigned,
+``-2^47`` and ``2^47 - 1`` signed) instead of wrapping. A record whose update
+saturates at least one field of its entry adds one to ``CNT_STAT_OVERFLOW``.
+Records of one channel and state may follow each other on every clock, and
+every one of them is counted.
+
+Histogram
+~~~~~~~~~
+
+The histogram has 64 x 64 bins of u32. It takes the labelled records of the
+channel ``HIST_SELECT.CHANNEL`` whose label equals ``HIST_SELECT.STATE``, or
+of any label when ``HIST_SELECT.STATE`` is 3, while it is neither frozen nor
+being cleared. A record adds one to bin ``64 * y + x`` with
+
+    x = clamp((I - OFFSET_I) >>> SHIFT_I, 0, 63)
+    y = clamp((Q - OFFSET_Q) >>> SHIFT_Q, 0, 63)
+
+where the difference is taken in s17. A bin saturates at ``2^32 - 1``, and a
+record that finds its bin saturated adds one to ``CNT_STAT_OVERFLOW``. The
+selected channel may receive a record on every clock, and every one is
+counted.
+
+Freeze and clear
+~~~~~~~~~~~~~~~~
+
+``STATS_CTRL.FREEZE`` stops both the moments and the histogram. A labelled
+record that the moments would have taken, but which arrives while they are
+frozen or being cleared, adds one to ``CNT_STAT_SKIPPED``; the histogram keeps
+no count of its own.
+
+``STATS_CTRL.CLEAR_MOMENTS`` and ``STATS_CTRL.CLEAR_HIST`` start a clear,
+which writes one entry or bin per cycle and takes as many cycles as the
+moments have entries (3 per channel) or the histogram has bins (4,096).
+``STATS_STATUS`` shows each clear while it runs. A clear request while that
+clear is running is refused with SLVERR and counted in ``CNT_REFUSED``.
+Reset starts both clears, so the moments and the histogram are zero once
+``STATS_STATUS`` shows no clear running.
+
+A write to ``STATS_CTRL`` or ``CAPTURE_CTRL`` applies to exactly the records
+whose feedback cycle (the cycle in which ``fb_o.valid`` is high for them) is
+later than the first cycle in which the write's ``b_valid`` is high. A clear
+applies in the same way: records from that cycle on are skipped until the
+clear has finished, and the first cycle after ``STATS_STATUS`` stops showing
+the clear in a read is not earlier than the clear's end.
+
+Reading
+~~~~~~~
+
+Firmware reads the moments and the histogram only while they are frozen and no
+clear of them is running, so every read sees a consistent set. Otherwise the
+access is refused with SLVERR and counted in ``CNT_REFUSED``. A write to
+``MOMENT_SELECT`` copies the entry of one channel and state into twelve
+snapshot words, ``MOMENT[2f]`` holding bits ``[31:0]`` of field ``f`` and
+``MOMENT[2f + 1]`` bits ``[47:32]``, sign-extended for the signed fields and
+zero-extended for the others. The snapshot is valid once the write's response
+has been sent. The histogram bins are read directly at ``HIST[64 * y + x]``.
+``HIST_SELECT``, ``HIST_OFFSET`` and ``HIST_SHIFT`` may be written only while
+the histogram is frozen, and are otherwise refused (SLVERR, counted).
+
+Capture buffer
+~~~~~~~~~~~~~~
+
+Writing 1 to ``CAPTURE_CTRL.ARM`` empties the capture buffer and starts a
+capture, which stores every record of the stream (whatever its status), or
+only those of channel ``CAPTURE_CTRL.CHANNEL`` when ``CAPTURE_CTRL.FILTER`` is
+set, in arrival order, until 1,024 are stored. The capture then stops and
+holds its records until the next arm. Arming while a capture runs restarts it.
+``CAPTURE_STATUS`` gives the number stored and whether the capture is running.
+Record ``n`` is read at ``CAPTURE[n]`` as four words:
+
+=====  ================================================================================
+word   bits
+=====  ================================================================================
+0      ``[15:0]`` I, ``[31:16]`` Q
+1      ``[7:0]`` channel, ``[23:8]`` round, ``[25:24]`` prepared, ``[28:26]`` status,
+       ``[29]`` hard, ``[30]`` leak, ``[31]`` erasure
+2      ``[7:0]`` LLR, ``[8]`` bank, ``[31:9]`` 0
+3      timestamp ``[31:0]``
+=====  ================================================================================
+
+Reads of the capture buffer are refused (SLVERR, counted in ``CNT_REFUSED``)
+while a capture is running. Records past the number stored read as unknown
+data.
 
 ADC build
 ---------
