@@ -133,6 +133,58 @@ Cases from the second reading
        previous-round value, so the next detectors are erasures.
      - ``restart_prev``; ``tb_zq_detector_assembler``
 
+Review of the ADC build's integration
+-------------------------------------
+
+The plan for the ADC build's integration was read in the same way, with the
+specification of the IQ build beside it, and these cases were worked through
+the ADC build as a whole. The fixes are in the plan and, where built, in the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 34 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A swap is pending for round 7, whose triggers were all tagged, so the
+       round was handed over while its old-bank window runs for another 1,100
+       cycles. ENABLE is cleared, the lanes are empty, so the IQ build's rule
+       says drained. RESTART completes the swap, and firmware rewrites the old
+       bank while the window still reads it.
+     - high
+     - Drained also requires no pending trigger, no open window, empty
+       expander, record, lane and merge FIFOs, and every handed-over round
+       waiting or gone. RESTART advances a generation that records carry, so
+       records from before it never match a slot.
+     - not yet: the ADC top is not built
+   * - Stalled decoder, DEPTH 1. Round r's window records are still inside a
+       1,200-cycle window while rounds r+1 and r+2 complete from OVERRUN
+       erasures, so r+1 is dropped and its gap frame leaves before frame r.
+     - high
+     - Only the head of the round queue is dropped. While the head is handed
+       over but not yet waiting, drops wait until it is.
+     - not yet: the ADC top is not built
+   * - A trigger held high for 1,000 cycles on one feedline makes 8,000
+       OVERRUN entries, which delay the other feedlines' window tags past the
+       feedback bound and overflow a queue.
+     - high
+     - Each trigger port has a ready, low while the feedline's trigger queue
+       is full, so no trigger is lost. OVERRUN entries queue behind window
+       entries.
+     - trigger ready and queue in the feedline front end (``tb_zq_adc_feedline``);
+       the expander is not built
+   * - A far out-of-range trigger, or one whose tones are all unmapped, raises
+       the epoch controller's highest round, so a swap request takes an
+       ``R_swap`` far in the future and stays pending.
+     - medium
+     - The range and map verdict of a trigger is taken at acceptance against
+       that cycle's window base, and only in-range triggers with a mapped tone
+       raise the highest round.
+     - not yet: the ADC top is not built
+
 Changes made during design
 --------------------------
 
