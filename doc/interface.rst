@@ -649,7 +649,10 @@ field  name         type   update
 
 Each field saturates at the end of its range (``2^48 - 1`` unsigned,
 ``-2^47`` and ``2^47 - 1`` signed) instead of wrapping. A record whose update
-saturates at least one field of its entry adds one to ``CNT_STAT_OVERFLOW``.
+saturates at least one field of its entry adds one to ``CNT_STAT_OVERFLOW``:
+the exact sum of that field lies outside its range, also when the field was
+already at its limit. A record that saturates a moment field and a bin counts
+once.
 Records of one channel and state may follow each other on every clock, and
 every one of them is counted.
 
@@ -678,19 +681,21 @@ frozen or being cleared, adds one to ``CNT_STAT_SKIPPED``; the histogram keeps
 no count of its own.
 
 ``STATS_CTRL.CLEAR_MOMENTS`` and ``STATS_CTRL.CLEAR_HIST`` start a clear,
-which writes one entry or bin per cycle and takes as many cycles as the
-moments have entries (3 per channel) or the histogram has bins (4,096).
-``STATS_STATUS`` shows each clear while it runs. A clear request while that
-clear is running is refused with SLVERR and counted in ``CNT_REFUSED``.
-Reset starts both clears, so the moments and the histogram are zero once
-``STATS_STATUS`` shows no clear running.
+which writes one entry or bin per cycle and takes ``E`` cycles, the number of
+moment entries (3 per channel) or of histogram bins (4,096). ``STATS_STATUS``
+shows each clear while it runs. A clear request while that clear is running
+is refused with SLVERR and counted in ``CNT_REFUSED``. A clear runs whether
+or not the statistics are frozen. Reset starts both clears, so the moments
+and the histogram are zero once ``STATS_STATUS`` shows no clear running. The
+clears started by reset end at most ``E + 16`` cycles after reset release, and
+a record that arrives while one runs is skipped as under any clear.
 
 A write to ``STATS_CTRL`` or ``CAPTURE_CTRL`` applies to exactly the records
 whose feedback cycle (the cycle in which ``fb_o.valid`` is high for them) is
-later than the first cycle in which the write's ``b_valid`` is high. A clear
-applies in the same way: records from that cycle on are skipped until the
-clear has finished, and the first cycle after ``STATS_STATUS`` stops showing
-the clear in a read is not earlier than the clear's end.
+later than the first cycle ``B`` in which the write's ``b_valid`` is high. This
+holds for every field of these registers, ``FILTER`` and ``CHANNEL`` of a
+capture included. A clear written in this way skips exactly the records whose
+feedback cycle ``t`` satisfies ``B < t <= B + E``.
 
 Reading
 ~~~~~~~
@@ -704,7 +709,11 @@ snapshot words, ``MOMENT[2f]`` holding bits ``[31:0]`` of field ``f`` and
 zero-extended for the others. The snapshot is valid once the write's response
 has been sent. The histogram bins are read directly at ``HIST[64 * y + x]``.
 ``HIST_SELECT``, ``HIST_OFFSET`` and ``HIST_SHIFT`` may be written only while
-the histogram is frozen, and are otherwise refused (SLVERR, counted).
+the histogram is frozen, and are otherwise refused (SLVERR, counted). The
+snapshot words ``MOMENT[i]`` can always be read. A ``MOMENT_SELECT`` write with
+state 3 is refused with SLVERR before any other check and is not counted.
+Every statistics register resets to 0, so after reset nothing is frozen and
+the histogram takes channel 0, state 0.
 
 Capture buffer
 ~~~~~~~~~~~~~~
@@ -866,10 +875,10 @@ at most 16) after the cycle at which the window's last sample was sampled from
 n-th accepted trigger that was not OVERRUN, so a consumer matches them with
 the ``entry`` stream by order. Every tone is computed, whatever the tone mask.
 
-``busy_o`` is high from a trigger's acceptance until its entry has left the
-queue and, for a window, until its result has left. ``bank_busy_o[b]`` is high
-while a window of bank ``b`` is waiting to start or running, from its
-trigger's acceptance to its result.
+``bank_busy_o[b]`` is high from the cycle after the acceptance of a trigger
+that opens a window of bank ``b`` through the cycle in which that window's
+result leaves. ``busy_o`` is high while any window is in that interval and
+while ``entry_valid_o`` is high.
 
 Kernel firmware port
 ^^^^^^^^^^^^^^^^^^^^
