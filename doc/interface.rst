@@ -802,8 +802,8 @@ Because a window lasts at least 60 cycles and ``ALIGN`` is under 8 cycles, at
 most one window waits to start while another runs.
 
 ``trig_ready_o`` is low in reset and at cycle 0. From cycle 1 on it is high
-unless ``enable_i`` is low or the trigger queue is full, and it does not depend
-on ``trig_valid_i``. A trigger held
+unless ``enable_i`` is low in that cycle or the trigger queue is full, and it
+does not depend on ``trig_valid_i``. A trigger held
 by a low ready names the word of the cycle in which it is finally accepted.
 Every accepted trigger, OVERRUN or not, enters the trigger queue (``ZqTrigQueueDepth``
 entries, first in first out) and leaves it on the ``entry`` stream, valid and
@@ -812,7 +812,7 @@ ready, no earlier than the cycle after its acceptance:
 =================  ========  =====================================================
 field              width     meaning
 =================  ========  =====================================================
-``trig``           32        the trigger as accepted
+``trig``           29        the trigger as accepted (``zq_trigger_t``)
 ``timestamp``      u64       ``S``, also for an OVERRUN trigger
 ``overrun``        1         OVERRUN
 ``bank``           1         ``trig_bank_i`` in the acceptance cycle
@@ -911,7 +911,8 @@ Reset
 ^^^^^
 
 Reset in mid-window discards every pending and running window, the trigger
-queue and any firmware access. After reset the sample count restarts at 0, the
+queue and any firmware access. A firmware access cut by reset gives no
+``fw_done_o``, and the tap it wrote holds its old or its new value. After reset the sample count restarts at 0, the
 previous window end ``E`` is 0, and a trigger offered from the first cycle
 after reset is accepted at cycle 1 when ``enable_i`` is high. The kernel SRAMs keep their
 contents.
