@@ -511,7 +511,7 @@ address     name                     access  fields
 0x0084      ``CNT_STAT_SKIPPED``     RO      labelled records the moments skipped (frozen, clearing)
 0x0100      ``STATS_CTRL``           RW      [0] FREEZE; [1] CLEAR_MOMENTS, [2] CLEAR_HIST (write 1,
                                              read 0)
-0x0104      ``STATS_STATUS``         RO      [0] CLEARING_MOMENTS, [1] CLEARING_HIST, [2] FROZEN
+0x0104      ``STATS_STATUS``         RO      [0] CLEARING_MOMENTS, [1] CLEARING_HIST, [2] FROZEN (FREEZE)
 0x0108      ``HIST_SELECT``          RW      [7:0] CHANNEL, [9:8] STATE (3 any); frozen only
 0x010C      ``HIST_OFFSET``          RW      [15:0] OFFSET_I, [31:16] OFFSET_Q (s16); frozen only
 0x0110      ``HIST_SHIFT``           RW      [3:0] SHIFT_I, [11:8] SHIFT_Q; frozen only
@@ -650,8 +650,9 @@ field  name         type   update
 Each field saturates at the end of its range (``2^48 - 1`` unsigned,
 ``-2^47`` and ``2^47 - 1`` signed) instead of wrapping. A record whose update
 saturates at least one field of its entry adds one to ``CNT_STAT_OVERFLOW``:
-the exact sum of that field lies outside its range, also when the field was
-already at its limit. A record that saturates a moment field and a bin counts
+the exact sum of that field lies outside its range. A record that adds 0 to a
+field at its limit does not count, and one that adds to a field at its limit
+does. A record that saturates a moment field and a bin counts
 once.
 Records of one channel and state may follow each other on every clock, and
 every one of them is counted.
@@ -684,7 +685,8 @@ no count of its own.
 which writes one entry or bin per cycle and takes ``E`` cycles, the number of
 moment entries (3 per channel) or of histogram bins (4,096). ``STATS_STATUS``
 shows each clear while it runs. A clear request while that clear is running
-is refused with SLVERR and counted in ``CNT_REFUSED``. A clear runs whether
+is refused with SLVERR and counted in ``CNT_REFUSED``, and the whole write then
+changes nothing, ``FREEZE`` and the other clear bit included. A clear runs whether
 or not the statistics are frozen. Reset starts both clears, so the moments
 and the histogram are zero once ``STATS_STATUS`` shows no clear running. The
 clears started by reset end at most ``E + 16`` cycles after reset release, and
@@ -709,7 +711,7 @@ snapshot words, ``MOMENT[2f]`` holding bits ``[31:0]`` of field ``f`` and
 zero-extended for the others. The snapshot is valid once the write's response
 has been sent. The histogram bins are read directly at ``HIST[64 * y + x]``.
 ``HIST_SELECT``, ``HIST_OFFSET`` and ``HIST_SHIFT`` may be written only while
-the histogram is frozen, and are otherwise refused (SLVERR, counted). The
+``FREEZE`` is set (a histogram clear may be running), and are otherwise refused (SLVERR, counted). The
 snapshot words ``MOMENT[i]`` can always be read. A ``MOMENT_SELECT`` write with
 state 3 is refused with SLVERR before any other check and is not counted.
 Every statistics register resets to 0, so after reset nothing is frozen and
