@@ -190,6 +190,22 @@ counted in ``CNT_SKIPPED_ROUNDS``; each resynchronisation is counted in
 ``CNT_RESYNC``. This recovers from a link outage of 32 or more rounds, which
 would otherwise leave every later round out of range.
 
+**Handover and waiting.** A round's closing cycle ``c`` is the last
+acceptance cycle in which an entry for the round would still find it open:
+the acceptance cycle of the entry that completes it or force-closes it, and
+for a timeout the cycle before the timer's expiry, the expiry being the first
+acceptance cycle in which an entry for the round finds it closed (inside the
+interval given under Rounds). The round is handed over in cycle
+``max(c + 5, p + 1)``, where ``p`` is the cycle of the previous handover or
+skip report. A resynchronisation whose second OUT_OF_RANGE entry is accepted
+in cycle ``e`` reports its skipped range in cycle ``e + 5`` and abandons every
+held round whose handover by this rule would come after ``e + 4``. The window
+base ``h`` takes its new value in the handover cycle (in cycle ``e + 4`` after
+a resynchronisation), and an entry accepted in cycle ``t`` is measured
+against ``h`` as it is in cycle ``t + 3``. A handed-over round, and a skipped
+range, counts as waiting in the assembler from exactly 21 cycles after its
+handover cycle (the lane latency of 19 cycles plus 2).
+
 Classification
 --------------
 
@@ -527,8 +543,59 @@ address     name                     access  fields
 ==========  =======================  ======  =======================================================
 
 Counters are 32 bits and wrap. ``CTRL.CLEAR_COUNTERS`` clears them all; an
-increment in the same cycle as the clear is lost. A read returns the value
-before any increment of the same cycle.
+increment in the same cycle as the clear is lost.
+
+**Counter clear.** A ``CTRL`` write with ``CLEAR_COUNTERS`` set, whose
+address and data are accepted in cycle ``A`` (the ``aw`` and ``w``
+handshakes share a cycle) and which is not refused, clears every counter in
+cycle ``A + 5``, the cycle before its write response can first be valid
+(``A + 6``). With ``e`` and ``D`` as in the counter timing below, every
+counter then counts exactly the events with ``e + D >= A + 5``: the
+increments of events with ``e + D = A + 4`` fall in the cycle of the clear and
+are lost, and those of earlier events are cleared. A refused ``CTRL`` write
+clears nothing.
+
+**Counter timing.** A read whose address is accepted in cycle ``R`` returns
+the registers and counters as they are in cycle ``R + 2``; a counter read's
+response is valid from ``R + 4``. A counter read counts exactly the events
+with ``A + 5 <= e + D <= R``, where ``e`` is the cycle in which the event is
+seen at a port, ``D`` is the counter's delay below and ``A`` is the
+acceptance cycle of the last clear (no lower limit since reset):
+
+========================  ===========================================================  ===
+counter                   event cycle ``e``                                            D
+========================  ===========================================================  ===
+``CNT_DUPLICATE``         acceptance of the record's point                             4
+``CNT_LATE``              acceptance of the record's point                             4
+``CNT_OUT_OF_RANGE``      acceptance of the record's point                             4
+``CNT_UNMAPPED``          acceptance of the record's point                             4
+``CNT_EXTRA``             acceptance of the record's point                             4
+``CNT_OVERRUN``           none in the IQ build, which never counts it                  \-
+``CNT_TIMEOUT``           the round's handover cycle, for all its timeout erasures     0
+``CNT_LEAK``              acceptance of the record's point (its feedback record        23
+                          follows at ``e + 24``)
+``CNT_RESYNC``            acceptance of the second OUT_OF_RANGE entry                  5
+``CNT_SKIPPED_ROUNDS``    acceptance of the second OUT_OF_RANGE entry                  5
+``CNT_FRAMES``            the cycle in which the frame's last beat enters the          1
+                          128-beat output
+``CNT_GAP_FRAMES``        the cycle in which the gap frame's beat enters the output    1
+``CNT_DROPPED_ROUNDS``    the cycle in which the round is dropped                      1
+``CNT_DISCARDED``         acceptance of the discarded record's point                   25
+``CNT_REFUSED``           acceptance of the refused access's address (``aw`` or        3
+                          ``ar`` handshake), so before its response
+``CNT_SWAPS``             the first cycle in which ``STATUS.ACTIVE_BANK`` holds the    0
+                          new bank; ``A + 6`` for a swap that completes at once on
+                          its ``SWAP`` write, or on a restart, accepted in cycle ``A``
+========================  ===========================================================  ===
+
+A beat that enters the output in cycle ``e`` is transferred on
+``m_axis_det`` in cycle ``e + 2`` or later, in ``e + 2`` when no beat is
+ahead of it and ``tready`` is high. A frame whose last beat is transferred in
+cycle ``L`` is therefore counted by every read accepted from ``L - 1`` on,
+and earlier by as many cycles as that beat waited in the output; the beats of
+counted frames not yet transferred never exceed 128. A dropped round is
+counted by every read accepted from ``L - 10`` on, where ``L`` is the
+transfer cycle of the gap frame that names it.
 
 Channel map
 ~~~~~~~~~~~
