@@ -11,6 +11,10 @@ rtl/zq_channel_map.sv
 rtl/zq_counters.sv
 rtl/zq_iq_ingress.sv
 rtl/zq_time_counter.sv
+rtl/zq_tagger_lookup.sv
+rtl/zq_tagger_window.sv
+rtl/zq_tagger_timer.sv
+rtl/zq_tagger_handover.sv
 rtl/zq_shot_tagger.sv
 rtl/zq_epoch.sv
 rtl/zq_param_bank.sv

@@ -172,6 +172,31 @@ package zq_pkg;
     zq_state_param_t s0;
   } zq_param_set_t;
 
+  // SHOT TAGGER: A POINT WITH ITS CHANNEL MAP ENTRY, AND ITS ROUND'S DISTANCES TO THE WINDOW
+  typedef struct packed {
+    zq_point_t           point;
+    logic                mapped;
+    zq_role_e            role;
+    logic [ZqQubitW-1:0] qubit;
+    logic [ZqPosW-1:0]   position;
+    logic [ZqShotW-1:0]  shot;
+    logic [ZqTimeW-1:0]  timestamp;
+  } zq_tag_entry_t;
+
+  // Taken in the lookup stage, a stage ahead of the read stage that uses them.
+  typedef struct packed {
+    zq_round_t base;          // to the window base
+    zq_round_t base_ahead;    // to the window base + 1
+    zq_round_t base_ahead2;   // to the window base + 2
+    zq_round_t decide;        // to the deciding round + 1
+    zq_round_t decide_ahead;  // to the deciding round + 2
+    zq_round_t next;          // to the next round to open
+    zq_round_t last;          // to the round deciding next cycle, + 1
+    logic      last_same;
+    logic      chain_stored;
+    logic      chain_last;
+  } zq_tag_distance_t;
+
   // TAGGED RECORD, TAGGER TO LANE
   typedef struct packed {
     zq_sample_t            i;

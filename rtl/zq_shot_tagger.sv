@@ -38,11 +38,8 @@ module zq_shot_tagger
   localparam int unsigned CtxW = $clog2(Held);
   localparam int unsigned SpanW = CtxW + 1;
   localparam int unsigned PosIdxW = $clog2(Positions);
-  localparam int unsigned ChanIdxW = $clog2(Cfg.channels);
   localparam int unsigned DeadlineW = ZqTimeoutW + 1;
   localparam int unsigned MaskW = 2 ** ZqPosW;
-  localparam int unsigned DeadlineLowW = DeadlineW / 2;
-  localparam int unsigned DeadlineUpperW = DeadlineW - DeadlineLowW;
 
   if ((Held != (1 << CtxW)) || (Open >= Held) || (Open < 1)) begin : g_bad_rounds
     $error("zq_shot_tagger: held rounds must be a power of two above the open rounds");
@@ -69,16 +66,6 @@ module zq_shot_tagger
   localparam int unsigned NextViews = 2;
 
   typedef struct packed {
-    zq_point_t           point;
-    logic                mapped;
-    zq_role_e            role;
-    logic [ZqQubitW-1:0] qubit;
-    logic [ZqPosW-1:0]   position;
-    logic [ZqShotW-1:0]  shot;
-    logic [ZqTimeW-1:0]  timestamp;
-  } entry_t;
-
-  typedef struct packed {
     logic     late;
     logic     out_of_range;
     ctx_vec_t force_close;
@@ -89,22 +76,8 @@ module zq_shot_tagger
     ctx_vec_t opens;
   } next_view_t;
 
-  // Distances of the incoming round to the window, taken a stage ahead of the read stage.
   typedef struct packed {
-    zq_round_t base;          // to base_q
-    zq_round_t base_ahead;    // to base_q + 1
-    zq_round_t base_ahead2;   // to base_q + 2
-    zq_round_t decide;        // to the deciding round + 1
-    zq_round_t decide_ahead;  // to the deciding round + 2
-    zq_round_t next;          // to next_q
-    zq_round_t last;          // to the round deciding next cycle, + 1
-    logic      last_same;
-    logic      chain_stored;
-    logic      chain_last;
-  } distance_t;
-
-  typedef struct packed {
-    entry_t                     entry;
+    zq_tag_entry_t              entry;
     zq_round_t                  round_next;
     deadline_t                  deadline;
     logic                       arrived;
@@ -122,25 +95,6 @@ module zq_shot_tagger
       rotated[i] = value[ctx_t'(i)-amount];
     end
     return rotated;
-  endfunction
-
-  function automatic ctx_vec_t from_context(ctx_t first);
-    ctx_vec_t above;
-    for (int unsigned i = 0; i < Held; i++) begin
-      above[i] = ctx_t'(i) >= first;
-    end
-    return above;
-  endfunction
-
-  // Lowest set bit. The prefix OR is written out as a tree, as synthesis builds the usual
-  // value & -value as a ripple chain when it sees time to spare.
-  function automatic logic [2*Held-1:0] lowest(logic [2*Held-1:0] value);
-    logic [2*Held-1:0] seen;
-    seen = value;
-    for (int unsigned step = 1; step < 2 * Held; step *= 2) begin
-      seen |= seen << step;
-    end
-    return value & ~(seen << 1);
   endfunction
 
   // Contexts of the count rounds that end with the round held in context last.
@@ -179,11 +133,8 @@ module zq_shot_tagger
     return view;
   endfunction
 
-  function automatic logic one_step(zq_round_t distance);
-    return (distance == '0) || (distance == zq_round_t'(1));
-  endfunction
-
   // WINDOW AND CONTEXT STATE
+  // Kept by the units below, and named here as the registers there.
   zq_round_t base_q;
   zq_round_t next_q;
   zq_round_t newest_q;
@@ -191,163 +142,72 @@ module zq_shot_tagger
   ctx_vec_t closed_q;
   ctx_vec_t kind_known_q;
   ctx_vec_t kind_final_q;
-  count_t count_q[Held];
-  deadline_t deadline_q[Held];
-  row_t mask_q[Held];
-
-  logic init_q;
-  logic resync_q;
+  count_t [Held-1:0] count_q;
   logic oor_valid_q;
   zq_round_t oor_round_q;
+  slot_t slot_offset_q;
+  span_t held_count;
+  span_t timer_base_q;
+  span_t timer_next_q;
+  zq_round_t window_base_q;
+  logic handover;
+  ctx_vec_t free;
+  zq_round_t skip_first;
+  count_t base_count;
+  row_t base_mask;
+  logic base_final;
   logic skip_pending_q;
-  zq_round_t skip_first_q;
-  zq_round_t skip_last_q;
+  ctx_vec_t timeout_close;
   count_t expect_check_q;
   count_t expect_final_q;
   count_t almost_check_q;  // counts one short of the expected ones
   count_t almost_final_q;
   logic [ZqTimeW-1:0] time_q;
   logic [ZqShotW-1:0] shot_q;
-  slot_t slot_offset_q;
-
-  span_t held_count;
-  ctx_t base_ctx;
-  ctx_vec_t held_vec;
-  logic handover;
-  ctx_vec_t free;
-
-  assign held_count = span_t'(next_q - base_q);
-  assign base_ctx   = base_q[CtxW-1:0];
-  assign held_vec   = round_band(ctx_t'(next_q - zq_round_t'(1)), held_count);
-  assign handover   = (held_count != '0) && closed_q[base_ctx] && !skip_pending_q;
-
-  // A resync clears the rows a cycle late, and the read stage masks the stale row meanwhile.
-  always_comb begin
-    free = {Held{init_q || resync_q || restart_i}};
-    if (handover) begin
-      free[base_ctx] = 1'b1;
-    end
-  end
 
   // PIPELINE
   read_t read_q;
   logic read_valid_q;
-  entry_t entry;
+  zq_tag_entry_t entry;
   zq_round_t decide_round;
 
-  // Copies of the rounds in the pipeline and of the window base for the lookup stage's distances,
-  // as the originals also index the context state and carry a heavy load.
-  (* keep *) zq_round_t lookup_round_q;
+  // Copy of the deciding round for the lookup stage's distances, as the original also indexes the
+  // context state and carries a heavy load.
   (* keep *) zq_round_t read_round_q;
-  (* keep *) zq_round_t window_base_q;
-
-  // Context of the lookup round, decoded a stage early for the arrival mask read, so that the
-  // read stage does not decode it behind the heavily loaded round bits of lookup_q.
-  (* keep *) ctx_vec_t lookup_ctx_q;
 
   // LOOKUP STAGE
-  entry_t lookup_d;
-  entry_t lookup_q;
+  zq_tag_entry_t lookup_q;
   logic lookup_valid_q;
-  zq_map_entry_t map_entry;
-  logic channel_ok;
-  logic map_unused;
-  distance_t distance_d;
-  distance_t distance_q;
-  deadline_t lookup_deadline_q;
-  zq_round_t point_round;
-  logic oor_moves;
-
-  if (Cfg.channels == (1 << ZqChannelW)) begin : g_all_channels
-    assign map_entry  = map_i[point_i.channel];
-    assign channel_ok = 1'b1;
-  end else begin : g_some_channels
-    assign map_entry  = map_i[point_i.channel[ChanIdxW-1:0]];
-    assign channel_ok = point_i.channel[ZqChannelW-1:ChanIdxW] == '0;
-  end
-
-  assign map_unused = ^map_entry.reserved;
-
-  always_comb begin
-    lookup_d.point = point_i;
-    lookup_d.mapped = map_entry.enable && channel_ok;
-    lookup_d.role = map_entry.role;
-    lookup_d.qubit = map_entry.qubit;
-    lookup_d.position = map_entry.index;
-    if (map_entry.role == ZqRoleData) begin
-      lookup_d.position = map_entry.index + check_count_i[ZqPosW-1:0];
-    end
-    lookup_d.shot = '0;
-    lookup_d.timestamp = time_q;
-  end
-
-  // Window as the read stage will see it, before the entry now deciding has acted on it. The
-  // read stage picks the distance that matches what that entry did. A restart never meets a
-  // point in flight (a_restart_idle), so it is left out here.
-  assign point_round = point_i.round;
-  assign oor_moves   = read_valid_q && entry.mapped;
-
-  always_comb begin
-    distance_d.base = point_round - window_base_q;
-    distance_d.base_ahead = point_round + ~window_base_q;
-    distance_d.base_ahead2 = point_round - window_base_q - zq_round_t'(2);
-    distance_d.decide = point_round + ~read_round_q;
-    distance_d.decide_ahead = point_round - read_round_q - zq_round_t'(2);
-    distance_d.next = point_round - next_q;
-
-    // the round deciding next cycle
-    if (lookup_valid_q) begin
-      distance_d.last = point_round + ~lookup_round_q;
-      distance_d.last_same = point_round == lookup_round_q;
-      distance_d.chain_last = one_step(point_round - lookup_round_q);
-    end else begin
-      distance_d.last = distance_d.decide;
-      distance_d.last_same = point_round == read_round_q;
-      distance_d.chain_last = one_step(point_round - read_round_q);
-    end
-
-    if (oor_moves) begin
-      distance_d.chain_stored = one_step(point_round - read_round_q);
-    end else begin
-      distance_d.chain_stored = one_step(point_round - oor_round_q);
-    end
-  end
-
-  // Deadline of the point. The add is split in two, with the upper half formed for both carries
-  // out of the lower one, and both are kept, else synthesis joins them into one ripple chain.
-  deadline_t timeout_wide;
+  zq_round_t lookup_round_q;
+  ctx_vec_t lookup_ctx_q;
   deadline_t lookup_deadline_d;
-  logic [DeadlineLowW:0] deadline_low;
-  (* keep *) logic [DeadlineUpperW-1:0] deadline_upper, deadline_upper_carry;
+  deadline_t lookup_deadline_q;
+  zq_tag_distance_t distance_q;
+  logic decide_mapped;
 
-  assign timeout_wide = deadline_t'(timeout_i);
-  assign deadline_low = {1'b0, time_q[DeadlineLowW-1:0]} + {1'b0, timeout_wide[DeadlineLowW-1:0]} +
-      (DeadlineLowW + 1)'(1);
-  assign deadline_upper = time_q[DeadlineW-1:DeadlineLowW] + timeout_wide[DeadlineW-1:DeadlineLowW];
-  assign deadline_upper_carry = time_q[DeadlineW-1:DeadlineLowW] +
-      timeout_wide[DeadlineW-1:DeadlineLowW] + DeadlineUpperW'(1);
-  assign lookup_deadline_d = {
-    deadline_low[DeadlineLowW] ? deadline_upper_carry : deadline_upper,
-    deadline_low[DeadlineLowW-1:0]
-  };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_valid_q <= 1'b0;
-    end else begin
-      lookup_valid_q <= point_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (point_valid_i) begin
-      lookup_q <= lookup_d;
-      lookup_round_q <= point_round;
-      lookup_ctx_q <= ctx_vec_t'(1) << point_round[CtxW-1:0];
-      lookup_deadline_q <= lookup_deadline_d;
-      distance_q <= distance_d;
-    end
-  end
+  zq_tagger_lookup #(
+      .Cfg(Cfg)
+  ) u_lookup (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .point_valid_i    (point_valid_i),
+      .point_i          (point_i),
+      .map_i            (map_i),
+      .check_count_i    (check_count_i[ZqPosW-1:0]),
+      .time_i           (time_q),
+      .point_deadline_i (lookup_deadline_d),
+      .window_base_i    (window_base_q),
+      .next_i           (next_q),
+      .read_round_i     (read_round_q),
+      .decide_mapped_i  (decide_mapped),
+      .oor_round_i      (oor_round_q),
+      .lookup_valid_o   (lookup_valid_q),
+      .lookup_o         (lookup_q),
+      .lookup_round_o   (lookup_round_q),
+      .lookup_ctx_o     (lookup_ctx_q),
+      .lookup_deadline_o(lookup_deadline_q),
+      .distance_o       (distance_q)
+  );
 
   // READ STAGE
   read_t read_d;
@@ -369,13 +229,6 @@ module zq_shot_tagger
   assign read_round = lookup_q.point.round;
   assign read_ctx = read_round[CtxW-1:0];
   assign read_forced_ctx = read_ctx - CtxW'(Open);
-
-  always_comb begin
-    read_arrived = 1'b0;
-    for (int unsigned c = 0; c < Held; c++) begin
-      read_arrived |= lookup_ctx_q[c] && !free[c] && mask_q[c][lookup_q.position[PosIdxW-1:0]];
-    end
-  end
 
   always_comb begin
     read_d.entry = lookup_q;
@@ -541,253 +394,112 @@ module zq_shot_tagger
     end
   end
 
-  // TIMER
-  // Only the oldest open round is checked, skipping the one already in the compare stage.
-  ctx_vec_t timer_held;
-  ctx_vec_t timer_candidates;
-  ctx_vec_t timer_oldest;
-  logic timer_valid_q;
-  ctx_vec_t timer_onehot_q;
-  deadline_t timer_deadline;
-  deadline_t timer_slack;
-  logic timer_due;
-  ctx_vec_t timeout_close;
-  span_t timer_held_count;
-  ctx_t timer_base_ctx;
-  ctx_vec_t timer_from_base;
-  ctx_vec_t timer_from_next;
-  ctx_vec_t timer_upper;
-  logic [2*Held-1:0] timer_first;
+  // ROUND TIMERS
+  zq_tagger_timer #(
+      .Cfg(Cfg)
+  ) u_timer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .restart_i       (restart_i),
+      .time_i          (time_q[DeadlineW-1:0]),
+      .timeout_i       (timeout_i),
+      .point_deadline_o(lookup_deadline_d),
+      .opens_i         (opens),
+      .open_deadline_i (read_q.deadline),
+      .closed_i        (closed_q),
+      .timer_base_i    (timer_base_q),
+      .timer_next_i    (timer_next_q),
+      .timeout_close_o (timeout_close)
+  );
 
-  // Copies of the window ends, apart from the heavy load of the round state.
-  (* keep *) span_t timer_base_q;
-  (* keep *) span_t timer_next_q;
+  // WINDOW AND CONTEXT UPDATE
+  logic decide_oor;
 
-  assign timer_held_count = timer_next_q - timer_base_q;
-  assign timer_base_ctx   = timer_base_q[CtxW-1:0];
-  assign timer_from_base  = from_context(timer_base_ctx);
-  assign timer_from_next  = from_context(timer_next_q[CtxW-1:0]);
+  assign decide_mapped = read_valid_q && entry.mapped;
+  assign decide_oor = status == ZqStOutOfRange;
 
-  // Held rounds run from the base up to the next round to open and can wrap past the last
-  // context. The oldest candidate is the first at or above the base, else the first below it.
-  // Both are searched as one vector of twice the width, so that no select over every context
-  // waits on whether a candidate lies above the base.
-  always_comb begin
-    if (timer_held_count == '0) begin
-      timer_held = '0;
-    end else if (timer_held_count[CtxW]) begin
-      timer_held = '1;
-    end else if (timer_base_ctx < timer_next_q[CtxW-1:0]) begin
-      timer_held = timer_from_base & ~timer_from_next;
-    end else begin
-      timer_held = timer_from_base | ~timer_from_next;
-    end
-
-    timer_candidates = ~closed_q;
-    if (timer_valid_q) begin
-      timer_candidates &= ~timer_onehot_q;
-    end
-    timer_candidates &= timer_held;
-    timer_upper  = timer_candidates & timer_from_base;
-    timer_first  = lowest({timer_candidates, timer_upper});
-    timer_oldest = timer_first[Held-1:0] | timer_first[2*Held-1:Held];
-  end
-
-  always_comb begin
-    timer_deadline = '0;
-    for (int unsigned c = 0; c < Held; c++) begin
-      timer_deadline |= deadline_q[c] & {DeadlineW{timer_onehot_q[c]}};
-    end
-  end
-
-  assign timer_slack = time_q[DeadlineW-1:0] - timer_deadline;
-  assign timer_due = timer_valid_q && !timer_slack[DeadlineW-1];
-  assign timeout_close = timer_due ? timer_onehot_q : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      timer_valid_q  <= 1'b0;
-      timer_onehot_q <= '0;
-    end else begin
-      timer_valid_q  <= (timer_candidates != '0) && !restart_i;
-      timer_onehot_q <= timer_oldest;
-    end
-  end
-
-  // WINDOW UPDATE
-  zq_round_t base_d;
-  zq_round_t skip_first;
-  slot_t slot_offset_d;
-
-  assign skip_first = handover ? base_q + zq_round_t'(1) : base_q;
-
-  // Rounds abandoned by a resync leave their slots to the new rounds: their records are
-  // tagged before the resync, so they reach the round buffer ahead of every record of the
-  // new rounds, and the new rounds' masks hide what they wrote.
-  always_comb begin
-    if (restart_i) begin
-      slot_offset_d = round_start_i[ZqSlotW-1:0];
-    end else if (resync) begin
-      slot_offset_d = slot_offset_q + read_q.round_next[ZqSlotW-1:0] - skip_first[ZqSlotW-1:0];
-    end else begin
-      slot_offset_d = slot_offset_q;
-    end
-  end
-
-  always_comb begin
-    if (restart_i) begin
-      base_d = round_start_i;
-    end else if (resync) begin
-      base_d = read_q.round_next;
-    end else if (handover) begin
-      base_d = base_q + zq_round_t'(1);
-    end else begin
-      base_d = base_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      base_q <= '0;
-      window_base_q <= '0;
-      timer_base_q <= '0;
-      next_q <= '0;
-      timer_next_q <= '0;
-      newest_q <= '0;
-      newest_valid_q <= 1'b0;
-      init_q <= 1'b1;
-      resync_q <= 1'b0;
-      oor_valid_q <= 1'b0;
-      oor_round_q <= '0;
-      slot_offset_q <= '0;
-    end else begin
-      init_q <= 1'b0;
-      resync_q <= resync;
-      base_q <= base_d;
-      window_base_q <= base_d;
-      timer_base_q <= base_d[SpanW-1:0];
-      slot_offset_q <= slot_offset_d;
-      if (restart_i) begin
-        next_q <= round_start_i;
-        timer_next_q <= round_start_i[SpanW-1:0];
-        newest_valid_q <= 1'b0;
-        oor_valid_q <= 1'b0;
-      end else begin
-        if (resync || opening) begin
-          next_q <= read_q.round_next;
-          timer_next_q <= read_q.round_next[SpanW-1:0];
-          newest_q <= decide_round;
-          newest_valid_q <= 1'b1;
-        end
-        if (read_valid_q && entry.mapped) begin
-          oor_valid_q <= (status == ZqStOutOfRange) && !resync;
-          oor_round_q <= decide_round;
-        end
-      end
-    end
-  end
-
-  // CONTEXT UPDATE
-  for (genvar c = 0; c < Held; c++) begin : g_ctx
-    logic mark;
-
-    assign mark = decide_normal && read_q.ctx_select[c];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        closed_q[c] <= 1'b0;
-        kind_known_q[c] <= 1'b0;
-        kind_final_q[c] <= 1'b0;
-        count_q[c] <= '0;
-      end else begin
-        if (opens[c]) begin
-          closed_q[c] <= force_close[c] || (mark && complete);
-        end else if (free[c]) begin
-          closed_q[c] <= 1'b0;
-        end else if (force_close[c] || timeout_close[c] || (mark && complete)) begin
-          closed_q[c] <= 1'b1;
-        end
-
-        if (set_kind && read_q.ctx_select[c]) begin
-          kind_known_q[c] <= 1'b1;
-          kind_final_q[c] <= entry.point.final_round;
-        end else if (opens[c] || free[c]) begin
-          kind_known_q[c] <= 1'b0;
-          kind_final_q[c] <= 1'b0;
-        end
-
-        if (mark) begin
-          count_q[c] <= count_next;
-        end else if (opens[c] || free[c]) begin
-          count_q[c] <= '0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (opens[c]) begin
-        deadline_q[c] <= read_q.deadline;
-      end
-    end
-
-    // Arrival masks are not reset. The first cycle after reset clears them through init_q.
-    always_ff @(posedge clk_i) begin
-      for (int unsigned p = 0; p < Positions; p++) begin
-        if (mark && (entry.position[PosIdxW-1:0] == PosIdxW'(p))) begin
-          mask_q[c][p] <= 1'b1;
-        end else if (free[c]) begin
-          mask_q[c][p] <= 1'b0;
-        end
-      end
-    end
-  end
+  zq_tagger_window #(
+      .Cfg(Cfg)
+  ) u_window (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .restart_i        (restart_i),
+      .round_start_i    (round_start_i),
+      .decide_mapped_i  (decide_mapped),
+      .decide_oor_i     (decide_oor),
+      .decide_round_i   (decide_round),
+      .round_next_i     (read_q.round_next),
+      .ctx_select_i     (read_q.ctx_select),
+      .position_i       (entry.position),
+      .final_round_i    (entry.point.final_round),
+      .decide_normal_i  (decide_normal),
+      .complete_i       (complete),
+      .set_kind_i       (set_kind),
+      .count_next_i     (count_next),
+      .opening_i        (opening),
+      .resync_i         (resync),
+      .opens_i          (opens),
+      .force_close_i    (force_close),
+      .timeout_close_i  (timeout_close),
+      .skip_pending_i   (skip_pending_q),
+      .lookup_ctx_i     (lookup_ctx_q),
+      .lookup_position_i(lookup_q.position),
+      .read_arrived_o   (read_arrived),
+      .expect_check_i   (expect_check_q),
+      .expect_final_i   (expect_final_q),
+      .base_o           (base_q),
+      .window_base_o    (window_base_q),
+      .next_o           (next_q),
+      .timer_base_o     (timer_base_q),
+      .timer_next_o     (timer_next_q),
+      .held_count_o     (held_count),
+      .newest_valid_o   (newest_valid_q),
+      .newest_round_o   (newest_q),
+      .oor_valid_o      (oor_valid_q),
+      .oor_round_o      (oor_round_q),
+      .slot_offset_o    (slot_offset_q),
+      .handover_o       (handover),
+      .free_o           (free),
+      .skip_first_o     (skip_first),
+      .closed_o         (closed_q),
+      .kind_known_o     (kind_known_q),
+      .kind_final_o     (kind_final_q),
+      .count_o          (count_q),
+      .base_count_o     (base_count),
+      .base_mask_o      (base_mask),
+      .base_final_o     (base_final)
+  );
 
   // HANDOVER
   logic close_valid_q;
   zq_close_t close_q;
   row_t close_mask_q;
-  count_t handover_expected;
-  logic base_final;
-  slot_t base_slot;
+  zq_counter_inc_t handover_inc;
 
-  // A skip token carries the slot of the first round after its range.
-  assign base_slot = base_q[ZqSlotW-1:0] - slot_offset_q;
-
-  assign base_final = kind_known_q[base_ctx] && kind_final_q[base_ctx];
-  assign handover_expected = base_final ? expect_final_q : expect_check_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      close_valid_q  <= 1'b0;
-      skip_pending_q <= 1'b0;
-    end else begin
-      close_valid_q  <= (handover || skip_pending_q) && !restart_i;
-      skip_pending_q <= resync && !restart_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (resync) begin
-      skip_first_q <= skip_first;
-      skip_last_q  <= decide_round;
-    end
-    close_q.slot <= base_slot;
-    if (handover) begin
-      close_q.kind <= ZqCloseRound;
-      close_q.round <= base_q;
-      close_q.last <= base_q;
-      close_q.final_round <= base_final;
-      close_q.arrived <= count_q[base_ctx];
-      close_mask_q <= mask_q[base_ctx];
-    end else begin
-      close_q.kind <= ZqCloseSkip;
-      close_q.round <= skip_first_q;
-      close_q.last <= skip_last_q;
-      close_q.final_round <= 1'b0;
-      close_q.arrived <= '0;
-      close_mask_q <= '0;
-    end
-  end
+  zq_tagger_handover #(
+      .Cfg(Cfg)
+  ) u_handover (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .restart_i     (restart_i),
+      .round_start_i (round_start_i),
+      .handover_i    (handover),
+      .resync_i      (resync),
+      .base_i        (base_q),
+      .slot_offset_i (slot_offset_q),
+      .skip_first_i  (skip_first),
+      .decide_round_i(decide_round),
+      .base_count_i  (base_count),
+      .base_mask_i   (base_mask),
+      .base_final_i  (base_final),
+      .expect_check_i(expect_check_q),
+      .expect_final_i(expect_final_q),
+      .skip_pending_o(skip_pending_q),
+      .close_valid_o (close_valid_q),
+      .close_o       (close_q),
+      .close_mask_o  (close_mask_q),
+      .counter_inc_o (handover_inc)
+  );
 
   // RECORD OUTPUT
   logic rec_valid_q;
@@ -841,20 +553,13 @@ module zq_shot_tagger
   zq_counter_inc_t counter_inc_q;
 
   always_comb begin
-    counter_inc_d = '0;
+    counter_inc_d = handover_inc;
     if (read_valid_q) begin
       counter_inc_d[ZqCntDuplicate] = zq_inc_t'(status == ZqStDuplicate);
       counter_inc_d[ZqCntLate] = zq_inc_t'(status == ZqStLate);
       counter_inc_d[ZqCntOutOfRange] = zq_inc_t'(status == ZqStOutOfRange);
       counter_inc_d[ZqCntUnmapped] = zq_inc_t'(status == ZqStUnmapped);
       counter_inc_d[ZqCntExtra] = zq_inc_t'(status == ZqStExtra);
-    end
-    if (handover) begin
-      counter_inc_d[ZqCntTimeout] = zq_inc_t'(count_t'(handover_expected - count_q[base_ctx]));
-    end
-    if (skip_pending_q) begin
-      counter_inc_d[ZqCntResync] = zq_inc_t'(1);
-      counter_inc_d[ZqCntSkippedRounds] = zq_inc_t'(skip_last_q - skip_first_q + zq_round_t'(1));
     end
   end
 
@@ -899,26 +604,9 @@ module zq_shot_tagger
 `ifndef SYNTHESIS
   // The reset only disables the checks here.
   /* verilator lint_off SYNCASYNCNET */
-  logic close_round;
-  logic handover_plain;
   logic rec_overrun;
 
-  assign close_round = close_valid_q && (close_q.kind == ZqCloseRound);
-  assign handover_plain = handover && !restart_i && !resync;
   assign rec_overrun = rec_o.status == ZqStOverrun;
-
-  // Slot expected for the next token: one past a round, or the slot a skip names.
-  slot_t slot_expected_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_expected_q <= '0;
-    end else if (restart_i) begin
-      slot_expected_q <= '0;
-    end else if (close_valid_q) begin
-      slot_expected_q <= close_q.slot + slot_t'(close_round);
-    end
-  end
 
   a_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -948,113 +636,15 @@ module zq_shot_tagger
       read_valid_q |-> read_q.ctx_select == ctx_vec_t'(1) << ctx)
   else $error("zq_shot_tagger: context select and round disagree");
 
-  a_timer_base :
+  a_read_round :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      timer_base_q == base_q[SpanW-1:0] && timer_next_q == next_q[SpanW-1:0])
-  else $error("zq_shot_tagger: timer copies of the window ends disagree");
-
-  a_round_copies :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      window_base_q == base_q && (!lookup_valid_q || lookup_round_q == lookup_q.point.round) &&
-      (!read_valid_q || read_round_q == decide_round))
-  else $error("zq_shot_tagger: copies of the pipeline rounds or window base disagree");
-
-  a_lookup_ctx :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lookup_valid_q |-> lookup_ctx_q == ctx_vec_t'(1) << lookup_q.point.round[CtxW-1:0])
-  else $error("zq_shot_tagger: decoded lookup context and round disagree");
-
-  a_split_deadline :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lookup_deadline_d == time_q[DeadlineW-1:0] + deadline_t'(timeout_i) + deadline_t'(1))
-  else $error("zq_shot_tagger: split deadline disagrees with the whole sum");
-
-  a_timer_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) timer_held == held_vec)
-  else $error("zq_shot_tagger: timer and window disagree on the held rounds");
-
-  a_held_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held_count <= span_t'(Held))
-  else $error("zq_shot_tagger: more than %0d rounds held", Held);
-
-  a_open_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(held_vec & ~closed_q) <= Open)
-  else $error("zq_shot_tagger: more than %0d rounds open", Open);
-
-  a_no_collision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (opens & held_vec) == '0)
-  else $error("zq_shot_tagger: a round opened on a held context");
-
-  a_timeout_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (timeout_close & ~held_vec & ~free) == '0)
-  else $error("zq_shot_tagger: timeout of a round not held");
-
-  a_force_close_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (force_close & ~(held_vec | opens)) == '0)
-  else $error("zq_shot_tagger: force-close outside the held rounds");
-
-  a_newest_next :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      newest_valid_q |-> next_q == newest_q + zq_round_t'(1))
-  else $error("zq_shot_tagger: newest round and next round disagree");
-
-  a_base_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !restart_i && !resync |-> base_d - base_q <= zq_round_t'(1))
-  else $error("zq_shot_tagger: window base moved backwards or jumped");
-
-  a_handover_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      handover_plain |=> close_round && (close_o.round + zq_round_t'(1) == base_q))
-  else $error("zq_shot_tagger: handover out of round order");
-
-  a_skip_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(handover && skip_pending_q))
-  else $error("zq_shot_tagger: handover and skip in one cycle");
-
-  a_mask_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) close_round |-> $countones(
-      close_mask_o
-  ) == int'(close_o.arrived))
-  else $error("zq_shot_tagger: arrival mask and count disagree");
-
-  a_slot_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      close_valid_q |-> close_q.slot == slot_expected_q)
-  else
-    $error(
-        "zq_shot_tagger: slot %0d, expected %0d", $sampled(close_q.slot), $sampled(slot_expected_q)
-    );
+      read_valid_q |-> read_round_q == decide_round)
+  else $error("zq_shot_tagger: copy of the read round disagrees");
 
   a_restart_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       restart_i |-> !point_valid_i && !lookup_valid_q && !read_valid_q && !held_o)
   else $error("zq_shot_tagger: restart while points or rounds are in flight");
-
-  // Next round a token must start at: handovers and skips cover the rounds without a gap, and the
-  // window base sits there whenever no token is on its way.
-  zq_round_t token_next_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      token_next_q <= '0;
-    end else if (restart_i) begin
-      token_next_q <= round_start_i;
-    end else if (close_valid_q) begin
-      token_next_q <= close_q.last + zq_round_t'(1);
-    end
-  end
-
-  a_token_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      close_valid_q |-> close_q.round == token_next_q && (close_q.kind == ZqCloseSkip ||
-      close_q.last == close_q.round))
-  else $error("zq_shot_tagger: handover or skip leaves a gap in the rounds");
-
-  a_base_tokens :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !close_valid_q && !skip_pending_q |-> base_q == token_next_q)
-  else $error("zq_shot_tagger: window base moved without a handover or skip");
 
   // Bank of each held round, taken from its first record.
   ctx_vec_t round_bank_known_q;
@@ -1112,50 +702,6 @@ module zq_shot_tagger
   a_force_close :
   assert property (@(posedge clk_i) disable iff (!rst_ni) forced_valid_q |-> !force_missed)
   else $error("zq_shot_tagger: round %0d or more behind an in-range entry left open", Open);
-
-  // Timer: an entry accepted TIMEOUT + 24 cycles after the opening one decides TimerLate cycles
-  // past the deadline, so no round may still be open then.
-  localparam int unsigned TimerLate = 25;
-
-  logic timer_overdue;
-  deadline_t overdue_slack;
-
-  always_comb begin
-    timer_overdue = 1'b0;
-    for (int unsigned c = 0; c < Held; c++) begin
-      overdue_slack = time_q[DeadlineW-1:0] - deadline_q[c];
-      if (held_vec[c] && !closed_q[c] && !overdue_slack[DeadlineW-1] &&
-          (overdue_slack > deadline_t'(TimerLate))) begin
-        timer_overdue = 1'b1;
-      end
-    end
-  end
-
-  a_timer_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !timer_overdue)
-  else $error("zq_shot_tagger: a round stayed open more than TIMEOUT + 24 cycles");
-
-  // Arrivals: an open round has fewer than its expected set, a closed one no more.
-  count_t expected;
-  logic   count_over;
-
-  always_comb begin
-    count_over = 1'b0;
-    for (int unsigned c = 0; c < Held; c++) begin
-      expected = kind_final_q[c] ? expect_final_q : expect_check_q;
-      if (held_vec[c] && !kind_known_q[c] && (count_q[c] != '0)) begin
-        count_over = 1'b1;
-      end
-      if (held_vec[c] && kind_known_q[c] &&
-          ((count_q[c] > expected) || (!closed_q[c] && (count_q[c] == expected)))) begin
-        count_over = 1'b1;
-      end
-    end
-  end
-
-  a_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !count_over)
-  else $error("zq_shot_tagger: arrival count outside the expected set of its round");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

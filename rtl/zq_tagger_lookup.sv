@@ -1,0 +1,162 @@
+// Lookup stage of the shot tagger: the channel map entry of each point, and its round's distances
+// to the window as the read stage will need them.
+module zq_tagger_lookup
+  import zq_pkg::*;
+#(
+    parameter zq_cfg_t Cfg = ZqCfgIq,
+    localparam int unsigned Held = Cfg.held_rounds,
+    localparam int unsigned CtxW = $clog2(Held),
+    localparam int unsigned DeadlineW = ZqTimeoutW + 1
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                point_valid_i,
+    input  zq_point_t                           point_i,
+    input  zq_map_entry_t    [Cfg.channels-1:0] map_i,
+    input  logic             [      ZqPosW-1:0] check_count_i,
+    input  logic             [     ZqTimeW-1:0] time_i,
+    input  logic             [   DeadlineW-1:0] point_deadline_i,
+    // window, and the entries in the read and decide stages
+    input  zq_round_t                           window_base_i,
+    input  zq_round_t                           next_i,
+    input  zq_round_t                           read_round_i,
+    input  logic                                decide_mapped_i,
+    input  zq_round_t                           oor_round_i,
+    output logic                                lookup_valid_o,
+    output zq_tag_entry_t                       lookup_o,
+    output zq_round_t                           lookup_round_o,
+    output logic             [        Held-1:0] lookup_ctx_o,
+    output logic             [   DeadlineW-1:0] lookup_deadline_o,
+    output zq_tag_distance_t                    distance_o
+);
+
+  localparam int unsigned ChanIdxW = $clog2(Cfg.channels);
+
+  typedef logic [Held-1:0] ctx_vec_t;
+  typedef logic [DeadlineW-1:0] deadline_t;
+
+  function automatic logic one_step(zq_round_t distance);
+    return (distance == '0) || (distance == zq_round_t'(1));
+  endfunction
+
+  zq_tag_entry_t lookup_d;
+  zq_tag_entry_t lookup_q;
+  logic lookup_valid_q;
+  zq_map_entry_t map_entry;
+  logic channel_ok;
+  logic map_unused;
+  zq_tag_distance_t distance_d;
+  zq_tag_distance_t distance_q;
+  deadline_t lookup_deadline_q;
+  zq_round_t point_round;
+  logic oor_moves;
+
+  // Copy of the round for the next point's distances, as the original also indexes the context
+  // state and carries a heavy load.
+  (* keep *) zq_round_t lookup_round_q;
+
+  // Context of the lookup round, decoded a stage early for the arrival mask read, so that the
+  // read stage does not decode it behind the heavily loaded round bits of lookup_q.
+  (* keep *) ctx_vec_t lookup_ctx_q;
+
+  // CHANNEL MAP
+  if (Cfg.channels == (1 << ZqChannelW)) begin : g_all_channels
+    assign map_entry  = map_i[point_i.channel];
+    assign channel_ok = 1'b1;
+  end else begin : g_some_channels
+    assign map_entry  = map_i[point_i.channel[ChanIdxW-1:0]];
+    assign channel_ok = point_i.channel[ZqChannelW-1:ChanIdxW] == '0;
+  end
+
+  assign map_unused = ^map_entry.reserved;
+
+  always_comb begin
+    lookup_d.point = point_i;
+    lookup_d.mapped = map_entry.enable && channel_ok;
+    lookup_d.role = map_entry.role;
+    lookup_d.qubit = map_entry.qubit;
+    lookup_d.position = map_entry.index;
+    if (map_entry.role == ZqRoleData) begin
+      lookup_d.position = map_entry.index + check_count_i[ZqPosW-1:0];
+    end
+    lookup_d.shot = '0;
+    lookup_d.timestamp = time_i;
+  end
+
+  // DISTANCES
+  // Window as the read stage will see it, before the entry now deciding has acted on it. The
+  // read stage picks the distance that matches what that entry did. A restart never meets a
+  // point in flight (a_restart_idle), so it is left out here.
+  assign point_round = point_i.round;
+  assign oor_moves   = decide_mapped_i;
+
+  always_comb begin
+    distance_d.base = point_round - window_base_i;
+    distance_d.base_ahead = point_round + ~window_base_i;
+    distance_d.base_ahead2 = point_round - window_base_i - zq_round_t'(2);
+    distance_d.decide = point_round + ~read_round_i;
+    distance_d.decide_ahead = point_round - read_round_i - zq_round_t'(2);
+    distance_d.next = point_round - next_i;
+
+    // the round deciding next cycle
+    if (lookup_valid_q) begin
+      distance_d.last = point_round + ~lookup_round_q;
+      distance_d.last_same = point_round == lookup_round_q;
+      distance_d.chain_last = one_step(point_round - lookup_round_q);
+    end else begin
+      distance_d.last = distance_d.decide;
+      distance_d.last_same = point_round == read_round_i;
+      distance_d.chain_last = one_step(point_round - read_round_i);
+    end
+
+    if (oor_moves) begin
+      distance_d.chain_stored = one_step(point_round - read_round_i);
+    end else begin
+      distance_d.chain_stored = one_step(point_round - oor_round_i);
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q <= 1'b0;
+    end else begin
+      lookup_valid_q <= point_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (point_valid_i) begin
+      lookup_q <= lookup_d;
+      lookup_round_q <= point_round;
+      lookup_ctx_q <= ctx_vec_t'(1) << point_round[CtxW-1:0];
+      lookup_deadline_q <= point_deadline_i;
+      distance_q <= distance_d;
+    end
+  end
+
+  // OUTPUTS
+  assign lookup_valid_o = lookup_valid_q;
+  assign lookup_o = lookup_q;
+  assign lookup_round_o = lookup_round_q;
+  assign lookup_ctx_o = lookup_ctx_q;
+  assign lookup_deadline_o = lookup_deadline_q;
+  assign distance_o = distance_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The reset only disables the checks here.
+  /* verilator lint_off SYNCASYNCNET */
+  a_lookup_round :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_valid_q |-> lookup_round_q == lookup_q.point.round)
+  else $error("zq_tagger_lookup: copy of the lookup round disagrees");
+
+  a_lookup_ctx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_valid_q |-> lookup_ctx_q == ctx_vec_t'(1) << lookup_q.point.round[CtxW-1:0])
+  else $error("zq_tagger_lookup: decoded lookup context and round disagree");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
