@@ -315,4 +315,120 @@ module zq_likelihood
 
   assign l_o = l_q;
 
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The pipeline has no reset and no valid, so unknown operands are passed over. Each check
+  // starts from registers and compares a later register with the whole sum, so that a random
+  // start state meets it consistently.
+  localparam int unsigned Stages = 9;
+
+  // y_raw from the column sums against the whole products of stage 1
+  logic signed [RawW-1:0] y1_whole, y2_whole;
+
+  assign y1_whole = RawW'(m11_q) * RawW'(d1_q) + RawW'(m21_q) * RawW'(d2_q) + rnd1_q;
+  assign y2_whole = RawW'(m22_q) * RawW'(d2_q) + rnd1_q;
+
+  logic copied_known;
+  logic copies_equal;
+
+  assign copied_known = !$isunknown({param_i.m11, param_i.m21, param_i.m22, q_i, param_i.mu_q});
+  assign copies_equal = (m11_copy_q == m11_q) && (m21_copy_q == m21_q) && (m22_copy_q == m22_q) &&
+      (d2_copy_q == d2_q);
+
+  a_copies :
+  assert property (@(posedge clk_i) copied_known |=> copies_equal)
+  else $error("zq_likelihood: copies of m or d2 disagree with the originals");
+
+  a_y1_columns :
+  assert property (@(posedge clk_i) !$isunknown(y1_whole) |-> ##3 y1_raw_q == $past(y1_whole, 3))
+  else $error("zq_likelihood: y1_raw from the column sums disagrees with the whole products");
+
+  a_y2_columns :
+  assert property (@(posedge clk_i) !$isunknown(y2_whole) |-> ##3 y2_raw_q == $past(y2_whole, 3))
+  else $error("zq_likelihood: y2_raw from the column sums disagrees with the whole product");
+
+  // y saturates only when the shifted value is out of range, and then to the near end.
+  logic signed [RawW-1:0] y1_shifted, y2_shifted;
+  logic y1_right, y2_right;
+
+  assign y1_shifted = y1_raw_q >>> shift4_q;
+  assign y2_shifted = y2_raw_q >>> shift4_q;
+  assign y1_right = (RawW'(y1) == y1_shifted) || ((y1_shifted > YMax) && (RawW'(y1) == YMax)) ||
+      ((y1_shifted < YMin) && (RawW'(y1) == YMin));
+  assign y2_right = (RawW'(y2) == y2_shifted) || ((y2_shifted > YMax) && (RawW'(y2) == YMax)) ||
+      ((y2_shifted < YMin) && (RawW'(y2) == YMin));
+
+  a_y_saturation :
+  assert property (@(posedge clk_i) !$isunknown({y1_shifted, y2_shifted}) |-> y1_right && y2_right)
+  else $error("zq_likelihood: y saturated inside its range, or not to the near end");
+
+  // y1^2 + y2^2 from the square parts against the whole squares of stage 5
+  logic [SquareW-1:0] square_whole;
+  logic [SquareW-1:0] square_sum;
+
+  assign square_whole = SquareW'(y1_q) * SquareW'(y1_q) + SquareW'(y2_q) * SquareW'(y2_q);
+
+  always_comb begin
+    square_sum = '0;
+    for (int n = 0; n < SquareTerms; n++) begin
+      square_sum += square_terms[n];
+    end
+  end
+
+  a_square_parts :
+  assert property (@(posedge clk_i) !$isunknown(square_whole) |=> square_sum == $past(square_whole))
+  else $error("zq_likelihood: square parts disagree with the whole squares");
+
+  // q_half from its columns against the whole rounded sum of stage 7
+  logic [WideW-1:0] q_half_whole;
+  logic [WideW-1:0] q_half_columns;
+  logic q_half_known;
+
+  assign q_half_whole   = WideW'((square_sum + (SquareW'(1) << (QHalfDrop - 1))) >> QHalfDrop);
+  assign q_half_columns = (WideW'(q_high_q) << WideCut) + WideW'(q_low_q) + WideW'(q_carry_q);
+  assign q_half_known   = !$isunknown(q_half_whole);
+
+  a_q_half_columns :
+  assert property (@(posedge clk_i) q_half_known |=> q_half_columns == $past(q_half_whole))
+  else $error("zq_likelihood: q_half from its columns disagrees with the whole sum");
+
+  // l = k - q_half from the two columns of stage 8
+  logic signed [WideW-1:0] l_whole;
+
+  assign l_whole = WideW'(k7_q) - $signed(q_half_columns);
+
+  a_l_columns :
+  assert property (@(posedge clk_i) !$isunknown(l_whole) |=> l_wide == $past(l_whole))
+  else $error("zq_likelihood: k - q_half from its columns disagrees with the whole difference");
+
+  // l saturates only below -2^31. The checker's copy of l_wide loads with l_q.
+  logic signed [WideW-1:0] l_wide_q;
+  logic l_wide_known;
+  logic l_right;
+
+  always_ff @(posedge clk_i) begin
+    l_wide_q <= l_wide;
+  end
+
+  assign l_wide_known = !$isunknown(l_wide);
+  assign l_right = (WideW'(l_q) == l_wide_q) || ((l_wide_q < LlMin) && (WideW'(l_q) == LlMin));
+
+  a_l_saturation :
+  assert property (@(posedge clk_i) l_wide_known |=> l_right)
+  else $error("zq_likelihood: l saturated inside its range, or not to -2^31");
+
+  // The output is known when the operands were known.
+  logic distance_known;
+  logic factor_known;
+  logic operands_known;
+
+  assign distance_known = !$isunknown({i_i, q_i, param_i.mu_i, param_i.mu_q});
+  assign factor_known = !$isunknown({param_i.m11, param_i.m21, param_i.m22});
+  assign operands_known = distance_known && factor_known && !$isunknown({param_i.shift, param_i.k});
+
+  a_l_known :
+  assert property (@(posedge clk_i) operands_known |-> ##Stages !$isunknown(l_o))
+  else $error("zq_likelihood: l unknown from known operands");
+`endif
+
 endmodule
