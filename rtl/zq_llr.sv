@@ -34,7 +34,6 @@ module zq_llr
   localparam int unsigned Digits = ScaleW / 2 + 1;  // radix-4 digits of the unsigned scale
   localparam int unsigned Products = 2;  // low, high
   localparam int unsigned SumLowW = ProductW / 2;
-  localparam int unsigned SumUpperW = ProductW - SumLowW;
   localparam int unsigned LlrDrop = 14;  // the last bit of the rounding shift goes after the add
   localparam int unsigned RoundW = VW - LlrDrop + 1;
 
@@ -265,17 +264,20 @@ module zq_llr
   (* keep *) logic [Sources-1:0] select0_q[1:SelectCopies-1];
   (* keep *) logic [Sources-1:0] select1_q[1:SelectCopies-1];
 
-  // The correction reaches the upper half only as a carry, so that half is formed both plain and
-  // incremented, and kept apart so that synthesis does not ripple through all LlW bits.
+  // The correction reaches the upper half only as a carry, so the add is split at HalfW and
+  // synthesis does not ripple through all LlW bits.
   logic signed [LlW-1:0] star[Pairs];
 
   for (genvar p = 0; p < Pairs; p++) begin : g_star
-    logic [HalfW:0] star_low;
-    (* keep *) logic [LlW-HalfW-1:0] star_upper;
-
-    assign star_low = {1'b0, max_q[p][HalfW-1:0]} + (HalfW + 1)'(corr_q[p]);
-    assign star_upper = max_q[p][LlW-1:HalfW] + (LlW - HalfW)'(1);
-    assign star[p] = {star_low[HalfW] ? star_upper : max_q[p][LlW-1:HalfW], star_low[HalfW-1:0]};
+    zq_split_add #(
+        .Width(LlW),
+        .LowW (HalfW)
+    ) u_add (
+        .a_i    (max_q[p]),
+        .b_i    (LlW'(corr_q[p])),
+        .carry_i(1'b0),
+        .sum_o  (star[p])
+    );
   end
 
   always_ff @(posedge clk_i) begin
@@ -391,19 +393,17 @@ module zq_llr
   assign reduction[0] = reduced(ProductW'(d_q[LowW-1:0]), digit5_q);
   assign reduction[1] = reduced(ProductW'($signed(d_q[DW-1:LowW])), digit5_copy_q);
 
-  // The last add is split in two, with the upper half formed for both carries out of the lower
-  // one. Both candidates are kept, else synthesis joins them into one ripple chain again.
+  // The last add is split in two, so that synthesis does not build it as one ripple chain.
   for (genvar p = 0; p < Products; p++) begin : g_product
-    logic [ProductW-1:0] sum, carry;
-    logic [SumLowW:0] sum_low;
-    (* keep *) logic [SumUpperW-1:0] upper, upper_carry;
-
-    assign sum = reduction[p].sum;
-    assign carry = reduction[p].carry;
-    assign sum_low = {1'b0, sum[SumLowW-1:0]} + {1'b0, carry[SumLowW-1:0]};
-    assign upper = sum[ProductW-1:SumLowW] + carry[ProductW-1:SumLowW];
-    assign upper_carry = sum[ProductW-1:SumLowW] + carry[ProductW-1:SumLowW] + SumUpperW'(1);
-    assign product[p] = {sum_low[SumLowW] ? upper_carry : upper, sum_low[SumLowW-1:0]};
+    zq_split_add #(
+        .Width(ProductW),
+        .LowW (SumLowW)
+    ) u_add (
+        .a_i    (reduction[p].sum),
+        .b_i    (reduction[p].carry),
+        .carry_i(1'b0),
+        .sum_o  (product[p])
+    );
   end
 
   always_ff @(posedge clk_i) begin

@@ -26,9 +26,6 @@ module zq_tagger_timer
     output logic [      Held-1:0] timeout_close_o
 );
 
-  localparam int unsigned DeadlineLowW = DeadlineW / 2;
-  localparam int unsigned DeadlineUpperW = DeadlineW - DeadlineLowW;
-
   typedef logic [Held-1:0] ctx_vec_t;
   typedef logic [CtxW-1:0] ctx_t;
   typedef logic [SpanW-1:0] span_t;
@@ -61,23 +58,19 @@ module zq_tagger_timer
   assign time_q   = time_i;
 
   // POINT DEADLINE
-  // Deadline of the point. The add is split in two, with the upper half formed for both carries
-  // out of the lower one, and both are kept, else synthesis joins them into one ripple chain.
-  deadline_t timeout_wide;
+  // Deadline of the point, time + timeout + 1. The add is split in two, so that synthesis does
+  // not build it as one ripple chain.
   deadline_t lookup_deadline_d;
-  logic [DeadlineLowW:0] deadline_low;
-  (* keep *) logic [DeadlineUpperW-1:0] deadline_upper, deadline_upper_carry;
 
-  assign timeout_wide = deadline_t'(timeout_i);
-  assign deadline_low = {1'b0, time_q[DeadlineLowW-1:0]} + {1'b0, timeout_wide[DeadlineLowW-1:0]} +
-      (DeadlineLowW + 1)'(1);
-  assign deadline_upper = time_q[DeadlineW-1:DeadlineLowW] + timeout_wide[DeadlineW-1:DeadlineLowW];
-  assign deadline_upper_carry = time_q[DeadlineW-1:DeadlineLowW] +
-      timeout_wide[DeadlineW-1:DeadlineLowW] + DeadlineUpperW'(1);
-  assign lookup_deadline_d = {
-    deadline_low[DeadlineLowW] ? deadline_upper_carry : deadline_upper,
-    deadline_low[DeadlineLowW-1:0]
-  };
+  zq_split_add #(
+      .Width(DeadlineW),
+      .LowW (DeadlineW / 2)
+  ) u_deadline (
+      .a_i    (time_q),
+      .b_i    (deadline_t'(timeout_i)),
+      .carry_i(1'b1),
+      .sum_o  (lookup_deadline_d)
+  );
 
   // DEADLINES OF THE OPENED ROUNDS
   deadline_t deadline_q[Held];

@@ -1,6 +1,7 @@
 -f rtl/zq_macros_sim.f
 +incdir+dv/unit/lane
 rtl/zq_pkg.sv
+rtl/zq_split_add.sv
 rtl/zq_macro_pkg.sv
 rtl/zq_ram_1p.sv
 rtl/zq_maxstar_table.sv

@@ -1,4 +1,5 @@
 rtl/zq_pkg.sv
+rtl/zq_split_add.sv
 rtl/zq_time_counter.sv
 rtl/zq_tagger_lookup.sv
 rtl/zq_tagger_window.sv
