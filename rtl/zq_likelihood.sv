@@ -317,34 +317,50 @@ module zq_likelihood
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  // The pipeline has no reset and no valid, so unknown operands are passed over. Each check
-  // starts from registers and compares a later register with the whole sum, so that a random
-  // start state meets it consistently.
+  // The pipeline has no reset and no valid, so unknown operands are passed over. A random start
+  // state leaves registers and their copies apart, and later stages holding values that no input
+  // gives, so each check starts where the copies agree and follows the values it starts from
+  // down the stages.
   localparam int unsigned Stages = 9;
 
-  // y_raw from the column sums against the whole products of stage 1
+  // Copies load from the same inputs as their originals.
+  logic m_copies_equal;
+  logic y_copies_equal;
+  logic copied_known;
+
+  assign m_copies_equal = (m11_copy_q == m11_q) && (m21_copy_q == m21_q) &&
+      (m22_copy_q == m22_q) && (d2_copy_q == d2_q);
+  assign copied_known = !$isunknown({param_i.m11, param_i.m21, param_i.m22, q_i, param_i.mu_q});
+
+  always_comb begin
+    y_copies_equal = 1'b1;
+    for (int n = 0; n < Crosses; n++) begin
+      y_copies_equal &= (y1_cross_q[n] == y1_q) && (y2_cross_q[n] == y2_q);
+    end
+  end
+
+  a_m_copies :
+  assert property (@(posedge clk_i) copied_known |=> m_copies_equal)
+  else $error("zq_likelihood: copies of m or d2 disagree with the originals");
+
+  a_y_copies :
+  assert property (@(posedge clk_i) !$isunknown({y1, y2}) |=> y_copies_equal)
+  else $error("zq_likelihood: copies of y disagree with the originals");
+
+  // y_raw from the pieces and column sums against the whole products of stage 1
   logic signed [RawW-1:0] y1_whole, y2_whole;
+  logic y_whole_start;
 
   assign y1_whole = RawW'(m11_q) * RawW'(d1_q) + RawW'(m21_q) * RawW'(d2_q) + rnd1_q;
   assign y2_whole = RawW'(m22_q) * RawW'(d2_q) + rnd1_q;
-
-  logic copied_known;
-  logic copies_equal;
-
-  assign copied_known = !$isunknown({param_i.m11, param_i.m21, param_i.m22, q_i, param_i.mu_q});
-  assign copies_equal = (m11_copy_q == m11_q) && (m21_copy_q == m21_q) && (m22_copy_q == m22_q) &&
-      (d2_copy_q == d2_q);
-
-  a_copies :
-  assert property (@(posedge clk_i) copied_known |=> copies_equal)
-  else $error("zq_likelihood: copies of m or d2 disagree with the originals");
+  assign y_whole_start = m_copies_equal && !$isunknown({y1_whole, y2_whole});
 
   a_y1_columns :
-  assert property (@(posedge clk_i) !$isunknown(y1_whole) |-> ##3 y1_raw_q == $past(y1_whole, 3))
+  assert property (@(posedge clk_i) y_whole_start |-> ##3 y1_raw_q == $past(y1_whole, 3))
   else $error("zq_likelihood: y1_raw from the column sums disagrees with the whole products");
 
   a_y2_columns :
-  assert property (@(posedge clk_i) !$isunknown(y2_whole) |-> ##3 y2_raw_q == $past(y2_whole, 3))
+  assert property (@(posedge clk_i) y_whole_start |-> ##3 y2_raw_q == $past(y2_whole, 3))
   else $error("zq_likelihood: y2_raw from the column sums disagrees with the whole product");
 
   // y saturates only when the shifted value is out of range, and then to the near end.
@@ -362,11 +378,19 @@ module zq_likelihood
   assert property (@(posedge clk_i) !$isunknown({y1_shifted, y2_shifted}) |-> y1_right && y2_right)
   else $error("zq_likelihood: y saturated inside its range, or not to the near end");
 
-  // y1^2 + y2^2 from the square parts against the whole squares of stage 5
+  // From y on, the square parts, the columns of q_half and of k - q_half against the whole
+  // values taken from y and k at stage 5
   logic [SquareW-1:0] square_whole;
   logic [SquareW-1:0] square_sum;
+  logic [WideW-1:0] q_half_whole;
+  logic [WideW-1:0] q_half_columns;
+  logic signed [WideW-1:0] l_whole;
+  logic y_start;
 
   assign square_whole = SquareW'(y1_q) * SquareW'(y1_q) + SquareW'(y2_q) * SquareW'(y2_q);
+  assign q_half_whole = WideW'((square_whole + (SquareW'(1) << (QHalfDrop - 1))) >> QHalfDrop);
+  assign l_whole = WideW'(k5_q) - $signed(q_half_whole);
+  assign y_start = y_copies_equal && !$isunknown({y1_q, y2_q, k5_q});
 
   always_comb begin
     square_sum = '0;
@@ -375,47 +399,32 @@ module zq_likelihood
     end
   end
 
+  assign q_half_columns = (WideW'(q_high_q) << WideCut) + WideW'(q_low_q) + WideW'(q_carry_q);
+
   a_square_parts :
-  assert property (@(posedge clk_i) !$isunknown(square_whole) |=> square_sum == $past(square_whole))
+  assert property (@(posedge clk_i) y_start |=> square_sum == $past(square_whole))
   else $error("zq_likelihood: square parts disagree with the whole squares");
 
-  // q_half from its columns against the whole rounded sum of stage 7
-  logic [WideW-1:0] q_half_whole;
-  logic [WideW-1:0] q_half_columns;
-  logic q_half_known;
-
-  assign q_half_whole   = WideW'((square_sum + (SquareW'(1) << (QHalfDrop - 1))) >> QHalfDrop);
-  assign q_half_columns = (WideW'(q_high_q) << WideCut) + WideW'(q_low_q) + WideW'(q_carry_q);
-  assign q_half_known   = !$isunknown(q_half_whole);
-
   a_q_half_columns :
-  assert property (@(posedge clk_i) q_half_known |=> q_half_columns == $past(q_half_whole))
+  assert property (@(posedge clk_i) y_start |-> ##2 q_half_columns == $past(q_half_whole, 2))
   else $error("zq_likelihood: q_half from its columns disagrees with the whole sum");
 
-  // l = k - q_half from the two columns of stage 8
-  logic signed [WideW-1:0] l_whole;
-
-  assign l_whole = WideW'(k7_q) - $signed(q_half_columns);
-
   a_l_columns :
-  assert property (@(posedge clk_i) !$isunknown(l_whole) |=> l_wide == $past(l_whole))
+  assert property (@(posedge clk_i) y_start |-> ##3 l_wide == $past(l_whole, 3))
   else $error("zq_likelihood: k - q_half from its columns disagrees with the whole difference");
 
-  // l saturates only below -2^31. The checker's copy of l_wide loads with l_q.
-  logic signed [WideW-1:0] l_wide_q;
-  logic l_wide_known;
-  logic l_right;
+  // l saturates only below -2^31.
+  logic l_below;
 
-  always_ff @(posedge clk_i) begin
-    l_wide_q <= l_wide;
-  end
+  assign l_below = l_whole < LlMin;
 
-  assign l_wide_known = !$isunknown(l_wide);
-  assign l_right = (WideW'(l_q) == l_wide_q) || ((l_wide_q < LlMin) && (WideW'(l_q) == LlMin));
+  a_l_saturated :
+  assert property (@(posedge clk_i) y_start && l_below |-> ##4 WideW'(l_q) == LlMin)
+  else $error("zq_likelihood: l below -2^31 not saturated to it");
 
-  a_l_saturation :
-  assert property (@(posedge clk_i) l_wide_known |=> l_right)
-  else $error("zq_likelihood: l saturated inside its range, or not to -2^31");
+  a_l_unsaturated :
+  assert property (@(posedge clk_i) y_start && !l_below |-> ##4 WideW'(l_q) == $past(l_whole, 4))
+  else $error("zq_likelihood: l saturated inside its range");
 
   // The output is known when the operands were known.
   logic distance_known;
