@@ -1,5 +1,5 @@
-// Round timers of the shot tagger: the deadline of each point, the deadline of each opened round and
-// the check of the oldest open round against its deadline.
+// Round timers of the shot tagger: the deadline of each point and of each opened round, and the
+// check of the oldest open round against its deadline.
 module zq_tagger_timer
   import zq_pkg::*;
 #(
@@ -50,7 +50,7 @@ module zq_tagger_timer
     return value & ~(seen << 1);
   endfunction
 
-  // The window's closed flags and the time, under the names they have in the tagger
+  // The window's closed flags and the low bits of the time, under the names they have in the tagger
   ctx_vec_t  closed_q;
   deadline_t time_q;
 
