@@ -1,6 +1,4 @@
-// Add of two words and a carry, split in two: the lower half with its carry out, and the upper
-// half formed for both carries out of it and picked by that carry. Both upper candidates are
-// kept, else synthesis joins them into one ripple chain over the whole word again.
+// Add split at the lower half, with the upper half formed for both carries.
 module zq_split_add #(
     parameter  int unsigned Width  = 32,
     parameter  int unsigned LowW   = Width / 2,
@@ -17,6 +15,7 @@ module zq_split_add #(
   end
 
   logic [LowW:0] low;
+  // Both upper candidates are kept, else synthesis joins them into one ripple chain again.
   (* keep *) logic [UpperW-1:0] upper, upper_carry;
 
   assign low = {1'b0, a_i[LowW-1:0]} + {1'b0, b_i[LowW-1:0]} + (LowW + 1)'(carry_i);

@@ -1,5 +1,4 @@
-// Handover of the shot tagger: closed rounds go to the assembler in round order, and a
-// resynchronisation sends a skip token for the range it abandons.
+// Round handover and skip tokens of the shot tagger.
 module zq_tagger_handover
   import zq_pkg::*;
 #(

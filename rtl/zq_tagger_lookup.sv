@@ -1,5 +1,4 @@
-// Lookup stage of the shot tagger: the channel map entry of each point, and its round's distances
-// to the window as the read stage will need them.
+// Lookup stage of the shot tagger: map entry and window distances.
 module zq_tagger_lookup
   import zq_pkg::*;
 #(

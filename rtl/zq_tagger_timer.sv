@@ -1,5 +1,4 @@
-// Round timers of the shot tagger: the deadline of each point and of each opened round, and the
-// check of the oldest open round against its deadline.
+// Round timers of the shot tagger.
 module zq_tagger_timer
   import zq_pkg::*;
 #(

@@ -1,5 +1,4 @@
-// Window and context state of the shot tagger: the window base, the next round to open and the
-// closed flag, kind, arrival count and arrival mask of each held round.
+// Window base and held-round state of the shot tagger.
 module zq_tagger_window
   import zq_pkg::*;
 #(
