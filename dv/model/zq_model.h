@@ -312,6 +312,28 @@ int zqm_beat(unsigned long long tdata, int tlast);
 int zqm_expected_frame(void);
 unsigned long long zqm_expected_beat(int index);
 
+/* DEPTH RULE. Called in every cycle after reset release, after the feedback
+ * records of the cycle and before its beat (zqm_beat), it turns on the check
+ * of every round that leaves the block against the DEPTH rule of the round
+ * buffer: a round emitted while the DEPTH-th round after it surely waited
+ * before the emitter can have taken it, and a round dropped while the DEPTH-th
+ * round after it cannot have waited by the time the gap frame naming it was
+ * written, are errors. A check can wait for later points, so its error may be
+ * returned by a later call or by zqm_finish.
+ *   cycle       the current cycle
+ *   tvalid      m_axis_det tvalid in this cycle
+ *   seen        every point accepted up to this cycle has been given to zqm_point
+ *   fb_latency  FB_LATENCY as measured, -1 while unknown
+ * Without these calls (runs without a design) drops are not checked. */
+void zqm_out_cycle(unsigned long long cycle, int tvalid, unsigned long long seen,
+                   int fb_latency);
+
+/* Rounds checked against the DEPTH rule since reset: emitted and dropped,
+ * the drops allowed by the queue-full rule alone, and the smallest margin,
+ * in cycles, by which an emitted and a dropped round passed (-1 for none). */
+void zqm_depth_summary(long long *emitted, long long *dropped, long long *permitted,
+                       long long *emitted_slack, long long *dropped_slack);
+
 /* End of test, after the block has drained and every queued frame has left:
  * checks that every round was emitted once, as a frame or in a gap frame,
  * and that no check is left open. Returns the total number of errors. */

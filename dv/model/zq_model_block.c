@@ -30,6 +30,8 @@ typedef struct {
     uint64_t open_time;
     uint64_t seen_open;      /* latest cycle an entry found it open */
     uint64_t close_hi;       /* closed no later than this */
+    uint64_t close_lo;       /* closed no earlier than this (DEPTH rule) */
+    uint64_t hand_obs;       /* handed over no later than this, NEVER when not known */
     int maybe_skipped;       /* closed, possibly abandoned by a resync */
     int checks;              /* CHECK_COUNT at close */
     int arrived_count;
@@ -276,6 +278,25 @@ static void items_clear(void)
 }
 
 /* ROUNDS */
+/* earliest close of a round that its timer closed: not before TIMEOUT, nor
+   before an entry found it open */
+static uint64_t timer_close_lo(const round_rec_t *rd)
+{
+    uint64_t lo = rd->open_time + m.timeout;
+    return lo > rd->seen_open ? lo : rd->seen_open;
+}
+
+static void close_round(round_rec_t *rd, uint64_t close_hi);
+
+/* closed by an entry accepted at t (completion or force-close) */
+static void close_round_by_entry(round_rec_t *rd, uint64_t t)
+{
+    if (rd->state == ROUND_CLOSED)
+        return;
+    close_round(rd, t);
+    rd->close_lo = t;
+}
+
 static void close_round(round_rec_t *rd, uint64_t close_hi)
 {
     if (rd->state == ROUND_CLOSED)
@@ -286,6 +307,9 @@ static void close_round(round_rec_t *rd, uint64_t close_hi)
         rd->kind = KIND_REGULAR;
     rd->state = ROUND_CLOSED;
     rd->close_hi = close_hi;
+    rd->close_lo = timer_close_lo(rd);
+    if (rd->close_lo > close_hi)
+        rd->close_lo = close_hi;
     rd->count = rd->kind == KIND_FINAL ? checks + datas : checks;
     rd->checks = checks;
     for (int p = 0; p < rd->count; p++)
@@ -350,9 +374,12 @@ static void base_moved(uint64_t at)
 static void held_pop(int n, uint64_t hand_time)
 {
     uint64_t bound = hand_bound(n);
-    for (int k = 0; k < n; k++)
+    for (int k = 0; k < n; k++) {
         if (m.held[k]->state != ROUND_CLOSED)
             close_round(m.held[k], hand_time);
+        if (hand_time < m.held[k]->hand_obs)
+            m.held[k]->hand_obs = hand_time;
+    }
     memmove(m.held, m.held + n, (m.held_count - n) * sizeof(round_rec_t *));
     m.held_count -= n;
     if (hand_time > m.last_hand_hi)
@@ -385,6 +412,471 @@ static void advance(uint64_t t)
     }
 }
 
+/* DEPTH RULE
+ *
+ * Every round that leaves the block is checked against the rule of the round
+ * buffer: while more than DEPTH rounds wait (not counting the round being
+ * emitted), the oldest waiting round is dropped. A round r is decided when it
+ * is the oldest waiting round; with waiting in round order, more than DEPTH
+ * rounds wait behind it exactly when the DEPTH-th round after it waits. So
+ *
+ *   an emitted round r is an error when the DEPTH-th round after it surely
+ *   waited before the emitter can have taken r (a required drop missed), and
+ *   a dropped round r is an error when the DEPTH-th round after it cannot
+ *   have waited by the time the gap frame naming r was written (a drop the
+ *   rule did not require).
+ *
+ * When a round waits follows from its closing (the entry that completed or
+ * force-closed it, or the timer interval), the handover in round order at most
+ * one per cycle, and the delays from closing to handover and from handover to
+ * waiting. When the emitter took a round, or wrote a gap frame, follows from
+ * the m_axis_det handshakes: the output FIFO holds OUT_FIFO_BEATS beats, so a
+ * beat cannot be written before the beat OUT_FIFO_BEATS (plus the emitter's
+ * own stages) ahead of it has left, and it is written soon after room appears
+ * and no later than it shows on the port. */
+#define OUT_FIFO_BEATS   128  /* frame output FIFO of the configuration */
+#define EMIT_PIPE_BEATS  4    /* beats the emitter may hold beside the FIFO */
+#define EMIT_LATENCY     4    /* cycles from room and a ready round to the write */
+#define DROP_MARGIN      1    /* order of a round's waiting and a take in one cycle */
+#define HAND_MIN         0    /* closing entry's acceptance to handover, at least */
+#define QUEUE_DROP_AT    31   /* queue entries that force a drop */
+#define BEAT_RING        4096
+
+enum { DCHK_EMITTED, DCHK_DROPPED };
+
+typedef struct {
+    int kind;
+    uint16_t round;          /* the round decided */
+    int depth;
+    int left;                /* counted rounds after it still to leave before the target */
+    uint64_t t;              /* emitted: earliest take; dropped: latest drop */
+    int permitted;           /* dropped: the queue-full rule may have dropped it */
+    int frozen;              /* the target has left: its bounds */
+    uint16_t q_round;
+    uint64_t q_lo, q_hi;
+} dchk_t;
+
+typedef struct {
+    uint64_t lo, hi;         /* waiting bounds, NEVER for none */
+    uint16_t round;
+    int found;               /* the target is opened */
+    int settled;             /* every round up to it is closed */
+} dwait_t;
+
+static struct {
+    int on;
+    int fb_latency;
+    uint64_t cycle;
+    uint64_t seen;           /* every point accepted up to here given */
+    uint64_t popped;         /* beats taken from m_axis_det since reset */
+    uint64_t pop_at[BEAT_RING];
+    uint64_t valid_at[BEAT_RING];
+    int valid_known;
+    uint64_t frame_start;
+    int have_prev;
+    uint64_t prev_take_lo;   /* earliest take of the last frame */
+    uint64_t prev_free_hi;   /* latest cycle its last beat was written */
+    uint64_t gone_lo, gone_hi;  /* handover bounds of the last round that left */
+    int gaps_since;          /* gap frames since the last detector frame */
+    long long gap_start;     /* first beat of the gap frame being read */
+    int gap_skips;
+    dchk_t *chk;
+    int chk_count;
+    int chk_cap;
+    long long checked[2];
+    long long permitted;
+    long long min_slack[2];
+} dq;
+
+static uint64_t umax(uint64_t a, uint64_t b)
+{
+    return a > b ? a : b;
+}
+
+static uint64_t umin(uint64_t a, uint64_t b)
+{
+    return a < b ? a : b;
+}
+
+static uint64_t uadd(uint64_t a, uint64_t b)
+{
+    return a == NEVER || b == NEVER || a + b < a ? NEVER : a + b;
+}
+
+static void depth_reset(void)
+{
+    free(dq.chk);
+    memset(&dq, 0, sizeof(dq));
+    dq.fb_latency = -1;
+    dq.min_slack[0] = dq.min_slack[1] = -1;
+}
+
+/* handover to waiting: the last record reaches its slot about FB_LATENCY
+   after its acceptance, and the round waits once it has */
+static uint64_t wait_min(void)
+{
+    return dq.fb_latency >= 0 ? (uint64_t)dq.fb_latency - 1 : 1;
+}
+
+static uint64_t wait_max(void)
+{
+    return dq.fb_latency >= 0 ? (uint64_t)dq.fb_latency + 1 : 25;
+}
+
+/* cycle beat k left the port; 0 for a beat before the first */
+static uint64_t pop_cycle(long long k)
+{
+    if (k < 0)
+        return 0;
+    if ((uint64_t)k >= dq.popped)
+        return NEVER;
+    if (dq.popped - (uint64_t)k > BEAT_RING)
+        return 0;
+    return dq.pop_at[k % BEAT_RING];
+}
+
+static uint64_t valid_cycle(long long k)
+{
+    if (k < 0 || (uint64_t)k >= dq.popped || dq.popped - (uint64_t)k > BEAT_RING)
+        return NEVER;
+    return dq.valid_at[k % BEAT_RING];
+}
+
+/* earliest cycle beat k can have been written, with the emitter's stages */
+static uint64_t room_lo(long long k)
+{
+    return pop_cycle(k - OUT_FIFO_BEATS - EMIT_PIPE_BEATS);
+}
+
+/* cycle from which the FIFO surely had room for beat k */
+static uint64_t room_hi(long long k)
+{
+    if (k < OUT_FIFO_BEATS)
+        return 0;
+    return uadd(pop_cycle(k - OUT_FIFO_BEATS), 1);
+}
+
+static void close_bounds(const round_rec_t *rd, uint64_t *lo, uint64_t *hi)
+{
+    if (rd->state == ROUND_CLOSED) {
+        *lo = rd->close_lo;
+        *hi = rd->close_hi;
+        return;
+    }
+    /* open as far as the model knows: an entry after the points seen, or the timer */
+    uint64_t timer = rd->open_time + m.timeout;
+    *lo = umax(rd->seen_open, umin(dq.seen + 1, timer));
+    *hi = timer + TIMER_SPREAD;
+}
+
+static int dq_counts(const round_rec_t *rd, int all)
+{
+    return all || !rd->maybe_skipped;
+}
+
+/* Waiting bounds of the left-th counted round from the head of the queue
+   (all: rounds that may have been abandoned by a resynchronisation count too).
+   Handover runs in round order, at most one per cycle. */
+static dwait_t depth_wait(int left, int all)
+{
+    dwait_t w = {NEVER, NEVER, 0, 0, 1};
+    uint64_t prev_lo = dq.gone_lo, prev_hi = dq.gone_hi;
+    int n = 0;
+    for (int k = m.item_head; k < m.item_tail; k++) {
+        item_t *it = &m.items[k];
+        if (it->type == ITEM_EPOCH)
+            return w;        /* none in this run */
+        if (it->type != ITEM_ROUND)
+            continue;
+        round_rec_t *rd = it->rd;
+        uint64_t cl, ch;
+        close_bounds(rd, &cl, &ch);
+        if (rd->state != ROUND_CLOSED)
+            w.settled = 0;
+        uint64_t hl = umax(cl + HAND_MIN, prev_lo + 1);
+        uint64_t hh = umin(umax(uadd(ch, HANDOVER_SLACK), uadd(prev_hi, 1)), rd->hand_obs);
+        if (!rd->maybe_skipped)
+            prev_lo = hl;
+        prev_hi = hh;
+        if (dq_counts(rd, all) && ++n == left) {
+            w.lo = hl + wait_min();
+            w.hi = uadd(hh, wait_max());
+            w.round = rd->number;
+            w.found = 1;
+            return w;
+        }
+    }
+    /* not opened yet: by an entry after the points seen */
+    w.lo = umax(dq.seen + 1 + HAND_MIN, prev_lo + 1) + wait_min();
+    w.hi = NEVER;
+    w.settled = 0;
+    return w;
+}
+
+static void dq_slack(int kind, long long slack)
+{
+    if (dq.min_slack[kind] < 0 || slack < dq.min_slack[kind])
+        dq.min_slack[kind] = slack;
+}
+
+/* 1 when the check is decided */
+static int depth_eval(dchk_t *c, int final)
+{
+    dwait_t w;
+    if (c->frozen) {
+        w.lo = c->q_lo;
+        w.hi = c->q_hi;
+        w.round = c->q_round;
+        w.found = 1;
+        w.settled = 1;
+    } else {
+        w = depth_wait(c->left, c->kind == DCHK_DROPPED);
+    }
+    if (c->kind == DCHK_EMITTED) {
+        if (w.hi != NEVER && w.hi + DROP_MARGIN < c->t) {
+            error("DEPTH %d: round %u was emitted, taken no earlier than cycle %llu, but round "
+                  "%u, the %d-th after it, waited by cycle %llu, so more than DEPTH rounds "
+                  "waited and round %u must have been dropped",
+                  c->depth, c->round, (unsigned long long)c->t, w.round, c->depth,
+                  (unsigned long long)w.hi, c->round);
+            return 1;
+        }
+        if (!final && dq.seen < c->t)
+            return 0;
+        dq.checked[c->kind]++;
+        if (w.hi != NEVER)
+            dq_slack(c->kind, (long long)(w.hi + DROP_MARGIN - c->t));
+        return 1;
+    }
+    if (c->permitted) {
+        dq.checked[c->kind]++;
+        dq.permitted++;
+        return 1;
+    }
+    if (w.lo != NEVER && w.lo > c->t + DROP_MARGIN) {
+        error("DEPTH %d: round %u was dropped, by cycle %llu at the latest, but round %u, the "
+              "%d-th after it, cannot have waited before cycle %llu, so no more than DEPTH "
+              "rounds waited",
+              c->depth, c->round, (unsigned long long)c->t, w.round, c->depth,
+              (unsigned long long)w.lo);
+        return 1;
+    }
+    if (w.lo == NEVER) {
+        error("DEPTH %d: round %u was dropped, but fewer than %d rounds followed it in its run, "
+              "so no more than DEPTH rounds waited",
+              c->depth, c->round, c->depth);
+        return 1;
+    }
+    if (!final && !(w.found && w.settled))
+        return 0;
+    dq.checked[c->kind]++;
+    dq_slack(c->kind, (long long)(c->t + DROP_MARGIN - w.lo));
+    return 1;
+}
+
+static void depth_settle(int final)
+{
+    int kept = 0;
+    for (int k = 0; k < dq.chk_count; k++)
+        if (!depth_eval(&dq.chk[k], final))
+            dq.chk[kept++] = dq.chk[k];
+    dq.chk_count = kept;
+}
+
+/* A restart starts a new run: rounds still counted toward a check never come. */
+static void depth_epoch(void)
+{
+    if (!dq.on)
+        return;
+    for (int k = 0; k < dq.chk_count; k++) {
+        dchk_t *c = &dq.chk[k];
+        if (!c->frozen) {
+            c->frozen = 1;
+            c->q_lo = c->q_hi = NEVER;
+            c->q_round = (uint16_t)(c->round + c->depth);
+        }
+    }
+    depth_settle(1);
+}
+
+static void depth_add(int kind, const round_rec_t *rd, uint64_t t, int permitted)
+{
+    if (dq.chk_count == dq.chk_cap) {
+        dq.chk_cap = dq.chk_cap ? 2 * dq.chk_cap : 64;
+        dq.chk = (dchk_t *)realloc(dq.chk, dq.chk_cap * sizeof(dchk_t));
+    }
+    dchk_t c = {kind, rd->number, (int)m.depth, (int)m.depth, t, permitted, 0, 0, 0, 0};
+    dq.chk[dq.chk_count++] = c;
+}
+
+/* The round at the head of the queue leaves: earlier checks count it, and its
+   handover bounds start the chain of the next. */
+static void depth_leave(const round_rec_t *rd)
+{
+    dwait_t own = depth_wait(1, 1);
+    for (int k = 0; k < dq.chk_count; k++) {
+        dchk_t *c = &dq.chk[k];
+        if (c->frozen || !dq_counts(rd, c->kind == DCHK_DROPPED))
+            continue;
+        if (--c->left == 0) {
+            c->frozen = 1;
+            c->q_lo = own.lo;
+            c->q_hi = own.hi;
+            c->q_round = rd->number;
+        }
+    }
+    uint64_t hl = own.lo - wait_min();
+    uint64_t hh = own.hi == NEVER ? NEVER : own.hi - wait_max();
+    if (!rd->maybe_skipped)
+        dq.gone_lo = hl;
+    dq.gone_hi = hh;
+}
+
+/* beats of a round's frame */
+static int frame_beats(const round_rec_t *rd)
+{
+    return (rd->count + 2 + 3) / 4;
+}
+
+/* Latest cycle by which the emitter, free and with a round waiting, has taken
+   it: once the last detector frame is written, every gap frame since with a
+   cycle each, and the FIFO has room for the frame through beat `last`. */
+static uint64_t take_bound(uint64_t wait_hi, long long last)
+{
+    uint64_t t = umax(wait_hi, dq.have_prev ? dq.prev_free_hi : 0);
+    t = umax(uadd(t, (uint64_t)dq.gaps_since), room_hi(last));
+    return uadd(t, EMIT_LATENCY);
+}
+
+/* The frame of round rd (at the head of the queue) was read from the port.
+   The emitter took it no earlier than its first beat could have been written
+   (the frame streamed into the FIFO), and no later than the FIFO surely had
+   room for the whole frame (the frame waited for room). Its first beat could
+   not be written before the previous frame's last beat. */
+static void depth_emitted(const round_rec_t *rd, int beats)
+{
+    if (!dq.on)
+        return;
+    long long s = (long long)dq.frame_start;
+    dwait_t own = depth_wait(1, 1);
+    uint64_t take_lo = umax(own.lo, room_lo(s - 1));
+    if (dq.have_prev)
+        take_lo = umax(take_lo, dq.prev_take_lo + 1);
+    int room_beats = beats < OUT_FIFO_BEATS ? beats : OUT_FIFO_BEATS;
+    uint64_t take_hi = umin(take_bound(own.hi, s + room_beats - 1), valid_cycle(s));
+    uint64_t free_hi = umax(uadd(take_hi, (uint64_t)beats - 1), room_hi(s + beats - 1));
+    free_hi = umin(uadd(free_hi, EMIT_LATENCY), valid_cycle(s + beats - 1));
+    depth_leave(rd);
+    depth_add(DCHK_EMITTED, rd, take_lo, 0);
+    dq.have_prev = 1;
+    dq.prev_take_lo = take_lo;
+    dq.prev_free_hi = free_hi;
+    dq.gaps_since = 0;
+}
+
+/* a gap frame was read from the port */
+static void depth_gap_begin(void)
+{
+    if (!dq.on)
+        return;
+    long long s = (long long)dq.frame_start;
+    dq.gap_start = s;
+    dq.gap_skips = 0;
+    if (dq.have_prev)
+        dq.prev_take_lo = umax(dq.prev_take_lo + 1, room_lo(s - 1));
+    else
+        dq.prev_take_lo = room_lo(s - 1);
+}
+
+/* after the items of the gap frame */
+static void depth_gap_end(void)
+{
+    if (!dq.on)
+        return;
+    dq.have_prev = 1;
+    dq.gaps_since++;
+}
+
+/* skipped ranges in the queue with a dropped round, for the queue-full rule */
+static int depth_skips_after(void)
+{
+    int n = 0;
+    for (int k = m.item_head; k < m.item_tail; k++) {
+        if (m.items[k].type == ITEM_EPOCH)
+            break;
+        n += m.items[k].type == ITEM_SKIP;
+    }
+    return n;
+}
+
+/* an item of the gap frame being read, at the head of the queue */
+static void depth_gap_item(const item_t *it)
+{
+    if (!dq.on)
+        return;
+    if (it->type == ITEM_SKIP) {
+        dq.gap_skips++;
+        return;
+    }
+    if (it->type != ITEM_ROUND)
+        return;
+    const round_rec_t *rd = it->rd;
+    int permitted = dq.gap_skips + depth_skips_after() + (int)m.depth + 1 >= QUEUE_DROP_AT;
+    /* Dropped no later than the gap frame was written, nor than the emitter
+       would have taken it as the oldest waiting round: free, and room for a
+       gap frame and the round's frame. */
+    dwait_t own = depth_wait(1, 1);
+    uint64_t t = umin(take_bound(own.hi, dq.gap_start + frame_beats(rd)),
+                      valid_cycle(dq.gap_start));
+    depth_leave(rd);
+    /* a round that may have been abandoned by a resynchronisation may be skipped */
+    if (!rd->maybe_skipped)
+        depth_add(DCHK_DROPPED, rd, t, permitted);
+}
+
+/* one beat of m_axis_det left the port */
+static void depth_beat(int first)
+{
+    if (!dq.on)
+        return;
+    if (first)
+        dq.frame_start = dq.popped;
+    if (!dq.valid_known)
+        dq.valid_at[dq.popped % BEAT_RING] = dq.cycle;
+    dq.pop_at[dq.popped % BEAT_RING] = dq.cycle;
+    dq.popped++;
+    dq.valid_known = 0;
+}
+
+void zqm_out_cycle(unsigned long long cycle, int tvalid, unsigned long long seen,
+                   int fb_latency)
+{
+    ensure_ready();
+    dq.on = 1;
+    dq.cycle = cycle;
+    if (seen > dq.seen)
+        dq.seen = seen;
+    if (fb_latency >= 0)
+        dq.fb_latency = fb_latency;
+    if (tvalid && !dq.valid_known) {
+        dq.valid_at[dq.popped % BEAT_RING] = cycle;
+        dq.valid_known = 1;
+    }
+    if (dq.chk_count)
+        depth_settle(0);
+}
+
+void zqm_depth_summary(long long *emitted, long long *dropped, long long *permitted,
+                       long long *emitted_slack, long long *dropped_slack)
+{
+    ensure_ready();
+    *emitted = dq.checked[DCHK_EMITTED];
+    *dropped = dq.checked[DCHK_DROPPED];
+    *permitted = dq.permitted;
+    *emitted_slack = dq.min_slack[DCHK_EMITTED];
+    *dropped_slack = dq.min_slack[DCHK_DROPPED];
+}
+
 /* RESET AND CONFIGURATION */
 void zqm_reset(void)
 {
@@ -399,6 +891,7 @@ void zqm_reset(void)
     m.verbose = verbose;
     m.errors = errors;
     memcpy(m.message, message, sizeof(message));
+    depth_reset();
     m.timeout = 0x10000;
     m.depth = 16;
     for (int p = 0; p < 512; p++)
@@ -884,6 +1377,7 @@ static void open_rounds(uint64_t t, uint16_t round)
         rd->kind = KIND_UNSET;
         rd->open_time = t;
         rd->seen_open = t;
+        rd->hand_obs = NEVER;
         if (m.held_count == HELD_MAX) {
             error("model: more than %d rounds held", HELD_MAX);
             free(rd);
@@ -989,7 +1483,7 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
             open_rounds(t, round);
             for (int j = 0; j < m.held_count; j++)
                 if (m.held[j]->state == ROUND_OPEN && diff16(round, m.held[j]->number) >= 16)
-                    close_round(m.held[j], t);
+                    close_round_by_entry(m.held[j], t);
             k = held_find(round);
             if (k >= 0 && m.held[k]->state == ROUND_OPEN && m.held[k]->kind == KIND_UNSET)
                 m.held[k]->kind = final_bit ? KIND_FINAL : KIND_REGULAR;
@@ -1063,7 +1557,7 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
         rd->arrival_time[ch] = t;
         rd->arrived_count++;
         if (rd->arrived_count >= expected_size(rd->kind))
-            close_round(rd, t);
+            close_round_by_entry(rd, t);
     }
 
     /* counters */
@@ -1088,6 +1582,12 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
             swap_finish_check();
         }
     }
+
+    /* DEPTH rule checks waiting for these points */
+    if (t > dq.seen)
+        dq.seen = t;
+    if (dq.chk_count)
+        depth_settle(0);
     return m.errors - before;
 }
 
@@ -1129,6 +1629,7 @@ static void apply_epochs(void)
 {
     item_t *it;
     while ((it = item_front()) && it->type == ITEM_EPOCH) {
+        depth_epoch();
         m.next_emit = it->first;
         for (int p = 0; p < 512; p++)
             m.prev_erased[p] = 1;
@@ -1217,6 +1718,7 @@ static void check_detector_frame(int kind, int entries, uint16_t round)
         }
     }
     m.next_emit = (uint16_t)(round + 1);
+    depth_emitted(rd, m.beat_count);
     item_pop();
     count(ZQM_CNT_FRAMES, 1);
 }
@@ -1274,6 +1776,7 @@ static void check_gap_frame(uint16_t first, uint16_t last, uint64_t beat0)
         error("gap frame %u..%u: count %lld, expected %lld (%lld rounds)", first, last, field,
               gap_count(rounds), rounds);
 
+    depth_gap_begin();
     for (int k = 0; k < items; k++) {
         it = item_front();
         if (it->type == ITEM_ROUND) {
@@ -1285,8 +1788,10 @@ static void check_gap_frame(uint16_t first, uint16_t last, uint64_t beat0)
             else
                 count(ZQM_CNT_DROPPED_ROUNDS, 1);
         }
+        depth_gap_item(it);
         item_pop();
     }
+    depth_gap_end();
     for (int p = 0; p < 512; p++)
         m.prev_erased[p] = 1;
     m.next_emit = (uint16_t)(last + 1);
@@ -1297,6 +1802,7 @@ int zqm_beat(unsigned long long tdata, int tlast)
 {
     ensure_ready();
     int before = m.errors;
+    depth_beat(m.beat_count == 0);
     if (m.beat_count < (int)(sizeof(m.beats) / sizeof(m.beats[0])))
         m.beats[m.beat_count] = tdata;
     m.beat_count++;
@@ -1394,6 +1900,7 @@ int zqm_finish(void)
                 rounds += diff16(m.items[k].last, m.items[k].first) + 1;
         error("%d rounds never left the block, from round %u", rounds, it->first);
     }
+    depth_settle(1);
     return m.errors;
 }
 

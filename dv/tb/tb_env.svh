@@ -447,10 +447,12 @@
   // Drain, end-of-test checks and the model's closing check.
   task automatic finish_run();
     int model_errors;
+    longint depth_emitted, depth_dropped;
     drain();
     check_end_state();
     model_errors = zqm_finish();
     if (model_errors != 0) $display("model: %0d errors, last: %s", model_errors, zqm_last_error());
+    report_depth_rule(depth_emitted, depth_dropped);
   endtask
 
   task automatic expect_activity(input longint unsigned min_records,

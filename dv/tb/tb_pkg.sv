@@ -61,6 +61,12 @@ package tb_pkg;
       output int erasure, output int qubit, output int unsigned shot, output int bank_mask,
       output int ambiguous);
   import "DPI-C" function int zqm_beat(input longint unsigned tdata, input int tlast);
+  import "DPI-C" function void zqm_out_cycle(input longint unsigned cycle, input int tvalid,
+                                             input longint unsigned seen, input int fb_latency);
+  import "DPI-C" function void zqm_depth_summary(output longint emitted, output longint dropped,
+                                                 output longint permitted,
+                                                 output longint emitted_slack,
+                                                 output longint dropped_slack);
   import "DPI-C" function int zqm_finish();
   import "DPI-C" function longint zqm_expected_counter(input int index);
   import "DPI-C" function int zqm_counter_check(input int index, input int unsigned value);

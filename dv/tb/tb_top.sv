@@ -381,6 +381,16 @@ module tb;
     round_recs.delete(int'(frame.round));
   endfunction
 
+  // DEPTH RULE
+  // The model checks every dropped and emitted round against the DEPTH rule
+  // from the cycles of the output handshakes and the points it has been given:
+  // every point accepted before the oldest one still waiting for its record.
+  function automatic void note_output_cycle();
+    longint unsigned seen;
+    seen = (u_source.acc_cycle.size() != 0) ? u_source.acc_cycle[0] : cycle;
+    zqm_out_cycle(cycle, int'(det_req.tvalid), (seen != 0) ? seen - 1 : 0, int'(fb_latency));
+  endfunction
+
   // CYCLE MONITOR
   logic reset_held = 1'b0;  // low in the first cycle of the first reset too
   always @(posedge clk) reset_held <= !rst_n;
@@ -392,6 +402,7 @@ module tb;
     end
     if (rst_n) begin
       if (fb.valid) on_feedback(fb);
+      note_output_cycle();
       if (det_req.tvalid && det_rsp.tready) begin
         zqm_cycle(cycle);
         on_beat(det_req.tdata, det_req.tlast);
@@ -416,6 +427,7 @@ module tb;
   `include "tb_tests_directed.svh"
   `include "tb_tests_control.svh"
   `include "tb_tests_meet.svh"
+  `include "tb_tests_depth.svh"
 
   initial begin
     longint unsigned limit;
