@@ -688,6 +688,7 @@
       "registers": test_registers();
       "timeout_entry": test_timeout_entry();
       "swap_unmapped": test_swap_unmapped();
+      "bursty_depth": test_bursty_depth();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
