@@ -75,15 +75,9 @@ Weaknesses
   does not predict drops.
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
-* The specification now gives the cycle of a round's handover from its
-  closing and the cycle from which it waits, but the reference model still
-  allows 8 cycles from closing to handover, and its statuses and its swap
-  deadline rely on that allowance until it checks the exact figures.
 * The clear checks of the random test assume that a clear takes effect by the
   response to its ``CTRL`` write and that a counter increment lands within 64
-  cycles of its event showing at a port. The specification now states the
-  exact cycles (counter clear and counter timing under Register map), and the
-  test does not check them yet.
+  cycles of its event showing at a port. The specification states neither.
 * The read-valid and bank-select flops inside the RAM wrappers have no reset,
   because the wrappers have no reset port. They steer only read data, which
   no unit uses before its own read.

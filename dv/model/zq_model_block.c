@@ -9,7 +9,20 @@
 
 /* TIMING ALLOWANCES OF THE MODEL */
 #define TIMER_SPREAD     24   /* timer expires within TIMEOUT .. TIMEOUT + 24 */
-#define HANDOVER_SLACK   8    /* close to handover, beyond the one-per-cycle rate */
+
+/* HANDOVER AND WAITING (interface.rst, Rounds). A round's closing cycle c is
+   the last acceptance cycle in which an entry would still find it open; it is
+   handed over in cycle max(c + HAND_DELAY, p + 1), p the previous handover or
+   skip report. An entry accepted in cycle t is measured against the window
+   base as it is in cycle t + BASE_VIEW. A resynchronisation whose second entry
+   is accepted in cycle e keeps the held rounds handed over by e + RESYNC_BASE,
+   abandons the others and reports its skipped range in e + RESYNC_SKIP. A
+   round waits in the assembler from WAIT_DELAY cycles after its handover. */
+#define HAND_DELAY       5
+#define BASE_VIEW        3
+#define RESYNC_BASE      4
+#define RESYNC_SKIP      5
+#define WAIT_DELAY       21
 #define OLD_BANK_DRAIN   40   /* last old-bank acceptance to swap completion */
 #define BANK_READ_MAX    24   /* acceptance to parameter read, the feedback latency bound */
 #define EXPECT_MARGIN    64   /* feedback latency and more, for zqm_expected_frame */
@@ -31,7 +44,9 @@ typedef struct {
     uint64_t seen_open;      /* latest cycle an entry found it open */
     uint64_t close_hi;       /* closed no later than this */
     uint64_t close_lo;       /* closed no earlier than this (DEPTH rule) */
-    uint64_t hand_obs;       /* handed over no later than this, NEVER when not known */
+    int handed;              /* handed over, or possibly so before a resynchronisation */
+    uint64_t hand_lo;        /* its handover cycle, once handed */
+    uint64_t hand_hi;
     int maybe_skipped;       /* closed, possibly abandoned by a resync */
     int checks;              /* CHECK_COUNT at close */
     int arrived_count;
@@ -91,6 +106,7 @@ static struct {
     uint16_t newest;
     round_rec_t *held[HELD_MAX];   /* opened, not known to be handed over */
     int held_count;
+    uint64_t last_hand_lo;   /* cycle of the last handover or skip report */
     uint64_t last_hand_hi;
     int oor_armed;
     uint16_t oor_round;
@@ -278,11 +294,11 @@ static void items_clear(void)
 }
 
 /* ROUNDS */
-/* earliest close of a round that its timer closed: not before TIMEOUT, nor
-   before an entry found it open */
+/* earliest closing cycle of a round that its timer closed: the cycle before
+   an expiry of TIMEOUT at the earliest, and not before an entry found it open */
 static uint64_t timer_close_lo(const round_rec_t *rd)
 {
-    uint64_t lo = rd->open_time + m.timeout;
+    uint64_t lo = rd->open_time + m.timeout - 1;
     return lo > rd->seen_open ? lo : rd->seen_open;
 }
 
@@ -330,10 +346,6 @@ static int timer_started(const round_rec_t *rd, uint64_t t)
     return t >= rd->open_time + m.timeout;
 }
 
-static int possibly_closed(const round_rec_t *rd, uint64_t t)
-{
-    return rd->state == ROUND_CLOSED || timer_started(rd, t);
-}
 
 static int held_find(uint16_t number)
 {
@@ -343,18 +355,69 @@ static int held_find(uint16_t number)
     return -1;
 }
 
-/* latest handover of the first n held rounds under the timer and handover allowances */
+static uint64_t umax(uint64_t a, uint64_t b)
+{
+    return a > b ? a : b;
+}
+
+static uint64_t umin(uint64_t a, uint64_t b)
+{
+    return a < b ? a : b;
+}
+
+/* Closing cycle of a held round. One the model holds open closes by its timer
+   (an expiry from TIMEOUT to TIMEOUT + 24 cycles after opening) or by an entry
+   accepted from cycle `next` on (NEVER: by its timer only). */
+static void close_range(const round_rec_t *rd, uint64_t next, uint64_t *lo, uint64_t *hi)
+{
+    if (rd->state == ROUND_CLOSED) {
+        *lo = rd->close_lo;
+        *hi = rd->close_hi;
+        return;
+    }
+    uint64_t timer = rd->open_time + m.timeout - 1;
+    *lo = umax(rd->seen_open, umin(next, timer));
+    *hi = timer + TIMER_SPREAD;
+}
+
+/* handover cycle of held round n - 1 (the last handover for n = 0), in order
+   and at most one per cycle */
+static void hand_range(int n, uint64_t next, uint64_t *lo, uint64_t *hi)
+{
+    uint64_t l = m.last_hand_lo, h = m.last_hand_hi;
+    for (int k = 0; k < n && k < m.held_count; k++) {
+        uint64_t cl, ch;
+        close_range(m.held[k], next, &cl, &ch);
+        l = umax(cl + HAND_DELAY, l + 1);
+        h = umax(ch + HAND_DELAY, h + 1);
+    }
+    *lo = l;
+    *hi = h;
+}
+
+/* latest handover of the first n held rounds */
 static uint64_t hand_bound(int n)
 {
-    uint64_t hand = m.last_hand_hi;
-    for (int k = 0; k < n && k < m.held_count; k++) {
-        const round_rec_t *rd = m.held[k];
-        uint64_t closed = rd->state == ROUND_CLOSED ? rd->close_hi
-                                                    : rd->open_time + m.timeout + TIMER_SPREAD;
-        uint64_t at = closed + HANDOVER_SLACK;
-        hand = at > hand + 1 ? at : hand + 1;
+    uint64_t lo, hi;
+    hand_range(n, NEVER, &lo, &hi);
+    return hi;
+}
+
+/* held rounds, from the oldest, handed over by cycle `by` at the latest
+   (sure) or possibly */
+static int hand_count(uint64_t by, int sure)
+{
+    uint64_t l = m.last_hand_lo, h = m.last_hand_hi;
+    int k = 0;
+    for (; k < m.held_count; k++) {
+        uint64_t cl, ch;
+        close_range(m.held[k], NEVER, &cl, &ch);
+        l = umax(cl + HAND_DELAY, l + 1);
+        h = umax(ch + HAND_DELAY, h + 1);
+        if ((sure ? h : l) > by)
+            break;
     }
-    return hand;
+    return k;
 }
 
 /* base of the window: definitely handed below h_def, possibly below h_pos */
@@ -371,45 +434,47 @@ static void base_moved(uint64_t at)
     }
 }
 
-static void held_pop(int n, uint64_t hand_time)
+/* The first n held rounds are handed over, each no later than cycle by. One
+   still open closed by its timer early enough for that. */
+static void held_pop(int n, uint64_t by)
 {
-    uint64_t bound = hand_bound(n);
     for (int k = 0; k < n; k++) {
-        if (m.held[k]->state != ROUND_CLOSED)
-            close_round(m.held[k], hand_time);
-        if (hand_time < m.held[k]->hand_obs)
-            m.held[k]->hand_obs = hand_time;
+        round_rec_t *rd = m.held[k];
+        if (rd->state != ROUND_CLOSED)
+            close_round(rd, by >= HAND_DELAY ? by - HAND_DELAY : 0);
+        uint64_t cl, ch;
+        close_range(rd, NEVER, &cl, &ch);
+        rd->hand_lo = umax(cl + HAND_DELAY, m.last_hand_lo + 1);
+        rd->hand_hi = umax(umin(umax(ch + HAND_DELAY, m.last_hand_hi + 1), by), rd->hand_lo);
+        rd->handed = 1;
+        m.last_hand_lo = rd->hand_lo;
+        m.last_hand_hi = rd->hand_hi;
     }
     memmove(m.held, m.held + n, (m.held_count - n) * sizeof(round_rec_t *));
     m.held_count -= n;
-    if (hand_time > m.last_hand_hi)
-        m.last_hand_hi = hand_time;
-    base_moved(hand_time < bound ? hand_time : bound);
+    base_moved(m.last_hand_hi);
 }
 
+/* held rounds an entry accepted in cycle t may find below the window base */
 static int h_pos_count(uint64_t t)
 {
-    int k = 0;
-    while (k < m.held_count && possibly_closed(m.held[k], t))
-        k++;
-    return k;
+    return hand_count(t + BASE_VIEW, 0);
 }
 
+/* The entry accepted in cycle t finds every timer that expired by t expired,
+   and every round handed over by t + BASE_VIEW below the base. */
 static void advance(uint64_t t)
 {
     for (int k = 0; k < m.held_count; k++) {
         round_rec_t *rd = m.held[k];
-        if (rd->state == ROUND_OPEN && t > rd->open_time + m.timeout + TIMER_SPREAD)
-            close_round(rd, rd->open_time + m.timeout + TIMER_SPREAD);
+        if (rd->state == ROUND_OPEN && t >= rd->open_time + m.timeout + TIMER_SPREAD)
+            close_round(rd, rd->open_time + m.timeout + TIMER_SPREAD - 1);
     }
-    while (m.held_count && m.held[0]->state == ROUND_CLOSED) {
-        uint64_t hand = m.held[0]->close_hi + HANDOVER_SLACK;
-        if (hand < m.last_hand_hi + 1)
-            hand = m.last_hand_hi + 1;
-        if (t < hand)
-            break;
-        held_pop(1, hand);
-    }
+    int n = hand_count(t + BASE_VIEW, 1);
+    while (n > 0 && m.held[n - 1]->state != ROUND_CLOSED)
+        n--;
+    if (n)
+        held_pop(n, t + BASE_VIEW);
 }
 
 /* DEPTH RULE
@@ -438,7 +503,6 @@ static void advance(uint64_t t)
 #define EMIT_PIPE_BEATS  4    /* beats the emitter may hold beside the FIFO */
 #define EMIT_LATENCY     4    /* cycles from room and a ready round to the write */
 #define DROP_MARGIN      1    /* order of a round's waiting and a take in one cycle */
-#define HAND_MIN         0    /* closing entry's acceptance to handover, at least */
 #define QUEUE_DROP_AT    31   /* queue entries that force a drop */
 #define BEAT_RING        4096
 
@@ -476,7 +540,6 @@ static struct {
     int have_prev;
     uint64_t prev_take_lo;   /* earliest take of the last frame */
     uint64_t prev_free_hi;   /* latest cycle its last beat was written */
-    uint64_t gone_lo, gone_hi;  /* handover bounds of the last round that left */
     int gaps_since;          /* gap frames since the last detector frame */
     long long gap_start;     /* first beat of the gap frame being read */
     int gap_skips;
@@ -487,16 +550,6 @@ static struct {
     long long permitted;
     long long min_slack[2];
 } dq;
-
-static uint64_t umax(uint64_t a, uint64_t b)
-{
-    return a > b ? a : b;
-}
-
-static uint64_t umin(uint64_t a, uint64_t b)
-{
-    return a < b ? a : b;
-}
 
 static uint64_t uadd(uint64_t a, uint64_t b)
 {
@@ -509,18 +562,6 @@ static void depth_reset(void)
     memset(&dq, 0, sizeof(dq));
     dq.fb_latency = -1;
     dq.min_slack[0] = dq.min_slack[1] = -1;
-}
-
-/* handover to waiting: the last record reaches its slot about FB_LATENCY
-   after its acceptance, and the round waits once it has */
-static uint64_t wait_min(void)
-{
-    return dq.fb_latency >= 0 ? (uint64_t)dq.fb_latency - 1 : 1;
-}
-
-static uint64_t wait_max(void)
-{
-    return dq.fb_latency >= 0 ? (uint64_t)dq.fb_latency + 1 : 25;
 }
 
 /* cycle beat k left the port; 0 for a beat before the first */
@@ -556,19 +597,6 @@ static uint64_t room_hi(long long k)
     return uadd(pop_cycle(k - OUT_FIFO_BEATS), 1);
 }
 
-static void close_bounds(const round_rec_t *rd, uint64_t *lo, uint64_t *hi)
-{
-    if (rd->state == ROUND_CLOSED) {
-        *lo = rd->close_lo;
-        *hi = rd->close_hi;
-        return;
-    }
-    /* open as far as the model knows: an entry after the points seen, or the timer */
-    uint64_t timer = rd->open_time + m.timeout;
-    *lo = umax(rd->seen_open, umin(dq.seen + 1, timer));
-    *hi = timer + TIMER_SPREAD;
-}
-
 static int dq_counts(const round_rec_t *rd, int all)
 {
     return all || !rd->maybe_skipped;
@@ -576,11 +604,13 @@ static int dq_counts(const round_rec_t *rd, int all)
 
 /* Waiting bounds of the left-th counted round from the head of the queue
    (all: rounds that may have been abandoned by a resynchronisation count too).
-   Handover runs in round order, at most one per cycle. */
+   A round waits WAIT_DELAY cycles after its handover. Rounds still held are
+   handed over in order from the last handover, and close by their timers or by
+   entries after the points seen. */
 static dwait_t depth_wait(int left, int all)
 {
     dwait_t w = {NEVER, NEVER, 0, 0, 1};
-    uint64_t prev_lo = dq.gone_lo, prev_hi = dq.gone_hi;
+    uint64_t prev_lo = m.last_hand_lo, prev_hi = m.last_hand_hi;
     int n = 0;
     for (int k = m.item_head; k < m.item_tail; k++) {
         item_t *it = &m.items[k];
@@ -589,25 +619,28 @@ static dwait_t depth_wait(int left, int all)
         if (it->type != ITEM_ROUND)
             continue;
         round_rec_t *rd = it->rd;
-        uint64_t cl, ch;
-        close_bounds(rd, &cl, &ch);
-        if (rd->state != ROUND_CLOSED)
-            w.settled = 0;
-        uint64_t hl = umax(cl + HAND_MIN, prev_lo + 1);
-        uint64_t hh = umin(umax(uadd(ch, HANDOVER_SLACK), uadd(prev_hi, 1)), rd->hand_obs);
-        if (!rd->maybe_skipped)
-            prev_lo = hl;
-        prev_hi = hh;
+        uint64_t hl, hh;
+        if (rd->handed) {
+            hl = rd->hand_lo;
+            hh = rd->hand_hi;
+        } else {
+            uint64_t cl, ch;
+            close_range(rd, dq.seen + 1, &cl, &ch);
+            if (rd->state != ROUND_CLOSED)
+                w.settled = 0;
+            hl = prev_lo = umax(cl + HAND_DELAY, prev_lo + 1);
+            hh = prev_hi = umax(ch + HAND_DELAY, prev_hi + 1);
+        }
         if (dq_counts(rd, all) && ++n == left) {
-            w.lo = hl + wait_min();
-            w.hi = uadd(hh, wait_max());
+            w.lo = hl + WAIT_DELAY;
+            w.hi = hh + WAIT_DELAY;
             w.round = rd->number;
             w.found = 1;
             return w;
         }
     }
-    /* not opened yet: by an entry after the points seen */
-    w.lo = umax(dq.seen + 1 + HAND_MIN, prev_lo + 1) + wait_min();
+    /* not opened yet: closes after the points seen */
+    w.lo = umax(dq.seen + 1 + HAND_DELAY, prev_lo + 1) + WAIT_DELAY;
     w.hi = NEVER;
     w.settled = 0;
     return w;
@@ -709,8 +742,7 @@ static void depth_add(int kind, const round_rec_t *rd, uint64_t t, int permitted
     dq.chk[dq.chk_count++] = c;
 }
 
-/* The round at the head of the queue leaves: earlier checks count it, and its
-   handover bounds start the chain of the next. */
+/* The round at the head of the queue leaves: earlier checks count it. */
 static void depth_leave(const round_rec_t *rd)
 {
     dwait_t own = depth_wait(1, 1);
@@ -725,11 +757,6 @@ static void depth_leave(const round_rec_t *rd)
             c->q_round = rd->number;
         }
     }
-    uint64_t hl = own.lo - wait_min();
-    uint64_t hh = own.hi == NEVER ? NEVER : own.hi - wait_max();
-    if (!rd->maybe_skipped)
-        dq.gone_lo = hl;
-    dq.gone_hi = hh;
 }
 
 /* beats of a round's frame */
@@ -759,6 +786,11 @@ static void depth_emitted(const round_rec_t *rd, int beats)
         return;
     long long s = (long long)dq.frame_start;
     dwait_t own = depth_wait(1, 1);
+    /* a beat shows on the port two cycles after it enters the output at the earliest */
+    if (valid_cycle(s) < own.lo + 2)
+        error("round %u: frame on the port in cycle %llu, but the round cannot wait before "
+              "cycle %llu",
+              rd->number, (unsigned long long)valid_cycle(s), (unsigned long long)own.lo);
     uint64_t take_lo = umax(own.lo, room_lo(s - 1));
     if (dq.have_prev)
         take_lo = umax(take_lo, dq.prev_take_lo + 1);
@@ -1317,7 +1349,11 @@ static int scenarios(uint64_t t, int ch, uint16_t round, int final_bit, scenario
 
 static void resync(uint64_t t, uint16_t last)
 {
-    int maybe = h_pos_count(t);
+    /* held rounds handed over by t + RESYNC_BASE stay, the later ones are abandoned */
+    int sure = hand_count(t + RESYNC_BASE, 1);
+    if (sure)
+        held_pop(sure, t + RESYNC_BASE);
+    int maybe = hand_count(t + RESYNC_BASE, 0);
     uint16_t first_skip = maybe < m.held_count ? m.held[maybe]->number : m.next_open;
 
     /* timeout erasures count at handover, so abandoned rounds never count them */
@@ -1329,7 +1365,8 @@ static void resync(uint64_t t, uint16_t last)
         }
     }
 
-    /* closed rounds that may have been handed over stay, flagged */
+    /* rounds that may have been handed over stay, flagged */
+    uint64_t hand_lo = m.last_hand_lo;
     for (int k = 0; k < maybe; k++) {
         round_rec_t *rd = m.held[k];
         if (rd->state == ROUND_CLOSED)
@@ -1338,10 +1375,16 @@ static void resync(uint64_t t, uint16_t last)
             /* timer may or may not have fired: timeout count uncertain */
             long long missing = expected_size(rd->kind == KIND_UNSET ? KIND_REGULAR : rd->kind) -
                                 rd->arrived_count;
-            close_round(rd, t);
+            close_round(rd, t + RESYNC_BASE - HAND_DELAY);
             m.cnt_lo[ZQM_CNT_TIMEOUT] -= missing;
         }
         rd->maybe_skipped = 1;
+        uint64_t cl, ch;
+        close_range(rd, NEVER, &cl, &ch);
+        hand_lo = umax(cl + HAND_DELAY, hand_lo + 1);
+        rd->handed = 1;
+        rd->hand_lo = hand_lo;
+        rd->hand_hi = umax(t + RESYNC_BASE, hand_lo);
     }
 
     /* abandoned rounds leave the item queue; their records reach the slots ahead of the
@@ -1363,9 +1406,9 @@ static void resync(uint64_t t, uint16_t last)
     m.next_open = (uint16_t)(last + 1);
     m.newest = last;
     m.newest_valid = 1;
-    m.last_hand_hi = t;
+    m.last_hand_lo = m.last_hand_hi = t + RESYNC_SKIP;
     m.oor_armed = 0;
-    base_moved(t);
+    base_moved(t + RESYNC_BASE);
 }
 
 static void open_rounds(uint64_t t, uint16_t round)
@@ -1377,7 +1420,7 @@ static void open_rounds(uint64_t t, uint16_t round)
         rd->kind = KIND_UNSET;
         rd->open_time = t;
         rd->seen_open = t;
-        rd->hand_obs = NEVER;
+        rd->handed = 0;
         if (m.held_count == HELD_MAX) {
             error("model: more than %d rounds held", HELD_MAX);
             free(rd);
@@ -1439,7 +1482,7 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
             error("cycle %llu channel %d round %u: status %d, expected UNMAPPED", cycle, ch,
                   round, dut_status);
     } else {
-        scenario_t sc[2 * (HELD_MAX + 1)];
+        scenario_t sc[2 * (HELD_MAX + 1)] = {{0, 0, 0}};
         int n = scenarios(t, ch, round, final_bit, sc);
         int pick = -1;
         for (int k = 0; k < n; k++) {
@@ -1468,11 +1511,11 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
 
         /* what the chosen outcome tells about the window */
         if (s.h_steps)
-            held_pop(s.h_steps, t);
+            held_pop(s.h_steps, t + BASE_VIEW);
         int k = held_find(round);
         if (k >= 0 && m.held[k]->state == ROUND_OPEN) {
             if (s.round_closed)
-                close_round(m.held[k], t);
+                close_round(m.held[k], t - 1);
             else if (st == ZQM_ST_NORMAL || st == ZQM_ST_EXTRA || st == ZQM_ST_DUPLICATE)
                 m.held[k]->seen_open = t;
         }
@@ -1651,7 +1694,7 @@ static int round_ready(round_rec_t *rd)
         if (m.now_valid && now < rd->open_time + m.timeout)
             return error("round %u left the block %llu cycles after opening, before TIMEOUT",
                          rd->number, (unsigned long long)(now - rd->open_time));
-        close_round(rd, now > rd->seen_open ? now : rd->seen_open + 1);
+        close_round(rd, umax(rd->seen_open, now - HAND_DELAY));
     }
     if (k >= 0)
         held_pop(k + 1, m.now_valid ? m.now : m.last_cycle);

@@ -440,6 +440,59 @@ static void test_block_gaps(void)
     CHECK_EQ(zqm_counter_check(ZQM_CNT_DISCARDED, 1), 1);
 }
 
+/* Handover in cycle max(c + 5, p + 1), seen by an entry accepted in cycle t as
+   it is in t + 3; timers expire from TIMEOUT to TIMEOUT + 24 after opening */
+static void test_block_handover(void)
+{
+    unsigned int w[12];
+    point_t p;
+    zqm_reset();
+    int base_errors = zqm_errors();
+    zqm_write_map(10, 0x80000005u);
+    two_state(w, 256);
+    write_params(0, 10, w);
+    zqm_set_static(1000, 16, 0);
+    zqm_restart();
+
+    /* round 0 closes in cycle 100 and is handed over in 105 */
+    point(100, 0, 10, 0, 0, 0, 0);
+    p = point(101, 0, 10, 0, 0, 1, 0);             /* held, closed: DUPLICATE */
+    CHECK_EQ(p.errors, 0);
+    p = point(102, 0, 10, 0, 0, 1, 0);             /* handed over: must be LATE */
+    CHECK_EQ(p.errors, 1);
+    CHECK_EQ(p.status, 2);
+
+    /* rounds 1 and 2 close in cycles 200 and 201, handed over in 205 and 206 */
+    point(200, 0, 10, 1, 0, 0, 0);
+    point(201, 0, 10, 2, 0, 0, 0);
+    p = point(202, 0, 10, 2, 0, 2, 0);             /* 206 > 202 + 3: still held */
+    CHECK_EQ(p.errors, 1);
+    CHECK_EQ(p.status, 1);
+    p = point(203, 0, 10, 1, 0, 2, 0);
+    CHECK_EQ(p.errors, 0);
+
+    /* round 3 opens in cycle 300: its timer may close it from cycle 1300 on, must by 1324 */
+    zqm_write_map(11, 0x80000106u);
+    write_params(0, 11, w);
+    point(300, 0, 10, 3, 0, 0, 0);
+    p = point(1299, 0, 10, 3, 0, 2, 0);            /* open before TIMEOUT */
+    CHECK_EQ(p.errors, 1);
+    CHECK_EQ(p.status, 1);
+    p = point(1300, 0, 11, 3, 0, 2, 0);            /* may have expired */
+    CHECK_EQ(p.errors, 0);
+    CHECK_EQ(p.ambiguous, 1);
+    CHECK_EQ(zqm_errors() - base_errors, 3);
+
+    point(2000, 0, 10, 4, 0, 0, 0);
+    p = point(3023, 0, 11, 4, 0, 0, 0);            /* open at TIMEOUT + 23 */
+    CHECK_EQ(p.errors, 0);
+    point(4000, 0, 10, 5, 0, 0, 0);
+    p = point(5024, 0, 11, 5, 0, 0, 0);            /* expired by TIMEOUT + 24 */
+    CHECK_EQ(p.errors, 1);
+    CHECK_EQ(p.status, 2);
+    zqm_reset();
+}
+
 /* Rounds 100 to 102, then resynchronisations of 20000 rounds each behind a stalled decoder,
    then two rounds; returns the first round after the skipped ranges. */
 static int long_gap_run(int resyncs, int *errors)
@@ -652,7 +705,8 @@ static void test_swap_due(void)
     CHECK_EQ(zqm_swap_status(1324, 1, 1329), 0);
     CHECK_EQ(zqm_swap_status(1325, 1, 1329), 1);
 
-    /* an open round holds it until its timer and handover: 100 + 1000 + 24 + 8 + 24 */
+    /* an open round holds it until its timer and handover: the timer closes it by
+       100 + 1000 + 23, the handover follows 5 cycles later, then 24 cycles */
     zqm_reset();
     base_errors = zqm_errors();
     zqm_write_map(10, 0x80000005u);
@@ -664,8 +718,8 @@ static void test_swap_due(void)
     point(100, 49, 10, 0, 0, 0, 0);
     zqm_swap_write(150);
     CHECK_EQ(zqm_swap_requested(1, 150, 151), 0);
-    CHECK_EQ(zqm_swap_status(1156, 1, 1200), 0);
-    CHECK_EQ(zqm_swap_status(1157, 1, 1200), 1);
+    CHECK_EQ(zqm_swap_status(1152, 1, 1200), 0);
+    CHECK_EQ(zqm_swap_status(1153, 1, 1200), 1);
 
     /* a refused request is a pending answer at its acceptance */
     zqm_swap_write(1300);
@@ -694,8 +748,9 @@ static void test_swap_close(void)
     CHECK_EQ(p.mask, 1);
     CHECK_EQ(p.llr, 50);
 
-    /* a DUPLICATE joins round 1, which the first request keeps on bank 0 */
-    p = point(155, 49, 10, 1, 0, 1, 1);
+    /* a DUPLICATE joins round 1, which the first request keeps on bank 0; round 1
+       closed in cycle 151 is handed over in 156, below the base for entries from 153 */
+    p = point(152, 49, 10, 1, 0, 1, 1);
     CHECK_EQ(p.errors, 1);
     CHECK_EQ(p.mask, 1);
 
@@ -871,6 +926,7 @@ int main(void)
     test_classify();
     test_block();
     test_block_gaps();
+    test_block_handover();
     test_block_long_gap();
     test_swap();
     test_swap_due();
