@@ -320,13 +320,19 @@ unsigned long long zqm_expected_beat(int index);
  * round after it cannot have waited by the time the gap frame naming it was
  * written, are errors. A check can wait for later points, so its error may be
  * returned by a later call or by zqm_finish.
+ *
+ * Rounds wait from exactly 21 cycles after their handover (interface.rst,
+ * Handover and waiting). The specification leaves open when the emitter takes
+ * the oldest waiting round, so the model allows any cycle from the one in
+ * which the 128-beat output can take the frame's first beat to EMIT_LATENCY
+ * cycles after the output surely has room for the whole frame (and a gap
+ * frame before it) and the emitter is free. A dropped round is dropped by 11
+ * cycles before its gap frame's transfer.
  *   cycle       the current cycle
  *   tvalid      m_axis_det tvalid in this cycle
  *   seen        every point accepted up to this cycle has been given to zqm_point
- *   fb_latency  FB_LATENCY as measured, -1 while unknown
  * Without these calls (runs without a design) drops are not checked. */
-void zqm_out_cycle(unsigned long long cycle, int tvalid, unsigned long long seen,
-                   int fb_latency);
+void zqm_out_cycle(unsigned long long cycle, int tvalid, unsigned long long seen);
 
 /* Rounds checked against the DEPTH rule since reset: emitted and dropped,
  * the drops allowed by the queue-full rule alone, and the smallest margin,

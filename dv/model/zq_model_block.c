@@ -500,9 +500,10 @@ static void advance(uint64_t t)
  * own stages) ahead of it has left, and it is written soon after room appears
  * and no later than it shows on the port. */
 #define OUT_FIFO_BEATS   128  /* frame output FIFO of the configuration */
-#define EMIT_PIPE_BEATS  4    /* beats the emitter may hold beside the FIFO */
 #define EMIT_LATENCY     4    /* cycles from room and a ready round to the write */
 #define DROP_MARGIN      1    /* order of a round's waiting and a take in one cycle */
+#define DROP_BEFORE_GAP  11   /* a dropped round is counted by reads from L - 10, L the
+                                 transfer of its gap frame, so it is dropped by L - 11 */
 #define QUEUE_DROP_AT    31   /* queue entries that force a drop */
 #define BEAT_RING        4096
 
@@ -529,7 +530,6 @@ typedef struct {
 
 static struct {
     int on;
-    int fb_latency;
     uint64_t cycle;
     uint64_t seen;           /* every point accepted up to here given */
     uint64_t popped;         /* beats taken from m_axis_det since reset */
@@ -560,7 +560,6 @@ static void depth_reset(void)
 {
     free(dq.chk);
     memset(&dq, 0, sizeof(dq));
-    dq.fb_latency = -1;
     dq.min_slack[0] = dq.min_slack[1] = -1;
 }
 
@@ -583,10 +582,13 @@ static uint64_t valid_cycle(long long k)
     return dq.valid_at[k % BEAT_RING];
 }
 
-/* earliest cycle beat k can have been written, with the emitter's stages */
+/* earliest cycle beat k can have entered the output: the output holds
+   OUT_FIFO_BEATS beats, and a beat may enter in the cycle before the pop
+   that makes room for it */
 static uint64_t room_lo(long long k)
 {
-    return pop_cycle(k - OUT_FIFO_BEATS - EMIT_PIPE_BEATS);
+    uint64_t pop = pop_cycle(k - OUT_FIFO_BEATS);
+    return pop ? pop - 1 : 0;
 }
 
 /* cycle from which the FIFO surely had room for beat k */
@@ -776,10 +778,9 @@ static uint64_t take_bound(uint64_t wait_hi, long long last)
 }
 
 /* The frame of round rd (at the head of the queue) was read from the port.
-   The emitter took it no earlier than its first beat could have been written
-   (the frame streamed into the FIFO), and no later than the FIFO surely had
-   room for the whole frame (the frame waited for room). Its first beat could
-   not be written before the previous frame's last beat. */
+   The emitter took it no earlier than the output could take its first beat
+   (a frame streamed into the output), and no later than the output surely had
+   room for the whole frame (a frame that waits for room). */
 static void depth_emitted(const round_rec_t *rd, int beats)
 {
     if (!dq.on)
@@ -791,7 +792,7 @@ static void depth_emitted(const round_rec_t *rd, int beats)
         error("round %u: frame on the port in cycle %llu, but the round cannot wait before "
               "cycle %llu",
               rd->number, (unsigned long long)valid_cycle(s), (unsigned long long)own.lo);
-    uint64_t take_lo = umax(own.lo, room_lo(s - 1));
+    uint64_t take_lo = umax(own.lo, room_lo(s));
     if (dq.have_prev)
         take_lo = umax(take_lo, dq.prev_take_lo + 1);
     int room_beats = beats < OUT_FIFO_BEATS ? beats : OUT_FIFO_BEATS;
@@ -815,9 +816,9 @@ static void depth_gap_begin(void)
     dq.gap_start = s;
     dq.gap_skips = 0;
     if (dq.have_prev)
-        dq.prev_take_lo = umax(dq.prev_take_lo + 1, room_lo(s - 1));
+        dq.prev_take_lo = umax(dq.prev_take_lo + 1, room_lo(s));
     else
-        dq.prev_take_lo = room_lo(s - 1);
+        dq.prev_take_lo = room_lo(s);
 }
 
 /* after the items of the gap frame */
@@ -854,12 +855,15 @@ static void depth_gap_item(const item_t *it)
         return;
     const round_rec_t *rd = it->rd;
     int permitted = dq.gap_skips + depth_skips_after() + (int)m.depth + 1 >= QUEUE_DROP_AT;
-    /* Dropped no later than the gap frame was written, nor than the emitter
-       would have taken it as the oldest waiting round: free, and room for a
-       gap frame and the round's frame. */
+    /* Dropped no later than the gap frame showed on the port, DROP_BEFORE_GAP
+       before its transfer, and than the emitter would have taken it as the
+       oldest waiting round: free, and room for a gap frame and its frame. */
     dwait_t own = depth_wait(1, 1);
     uint64_t t = umin(take_bound(own.hi, dq.gap_start + frame_beats(rd)),
                       valid_cycle(dq.gap_start));
+    uint64_t gap_pop = pop_cycle(dq.gap_start);
+    if (gap_pop != NEVER && gap_pop >= DROP_BEFORE_GAP)
+        t = umin(t, gap_pop - DROP_BEFORE_GAP);
     depth_leave(rd);
     /* a round that may have been abandoned by a resynchronisation may be skipped */
     if (!rd->maybe_skipped)
@@ -880,16 +884,13 @@ static void depth_beat(int first)
     dq.valid_known = 0;
 }
 
-void zqm_out_cycle(unsigned long long cycle, int tvalid, unsigned long long seen,
-                   int fb_latency)
+void zqm_out_cycle(unsigned long long cycle, int tvalid, unsigned long long seen)
 {
     ensure_ready();
     dq.on = 1;
     dq.cycle = cycle;
     if (seen > dq.seen)
         dq.seen = seen;
-    if (fb_latency >= 0)
-        dq.fb_latency = fb_latency;
     if (tvalid && !dq.valid_known) {
         dq.valid_at[dq.popped % BEAT_RING] = cycle;
         dq.valid_known = 1;

@@ -62,7 +62,7 @@ package tb_pkg;
       output int ambiguous);
   import "DPI-C" function int zqm_beat(input longint unsigned tdata, input int tlast);
   import "DPI-C" function void zqm_out_cycle(input longint unsigned cycle, input int tvalid,
-                                             input longint unsigned seen, input int fb_latency);
+                                             input longint unsigned seen);
   import "DPI-C" function void zqm_depth_summary(output longint emitted, output longint dropped,
                                                  output longint permitted,
                                                  output longint emitted_slack,

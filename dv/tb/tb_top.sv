@@ -388,7 +388,7 @@ module tb;
   function automatic void note_output_cycle();
     longint unsigned seen;
     seen = (u_source.acc_cycle.size() != 0) ? u_source.acc_cycle[0] : cycle;
-    zqm_out_cycle(cycle, int'(det_req.tvalid), (seen != 0) ? seen - 1 : 0, int'(fb_latency));
+    zqm_out_cycle(cycle, int'(det_req.tvalid), (seen != 0) ? seen - 1 : 0);
   endfunction
 
   // CYCLE MONITOR
