@@ -70,9 +70,19 @@ Weaknesses
   port of the parameter banks, which four lanes cannot share.
 * A classified record whose channel's parameters were never written gives an
   unknown LLR in simulation. Firmware must load the bank before enabling.
-* The DEPTH drop rule is checked by the testbench only as "no drop while the
-  decoder is ready" in directed tests; the model follows the gap frames and
-  does not predict drops.
+* The specification leaves open when the emitter takes the oldest waiting
+  round: once the output has room for the frame's first beat, or for the
+  whole frame. The model's DEPTH check allows any cycle from the first to 4
+  cycles (``EMIT_LATENCY``) after the second, and after the emitter is free,
+  so a missed drop is seen only as far as frames are short;
+  ``bursty_depth`` has a run with one-beat frames for it. The check also reads
+  the 128-beat output as the whole buffer between the emitter and the port,
+  so an emitter that took a round into stages of its own beyond the output
+  would fail it although the specification does not forbid that.
+* The queue-full rule of the round buffer (31 entries of waiting rounds and
+  skipped ranges) is allowed, not required: the model accepts a drop wherever
+  the skipped ranges in the queue and ``DEPTH + 1`` rounds could fill 31
+  entries, and does not see a missed queue-full drop.
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
 * The clear checks of the random test assume that a clear takes effect by the
