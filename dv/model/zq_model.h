@@ -358,6 +358,19 @@ int zqm_finish(void);
 long long zqm_expected_counter(int index);
 int zqm_counter_check(int index, unsigned int value);
 
+/* Counter timing (interface.rst, Counter clear and Counter timing): the
+ * events of counter `index` whose cycle e plus the counter's delay D lies in
+ * [from, to], as the model has seen them since zqm_reset. A read accepted in
+ * cycle R after a clear accepted in cycle A counts exactly the events with
+ * A + 5 <= e + D <= R (from 0 without a clear since reset). Returns the
+ * increments that surely lie in the range, and in *hi those that may: where
+ * no port shows e (the handover of a round its timer closed, the entry of a
+ * frame into the output, a drop, a swap's completion) the model keeps the
+ * cycles e lies between, and a round that a resynchronisation may have
+ * abandoned may count or not. CNT_REFUSED is not modelled (0), nor OVERRUN. */
+long long zqm_counter_events(int index, unsigned long long from, unsigned long long to,
+                             long long *hi);
+
 /* Errors found so far, and the latest message ("" when none) */
 int zqm_errors(void);
 const char *zqm_last_error(void);

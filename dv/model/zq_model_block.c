@@ -212,6 +212,66 @@ static void count(int index, long long n)
     m.cnt_hi[index] += n;
 }
 
+/* COUNTER EVENTS (interface.rst, Counter timing). Every event is kept with
+   the cycle e in which it shows at a port, or the cycles it lies between where
+   no port shows it, and how many increments it makes (n_lo where it surely
+   counts, n_hi where it may). A read accepted in cycle R after a clear
+   accepted in cycle A counts the events with A + 5 <= e + D <= R. */
+static const int counter_delay[ZQM_COUNTERS] = {4, 4, 4, 4, 4, 0, 0, 23, 5, 5, 1, 1, 1, 25, 3, 0};
+
+typedef struct {
+    uint64_t lo, hi;
+    long long n_lo, n_hi;
+} cevent_t;
+
+static struct {
+    cevent_t *ev;
+    int count;
+    int cap;
+} cev[ZQM_COUNTERS];
+
+static void log_event(int index, uint64_t lo, uint64_t hi, long long n_lo, long long n_hi)
+{
+    if (n_hi <= 0)
+        return;
+    if (cev[index].count == cev[index].cap) {
+        cev[index].cap = cev[index].cap ? 2 * cev[index].cap : 256;
+        cev[index].ev = (cevent_t *)realloc(cev[index].ev, cev[index].cap * sizeof(cevent_t));
+    }
+    cevent_t e = {lo, hi, n_lo, n_hi};
+    cev[index].ev[cev[index].count++] = e;
+}
+
+static void events_reset(void)
+{
+    for (int k = 0; k < ZQM_COUNTERS; k++) {
+        free(cev[k].ev);
+        cev[k].ev = 0;
+        cev[k].count = cev[k].cap = 0;
+    }
+}
+
+long long zqm_counter_events(int index, unsigned long long from, unsigned long long to,
+                             long long *hi)
+{
+    long long lo = 0;
+    *hi = 0;
+    if (index < 0 || index >= ZQM_COUNTERS)
+        return 0;
+    uint64_t d = (uint64_t)counter_delay[index];
+    for (int k = 0; k < cev[index].count; k++) {
+        const cevent_t *e = &cev[index].ev[k];
+        uint64_t x_lo = e->lo + d;
+        uint64_t x_hi = e->hi == NEVER ? NEVER : e->hi + d;
+        if (x_hi < from || x_lo > to)
+            continue;
+        *hi += e->n_hi;
+        if (x_lo >= from && x_hi <= to)
+            lo += e->n_lo;
+    }
+    return lo;
+}
+
 static int map_enabled(int ch)
 {
     return (m.map[ch] >> 31) & 1;
@@ -449,6 +509,8 @@ static void held_pop(int n, uint64_t by)
         rd->handed = 1;
         m.last_hand_lo = rd->hand_lo;
         m.last_hand_hi = rd->hand_hi;
+        log_event(ZQM_CNT_TIMEOUT, rd->hand_lo, rd->hand_hi, rd->count - rd->arrived_count,
+                  rd->count - rd->arrived_count);
     }
     memmove(m.held, m.held + n, (m.held_count - n) * sizeof(round_rec_t *));
     m.held_count -= n;
@@ -542,6 +604,7 @@ static struct {
     uint64_t prev_free_hi;   /* latest cycle its last beat was written */
     int gaps_since;          /* gap frames since the last detector frame */
     long long gap_start;     /* first beat of the gap frame being read */
+    uint64_t gap_enter_lo;   /* earliest cycle its beat can have entered the output */
     int gap_skips;
     dchk_t *chk;
     int chk_count;
@@ -783,10 +846,16 @@ static uint64_t take_bound(uint64_t wait_hi, long long last)
    room for the whole frame (a frame that waits for room). */
 static void depth_emitted(const round_rec_t *rd, int beats)
 {
-    if (!dq.on)
+    if (!dq.on) {
+        log_event(ZQM_CNT_FRAMES, 0, NEVER, 1, 1);
         return;
+    }
     long long s = (long long)dq.frame_start;
     dwait_t own = depth_wait(1, 1);
+    /* CNT_FRAMES: its last beat entered the output once the round waited and
+       the output had room, and two cycles before its transfer at the latest */
+    long long last = s + beats - 1;
+    log_event(ZQM_CNT_FRAMES, umax(own.lo, room_lo(last)), pop_cycle(last) - 2, 1, 1);
     /* a beat shows on the port two cycles after it enters the output at the earliest */
     if (valid_cycle(s) < own.lo + 2)
         error("round %u: frame on the port in cycle %llu, but the round cannot wait before "
@@ -815,6 +884,7 @@ static void depth_gap_begin(void)
     long long s = (long long)dq.frame_start;
     dq.gap_start = s;
     dq.gap_skips = 0;
+    dq.gap_enter_lo = room_lo(s);
     if (dq.have_prev)
         dq.prev_take_lo = umax(dq.prev_take_lo + 1, room_lo(s));
     else
@@ -824,8 +894,12 @@ static void depth_gap_begin(void)
 /* after the items of the gap frame */
 static void depth_gap_end(void)
 {
-    if (!dq.on)
+    if (!dq.on) {
+        log_event(ZQM_CNT_GAP_FRAMES, 0, NEVER, 1, 1);
         return;
+    }
+    /* CNT_GAP_FRAMES: its beat entered the output after every drop it names */
+    log_event(ZQM_CNT_GAP_FRAMES, dq.gap_enter_lo, pop_cycle(dq.gap_start) - 2, 1, 1);
     dq.have_prev = 1;
     dq.gaps_since++;
 }
@@ -845,8 +919,11 @@ static int depth_skips_after(void)
 /* an item of the gap frame being read, at the head of the queue */
 static void depth_gap_item(const item_t *it)
 {
-    if (!dq.on)
+    if (!dq.on) {
+        if (it->type == ITEM_ROUND)
+            log_event(ZQM_CNT_DROPPED_ROUNDS, 0, NEVER, !it->rd->maybe_skipped, 1);
         return;
+    }
     if (it->type == ITEM_SKIP) {
         dq.gap_skips++;
         return;
@@ -864,6 +941,11 @@ static void depth_gap_item(const item_t *it)
     uint64_t gap_pop = pop_cycle(dq.gap_start);
     if (gap_pop != NEVER && gap_pop >= DROP_BEFORE_GAP)
         t = umin(t, gap_pop - DROP_BEFORE_GAP);
+    /* CNT_DROPPED_ROUNDS: dropped while it waited; a round that may have been
+       abandoned by a resynchronisation may be counted as skipped instead */
+    log_event(ZQM_CNT_DROPPED_ROUNDS, own.lo, gap_pop - DROP_BEFORE_GAP, !rd->maybe_skipped, 1);
+    if (!rd->maybe_skipped)
+        dq.gap_enter_lo = umax(dq.gap_enter_lo, own.lo);
     depth_leave(rd);
     /* a round that may have been abandoned by a resynchronisation may be skipped */
     if (!rd->maybe_skipped)
@@ -925,6 +1007,7 @@ void zqm_reset(void)
     m.errors = errors;
     memcpy(m.message, message, sizeof(message));
     depth_reset();
+    events_reset();
     m.timeout = 0x10000;
     m.depth = 16;
     for (int p = 0; p < 512; p++)
@@ -1055,8 +1138,12 @@ static uint16_t swap_candidate(void)
     return m.newest_valid ? (uint16_t)(m.newest + 1) : h_def();
 }
 
-static void swap_complete(void)
+/* the swap completes, ACTIVE_BANK showing the new bank from a cycle from lo to hi */
+static uint64_t swap_due(void);
+
+static void swap_complete(uint64_t lo, uint64_t hi)
 {
+    log_event(ZQM_CNT_SWAPS, lo, hi, 1, 1);
     m.active ^= 1;
     m.pending = 0;
     m.completions++;
@@ -1186,8 +1273,9 @@ int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
         zqm_swap_write(accept_cycle);
         error("zqm_swap_requested without zqm_swap_write at cycle %llu", accept_cycle);
     }
+    /* the earlier swap had completed when this request found none pending */
     if (m.pending)
-        swap_complete();
+        swap_complete(m.req_accept + 1, response_cycle);
     swap_reads_settle(m.seen);
     m.read_count = 0;
     uint16_t r_swap_prev = m.r_swap;
@@ -1233,7 +1321,7 @@ int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
     if (m.last_cycle > response_cycle)
         swap_finish_check();
     if (immediate)
-        swap_complete();
+        swap_complete(accept_cycle + 6, accept_cycle + 6);
     return m.errors - before;
 }
 
@@ -1290,7 +1378,7 @@ static void swap_advance(uint64_t t)
         swap_finish_check();
     if (m.pending && t > m.req_response && diff16(h_def(), m.r_swap) >= 0 &&
         t > m.last_old_use + OLD_BANK_DRAIN)
-        swap_complete();
+        swap_complete(m.req_accept + 1, swap_due());
 }
 
 /* TAGGER SCENARIOS */
@@ -1386,6 +1474,7 @@ static void resync(uint64_t t, uint16_t last)
         rd->handed = 1;
         rd->hand_lo = hand_lo;
         rd->hand_hi = umax(t + RESYNC_BASE, hand_lo);
+        log_event(ZQM_CNT_TIMEOUT, rd->hand_lo, rd->hand_hi, 0, rd->count - rd->arrived_count);
     }
 
     /* abandoned rounds leave the item queue; their records reach the slots ahead of the
@@ -1402,6 +1491,8 @@ static void resync(uint64_t t, uint16_t last)
     m.cnt_lo[ZQM_CNT_SKIPPED_ROUNDS] += skipped;
     m.cnt_hi[ZQM_CNT_SKIPPED_ROUNDS] += skipped + maybe;
     count(ZQM_CNT_RESYNC, 1);
+    log_event(ZQM_CNT_SKIPPED_ROUNDS, t, t, skipped, skipped + maybe);
+    log_event(ZQM_CNT_RESYNC, t, t, 1, 1);
 
     m.held_count = 0;
     m.next_open = (uint16_t)(last + 1);
@@ -1562,7 +1653,7 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
     if (m.pending && !joins && t > m.req_response && swap_rule(round) == m.active &&
         bank == !m.active) {
         /* the block shows the swap completed */
-        swap_complete();
+        swap_complete(m.req_accept + 1, swap_due());
     }
     int classified = classifies(st);
     if (in_window && m.log_count < SWAP_LOG_MAX) {
@@ -1608,10 +1699,14 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
     static const int status_counter[7] = {-1, ZQM_CNT_DUPLICATE, ZQM_CNT_LATE,
                                           ZQM_CNT_OUT_OF_RANGE, ZQM_CNT_UNMAPPED,
                                           ZQM_CNT_EXTRA, ZQM_CNT_OVERRUN};
-    if (st > 0 && st < 7)
+    if (st > 0 && st < 7) {
         count(status_counter[st], 1);
-    if (classified && leaked)
+        log_event(status_counter[st], t, t, 1, 1);
+    }
+    if (classified && leaked) {
         count(ZQM_CNT_LEAK, 1);
+        log_event(ZQM_CNT_LEAK, t, t, 1, 1);
+    }
 
     /* R_swap candidates */
     if (m.cand_check) {
@@ -1655,7 +1750,7 @@ void zqm_restart(void)
     m.newest_valid = 0;
     m.oor_armed = 0;
     if (m.pending)
-        swap_complete();
+        swap_complete(m.req_accept + 1, NEVER);
     m.req_valid = 0;
     m.prev_valid = 0;
     m.read_count = 0;
@@ -1934,7 +2029,7 @@ int zqm_finish(void)
     swap_reads_settle(NEVER);
     /* a drained block has handed over every round, so a pending swap completed */
     if (m.pending)
-        swap_complete();
+        swap_complete(m.req_accept + 1, swap_due());
     apply_epochs();
     item_t *it = item_front();
     if (it) {
