@@ -14,6 +14,9 @@ module tb_axil_master (
   int unsigned errors = 0;
   logic [63:0] accept_cycle;    // later of the AW and W handshakes of the last write
   logic [63:0] response_cycle;  // B handshake of the last write
+  logic [63:0] aw_accept_cycle; // AW and W handshakes of the last write
+  logic [63:0] w_accept_cycle;
+  logic [63:0] read_accept_cycle;  // AR handshake of the last read
   event write_accepted;
 
   initial req_o = '0;
@@ -54,6 +57,8 @@ module tb_axil_master (
       end
     join
     accept_cycle = (aw_cycle > w_cycle) ? aw_cycle : w_cycle;
+    aw_accept_cycle = aw_cycle;
+    w_accept_cycle = w_cycle;
     ->write_accepted;
     idle(pick_delay());
     req_o.b_ready <= 1'b1;
@@ -70,6 +75,7 @@ module tb_axil_master (
     req_o.ar_addr  <= addr;
     req_o.ar_prot  <= 3'($urandom);
     do @(posedge clk_i); while (!rsp_i.ar_ready);
+    read_accept_cycle = cycle_i;
     req_o.ar_valid <= 1'b0;
     req_o.ar_addr  <= 16'($urandom);
     idle(pick_delay());

@@ -69,6 +69,7 @@
     cfg_round_start = '0;
     swap_bank = 0;
     clear_tallies();
+    reset_counter_timing();
   endfunction
 
   function automatic void clear_tallies();
@@ -331,6 +332,7 @@
     reg_write(ZqRegCtrl, {29'd0, 1'b1, 1'b0, may_accept});
     zqm_clear_counters();
     clear_tallies();
+    note_clear();
   endtask
 
   // Typical bring-up after a reset: map, static registers, parameters into

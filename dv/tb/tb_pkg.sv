@@ -67,6 +67,10 @@ package tb_pkg;
                                                  output longint permitted,
                                                  output longint emitted_slack,
                                                  output longint dropped_slack);
+  import "DPI-C" function longint zqm_counter_events(input int index,
+                                                    input longint unsigned from,
+                                                    input longint unsigned to,
+                                                    output longint hi);
   import "DPI-C" function int zqm_finish();
   import "DPI-C" function longint zqm_expected_counter(input int index);
   import "DPI-C" function int zqm_counter_check(input int index, input int unsigned value);

@@ -227,38 +227,52 @@
   endtask
 
   // COUNTER CLEAR IN MID-TRAFFIC
-  // The clear takes effect between the acceptance of the CTRL write and its
-  // response. An event counts after it when its point or round was first
-  // named after the response, and may count when it shows at a port less
-  // than ClearSlack cycles before the acceptance. The counters are read at
-  // the next quiet point and held to those bounds, then cleared again so the
-  // end of the run checks them exactly.
-  localparam longint ClearSlack = 64;
+  // The clear takes effect in cycle A + 5 of its write's acceptance A, and a
+  // read accepted in cycle R counts exactly the events with A + 5 <= e + D <= R
+  // (see tb_counter_timing.svh). The counters are read at the next quiet
+  // point and checked against the model's events, the statuses and leaks also
+  // against the feedback records, then cleared again so the end of the run
+  // checks them exactly. Counters read in mid-traffic are checked there too.
   bit clear_open = 0;
-  longint unsigned clear_accept;
-  longint unsigned clear_response;
-  longint unsigned refused_at_clear;
-  longint unsigned swaps_at_clear;
   int unsigned clears_mid = 0;
   int unsigned quiet_checks = 0;
+  int unsigned mid_reads = 0;
 
   task automatic clear_mid_traffic();
     logic [1:0] resp;
     u_axil.write(ZqRegCtrl, {29'd0, 1'b1, 1'b0, 1'b1}, resp);
     if (resp != ZqRespOkay) fail($sformatf("CTRL clear answered %0d", resp));
-    clear_accept = u_axil.accept_cycle;
-    clear_response = u_axil.response_cycle;
-    refused_at_clear = refused_min;
-    swaps_at_clear = swap_tally;
+    note_clear();
     clear_open = 1;
     clears_mid++;
   endtask
 
-  function automatic void check_cleared(input int index, input logic [31:0] value,
-                                        input longint lo, input longint hi);
-    if (longint'(value) < lo || (hi >= 0 && longint'(value) > hi))
-      fail($sformatf("counter %s is %0d after the clear at cycle %0d, bounds %0d to %0d",
-                     counter_name(index), value, clear_accept, lo, hi));
+  // A few counters read while points stream.
+  task automatic read_counters_mid();
+    logic [31:0] value;
+    repeat ($urandom_range(4, 1)) begin
+      read_counter_timed($urandom_range(ZqCounters - 1, 0), value);
+      mid_reads++;
+    end
+  endtask
+
+  // The statuses and leaks of the feedback records that a read accepted in
+  // cycle read_at counts, from their acceptance cycles (D of 4 and 23).
+  function automatic longint records_counted(input int index, input longint unsigned read_at);
+    longint n = 0;
+    longint from;
+    int delay;
+    bit hit;
+    delay = (index == ZqCntLeak) ? 23 : 4;
+    from = (clear_at < 0) ? 0 : clear_at + 5;
+    foreach (fb_log[k]) begin
+      hit = (index == ZqCntLeak) ? fb_log[k].record.leak :
+            fb_log[k].record.status != ZqStNormal && int'(fb_log[k].record.status) - 1 == index;
+      if (hit && longint'(fb_log[k].accepted) + delay >= from &&
+          fb_log[k].accepted + longint unsigned'(delay) <= read_at)
+        n++;
+    end
+    return n;
   endfunction
 
   // Everything has timed out and the output is empty. One unmapped point
@@ -267,15 +281,9 @@
   task automatic quiet_counter_check();
     logic [31:0] value[ZqCounters];
     logic [31:0] status;
-    longint lo[ZqCounters];
-    longint hi[ZqCounters];
-    longint gap_rounds_hi = 0;
-    bit named_round[int];
-    bit named[int];
-    logic [15:0] covered;
-    bit after, maybe;
+    longint unsigned read_at[ZqCounters];
+    longint lo, hi, records;
     int channel;
-    int index;
 
     wait_output_empty();
     channel = unmapped_channel();
@@ -283,75 +291,30 @@
       u_source.push(make_point(channel, 16'($urandom), 1'b0, 0, 0));
       u_source.wait_idle();
     end
-    wait_cycles(ClearSlack);
+    while (u_source.acc_data.size() != 0) @(posedge clk);
     read_status(status);
     if (status[2]) fail("swap pending at a quiet point");
     if (zqm_swap_pending() != 0) fail("the model holds a swap pending at a quiet point");
-    for (int i = 0; i < ZqCounters; i++) reg_read(ZqRegCounterBase + 16'(4 * i), value[i]);
+    for (int i = 0; i < ZqCounters; i++) begin
+      read_counter_timed(i, value[i]);
+      read_at[i] = u_axil.read_accept_cycle;
+    end
 
     if (clear_open) begin
-      foreach (lo[i]) begin
-        lo[i] = 0;
-        hi[i] = 0;
+      // the feedback records give the statuses and leaks independently of the model
+      for (int i = 0; i < ZqCounters; i++) begin
+        if (i > ZqCntExtra && i != ZqCntLeak) continue;
+        records = records_counted(i, read_at[i]);
+        if (longint'(value[i]) != records)
+          fail($sformatf("counter %s is %0d after the clear in cycle %0d, the records give %0d",
+                         counter_name(i), value[i], clear_at, records));
       end
-
-      // records, by acceptance
-      foreach (fb_log[n]) begin
-        after = fb_log[n].accepted > clear_response;
-        maybe = longint'(fb_log[n].accepted) + fb_latency + ClearSlack >= longint'(clear_accept);
-        if (fb_log[n].record.status != ZqStNormal) begin
-          index = int'(fb_log[n].record.status) - 1;
-          lo[index] += after;
-          hi[index] += maybe;
-        end else begin
-          hi[ZqCntDiscarded] += maybe;
-        end
-        if (fb_log[n].record.leak) begin
-          lo[ZqCntLeak] += after;
-          hi[ZqCntLeak] += maybe;
-        end
-        if (!after) named_round[int'(fb_log[n].point.round)] = 1;
-      end
-
-      // A round is opened by an entry naming it or one of the 31 rounds
-      // above it, so a round no such entry named before the clear was
-      // opened, closed and written after it.
-      foreach (named_round[r])
-        for (int k = 0; k < 32; k++) begin
-          covered = 16'(r - k);
-          named[int'(covered)] = 1;
-        end
-      foreach (frames[f]) begin
-        if (longint'(frames[f].end_cycle) + ClearSlack < longint'(clear_accept)) continue;
-        after = frames[f].end_cycle >= clear_accept;
-        if (frames[f].kind == ZqFrameGap) begin
-          hi[ZqCntGapFrames]++;
-          gap_rounds_hi += round_diff(frames[f].last, frames[f].round) + 1;
-          if (after && !named.exists(int'(frames[f].last))) lo[ZqCntGapFrames]++;
-        end else begin
-          hi[ZqCntFrames]++;
-          if (after && !named.exists(int'(frames[f].round))) lo[ZqCntFrames]++;
-        end
-      end
-      hi[ZqCntDroppedRounds] = gap_rounds_hi;
-      hi[ZqCntSkippedRounds] = gap_rounds_hi;
-      hi[ZqCntTimeout] = zqm_expected_counter(ZqCntTimeout);
-      hi[ZqCntResync] = zqm_expected_counter(ZqCntResync);
-      lo[ZqCntRefused] = longint'(refused_min - refused_at_clear);
-      hi[ZqCntRefused] = longint'(refused_max);
-      lo[ZqCntSwaps] = longint'(swap_tally - swaps_at_clear);
-      hi[ZqCntSwaps] = longint'(swap_tally);
-
-      for (int i = 0; i < ZqCounters; i++) check_cleared(i, value[i], lo[i], hi[i]);
-      if (longint'(value[ZqCntDroppedRounds]) + longint'(value[ZqCntSkippedRounds]) >
-          gap_rounds_hi)
-        fail($sformatf("%0d dropped and %0d skipped rounds after a clear, gap frames hold %0d",
-                       value[ZqCntDroppedRounds], value[ZqCntSkippedRounds], gap_rounds_hi));
-      $display("[%0d] clear at cycle %0d: frames %0d (%0d to %0d), late %0d (%0d to %0d)", cycle,
-               clear_accept, value[ZqCntFrames], lo[ZqCntFrames], hi[ZqCntFrames],
-               value[ZqCntLate], lo[ZqCntLate], hi[ZqCntLate]);
+      counter_window(ZqCntFrames, read_at[ZqCntFrames], clear_at, lo, hi);
+      $display("[%0d] clear in cycle %0d: frames %0d (%0d to %0d), late %0d", cycle, clear_at,
+               value[ZqCntFrames], lo, hi, value[ZqCntLate]);
       quiet_checks++;
     end
+    check_counter_reads();
 
     clear_counters();
     fb_log.delete();
@@ -371,7 +334,7 @@
     logic [31:0] status;
     logic [31:0] word;
     int channel;
-    int clear_at;
+    int clear_round;
     int stream_at;
     bit final_round;
 
@@ -403,7 +366,7 @@
     u_source.max_gap = $urandom_range(6, 1);
     u_axil.max_delay = $urandom_range(4, 0);
     keep_fb_log = 1;
-    clear_at = $urandom_range(rounds - 1, rounds / 4);
+    clear_round = $urandom_range(rounds - 1, rounds / 4);
     stream_at = $urandom_range(rounds / 2, 0);
     both_banks_loaded = 0;
 
@@ -451,8 +414,9 @@
       push_points(points);
       round++;
 
-      // counters cleared while points stream
-      if (k == clear_at || $urandom_range(99, 0) < 2) clear_mid_traffic();
+      // counters cleared and read while points stream
+      if (k == clear_round || $urandom_range(99, 0) < 2) clear_mid_traffic();
+      if ($urandom_range(99, 0) < 4) read_counters_mid();
 
       // a link outage long enough for a resynchronisation
       if ($urandom_range(199, 0) == 0) round += 16'($urandom_range(60, 33));
@@ -483,8 +447,11 @@
       quiet_counter_check();
     end
     finish_run();
+    check_counter_reads();
     $display("random: %0d clears in mid-traffic, %0d checked at quiet points", clears_mid,
              quiet_checks);
+    $display("random: %0d counter reads in mid-traffic, %0d counter reads checked", mid_reads,
+             counter_reads_checked);
     $display("random: second swap requests %0d refused, %0d taken", second_swaps_refused,
              second_swaps_taken);
     $display("%s", $sformatf({"random: %0d UNMAPPED bursts behind swaps, %0d swaps beside an ",
@@ -492,6 +459,7 @@
                              swap_bursts, held_swaps, held_swaps_pending, swap_status_reads));
     expect_activity(longint'(rounds) * longint'(checks) / 2, rounds / 4);
     if (quiet_checks == 0) fail("no counter clear in mid-traffic was checked");
+    if (mid_reads == 0) fail("no counter read in mid-traffic");
     if (held_swaps == 0) fail("no swap beside a stream of UNMAPPED points");
   endtask
 

@@ -420,6 +420,7 @@ module tb;
   else fail("unknown feedback record");
 
   // FIRMWARE, CONFIGURATION AND END OF TEST
+  `include "tb_counter_timing.svh"
   `include "tb_env.svh"
 
   // TESTS
