@@ -257,14 +257,16 @@
   endtask
 
   // The statuses and leaks of the feedback records that a read accepted in
-  // cycle read_at counts, from their acceptance cycles (D of 4 and 23).
-  function automatic longint records_counted(input int index, input longint unsigned read_at);
+  // cycle read_at after the clear accepted in cycle since counts, from their
+  // acceptance cycles (D of 4 and 23).
+  function automatic longint records_counted(input int index, input longint unsigned read_at,
+                                             input longint since);
     longint n = 0;
     longint from;
     int delay;
     bit hit;
     delay = (index == ZqCntLeak) ? 23 : 4;
-    from = (clear_at < 0) ? 0 : clear_at + 5;
+    from = (since < 0) ? 0 : since + 5;
     foreach (fb_log[k]) begin
       hit = (index == ZqCntLeak) ? fb_log[k].record.leak :
             fb_log[k].record.status != ZqStNormal && int'(fb_log[k].record.status) - 1 == index;
@@ -304,7 +306,7 @@
       // the feedback records give the statuses and leaks independently of the model
       for (int i = 0; i < ZqCounters; i++) begin
         if (i > ZqCntExtra && i != ZqCntLeak) continue;
-        records = records_counted(i, read_at[i]);
+        records = records_counted(i, read_at[i], clear_at);
         if (longint'(value[i]) != records)
           fail($sformatf("counter %s is %0d after the clear in cycle %0d, the records give %0d",
                          counter_name(i), value[i], clear_at, records));
@@ -657,6 +659,7 @@
       "timeout_entry": test_timeout_entry();
       "swap_unmapped": test_swap_unmapped();
       "bursty_depth": test_bursty_depth();
+      "counter_timing": test_counter_timing();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
