@@ -85,9 +85,13 @@ Weaknesses
   entries, and does not see a missed queue-full drop.
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
-* The clear checks of the random test assume that a clear takes effect by the
-  response to its ``CTRL`` write and that a counter increment lands within 64
-  cycles of its event showing at a port. The specification states neither.
+* Counter reads are held to the exact counter timing, but where no port
+  shows an event's cycle (the handover of a round its timer closed, the entry
+  of a frame or gap frame into the output, a drop, the completion of a swap
+  that waited) the model allows every cycle the specification leaves, so such
+  a count may read one of several values near a clear or a read. The delays of
+  ``CNT_REFUSED`` and ``CNT_SWAPS`` are not met at their edge, because the
+  testbench makes one register access at a time.
 * The read-valid and bank-select flops inside the RAM wrappers have no reset,
   because the wrappers have no reset port. They steer only read data, which
   no unit uses before its own read.
