@@ -78,7 +78,9 @@ Weaknesses
   ``bursty_depth`` has a run with one-beat frames for it. The check also reads
   the 128-beat output as the whole buffer between the emitter and the port,
   so an emitter that took a round into stages of its own beyond the output
-  would fail it although the specification does not forbid that.
+  would fail it although the specification does not forbid that. Within
+  these allowances a change of one cycle in the waiting delay (21 cycles after
+  the handover) is not seen by any test.
 * The queue-full rule of the round buffer (31 entries of waiting rounds and
   skipped ranges) is allowed, not required: the model accepts a drop wherever
   the skipped ranges in the queue and ``DEPTH + 1`` rounds could fill 31

@@ -267,10 +267,10 @@ int zqm_swap_refused(void);
 /* A read of STATUS issued at issue_cycle answered SWAP_PENDING = pending, and
  * every point accepted up to seen_cycle has been given to zqm_point. A pending
  * answer is an error when the last accepted request must have completed before
- * issue_cycle: the window base has reached R_swap by the model's timer and
- * handover allowances, and every classified record on the old bank has read its
- * parameters, which it does within 24 cycles of its acceptance (the feedback
- * latency bound). UNMAPPED records read no bank and hold nothing. The check
+ * issue_cycle: the window base has reached R_swap by the timer interval and the
+ * handover cycles of the specification, and every classified record on the old
+ * bank has read its parameters, which it does within 24 cycles of its
+ * acceptance (the feedback latency bound). UNMAPPED records read no bank and hold nothing. The check
  * waits until the model has seen every point accepted up to the read, so its
  * error may be returned by a later call. A refused request (zqm_swap_refused)
  * counts as a pending answer at its acceptance cycle. */

@@ -442,12 +442,12 @@ static void close_range(const round_rec_t *rd, uint64_t next, uint64_t *lo, uint
 
 /* handover cycle of held round n - 1 (the last handover for n = 0), in order
    and at most one per cycle */
-static void hand_range(int n, uint64_t next, uint64_t *lo, uint64_t *hi)
+static void hand_range(int n, uint64_t *lo, uint64_t *hi)
 {
     uint64_t l = m.last_hand_lo, h = m.last_hand_hi;
     for (int k = 0; k < n && k < m.held_count; k++) {
         uint64_t cl, ch;
-        close_range(m.held[k], next, &cl, &ch);
+        close_range(m.held[k], NEVER, &cl, &ch);
         l = umax(cl + HAND_DELAY, l + 1);
         h = umax(ch + HAND_DELAY, h + 1);
     }
@@ -459,7 +459,7 @@ static void hand_range(int n, uint64_t next, uint64_t *lo, uint64_t *hi)
 static uint64_t hand_bound(int n)
 {
     uint64_t lo, hi;
-    hand_range(n, NEVER, &lo, &hi);
+    hand_range(n, &lo, &hi);
     return hi;
 }
 
@@ -1156,8 +1156,8 @@ static int classifies(int status)
 }
 
 /* Latest cycle by which the last request must show complete. The window base
-   reaches R_swap by the handover allowances, and an old-bank record reads its
-   bank before it leaves on the feedback port. */
+   reaches R_swap in the handover cycle of the last round below it, and an
+   old-bank record reads its bank before it leaves on the feedback port. */
 static uint64_t swap_due(void)
 {
     uint64_t base = m.base_at;

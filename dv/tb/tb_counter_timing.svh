@@ -66,8 +66,9 @@
                        counter_reads[k].clear_at, lo, hi);
       end
       if (longint'(counter_reads[k].value) < lo || longint'(counter_reads[k].value) > hi)
-        fail($sformatf("counter %s read in cycle %0d is %0d, the events from the clear in cycle %0d give %0d to %0d",
-                       counter_name(counter_reads[k].index), counter_reads[k].read_at,
+        fail($sformatf({"counter %s read in cycle %0d is %0d, the events from the clear in ",
+                        "cycle %0d give %0d to %0d"}, counter_name(counter_reads[k].index),
+                       counter_reads[k].read_at,
                        counter_reads[k].value, counter_reads[k].clear_at, lo, hi));
       counter_reads_checked++;
     end

@@ -660,6 +660,7 @@
       "swap_unmapped": test_swap_unmapped();
       "bursty_depth": test_bursty_depth();
       "counter_timing": test_counter_timing();
+      "handover_edge": test_handover_edge();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

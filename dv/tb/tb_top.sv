@@ -429,6 +429,7 @@ module tb;
   `include "tb_tests_control.svh"
   `include "tb_tests_meet.svh"
   `include "tb_tests_depth.svh"
+  `include "tb_tests_handover.svh"
 
   initial begin
     longint unsigned limit;
