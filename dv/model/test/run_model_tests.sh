@@ -9,6 +9,7 @@ models=(dv/model/*.c)
 
 gcc "${cflags[@]}" dv/model/test/test_model.c "${models[@]}" -lm -o "$out/test_model"
 gcc "${cflags[@]}" dv/model/test/accuracy_model.c "${models[@]}" -lm -o "$out/accuracy_model"
+gcc "${cflags[@]}" dv/model/test/test_model_fe.c "${models[@]}" -lm -o "$out/test_model_fe"
 
 pass=0 fail=0
 run() {
@@ -17,5 +18,7 @@ run() {
 run "$out/test_model"
 run "$out/accuracy_model" 100000 "$out/shots.dump"
 run "$python" dv/tests/check_llr_scipy.py "$out/shots.dump"
+run "$out/test_model_fe" "$out/nco_series.txt"
+run "$python" dv/tests/check_nco_spurs.py "$out/nco_series.txt"
 echo "model: $pass passed, $fail failed"
 [[ $fail -eq 0 ]]
