@@ -1,0 +1,5 @@
+rtl/zq_pkg.sv
+rtl/zq_nco_table.sv
+rtl/zq_nco.sv
+rtl/zq_nco_mixer.sv
+dv/unit/nco/tb_zq_nco_mixer.sv
