@@ -1,0 +1,160 @@
+// Decimating integrator of one feedline: boxcar sums of the mixed samples of every tone.
+module zq_integrator
+  import zq_pkg::*;
+#(
+    parameter zq_cfg_t Cfg = ZqCfgAdc
+) (
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  zq_mix_word_t  mix_i,
+    input  zq_word_ctrl_t ctrl_i,
+    output logic          box_valid_o,
+    output zq_boxcar_t    box_o
+);
+
+  if (ZqIntegratorLatency != 1) begin : g_bad_latency
+    $error("zq_integrator: built for ZqIntegratorLatency = 1");
+  end
+
+  // LANE SPLIT
+  // Lanes up to the close lane finish the closing boxcar and later lanes begin the next one. The
+  // closing boxcar leaves out the running sum only when it is the first of a window starting in
+  // this word, and the next boxcar takes it only when nothing starts or closes here.
+  logic [ZqWordLanes-1:0] head_lanes;
+  logic [ZqWordLanes-1:0] tail_lanes;
+  logic head_keep;
+  logic tail_keep;
+  logic load;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < ZqWordLanes; lane++) begin
+      head_lanes[lane] = ctrl_i.lane_valid[lane] && ctrl_i.close &&
+          (lane <= 32'(ctrl_i.close_lane));
+      tail_lanes[lane] = ctrl_i.lane_valid[lane] &&
+          !(ctrl_i.close && (lane <= 32'(ctrl_i.close_lane)));
+    end
+  end
+
+  assign head_keep = !(ctrl_i.start && (ctrl_i.start_lane <= ctrl_i.close_lane));
+  assign tail_keep = !ctrl_i.close && !ctrl_i.start;
+  assign load = ctrl_i.close || ctrl_i.start || (ctrl_i.lane_valid != '0);
+
+  // SUMS
+  zq_box_t [ZqTones-1:0] acc_q;
+  zq_box_t [ZqTones-1:0] head_sum;
+  zq_box_t [ZqTones-1:0] tail_sum;
+
+  for (genvar tone = 0; tone < ZqTones; tone++) begin : g_tone
+    logic signed [ZqBoxW-1:0] head_i[ZqWordLanes];
+    logic signed [ZqBoxW-1:0] head_q[ZqWordLanes];
+    logic signed [ZqBoxW-1:0] tail_i[ZqWordLanes];
+    logic signed [ZqBoxW-1:0] tail_q[ZqWordLanes];
+    logic signed [ZqBoxW-1:0] head_base_i;
+    logic signed [ZqBoxW-1:0] head_base_q;
+    logic signed [ZqBoxW-1:0] tail_base_i;
+    logic signed [ZqBoxW-1:0] tail_base_q;
+
+    for (genvar lane = 0; lane < ZqWordLanes; lane++) begin : g_lane
+      assign head_i[lane] = head_lanes[lane] ? ZqBoxW'(mix_i[tone][lane].i) : '0;
+      assign head_q[lane] = head_lanes[lane] ? ZqBoxW'(mix_i[tone][lane].q) : '0;
+      assign tail_i[lane] = tail_lanes[lane] ? ZqBoxW'(mix_i[tone][lane].i) : '0;
+      assign tail_q[lane] = tail_lanes[lane] ? ZqBoxW'(mix_i[tone][lane].q) : '0;
+    end
+
+    assign head_base_i = head_keep ? acc_q[tone].i : '0;
+    assign head_base_q = head_keep ? acc_q[tone].q : '0;
+    assign tail_base_i = tail_keep ? acc_q[tone].i : '0;
+    assign tail_base_q = tail_keep ? acc_q[tone].q : '0;
+
+    assign head_sum[tone].i = head_base_i + ((head_i[0] + head_i[1]) + (head_i[2] + head_i[3]));
+    assign head_sum[tone].q = head_base_q + ((head_q[0] + head_q[1]) + (head_q[2] + head_q[3]));
+    assign tail_sum[tone].i = tail_base_i + ((tail_i[0] + tail_i[1]) + (tail_i[2] + tail_i[3]));
+    assign tail_sum[tone].q = tail_base_q + ((tail_q[0] + tail_q[1]) + (tail_q[2] + tail_q[3]));
+  end
+
+  // The running sums are not reset: the first boxcar of a window never reads them.
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      acc_q <= tail_sum;
+    end
+  end
+
+  // BOXCAR OUTPUT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      box_valid_o <= 1'b0;
+    end else begin
+      box_valid_o <= ctrl_i.close;
+    end
+  end
+
+  // Fields in declaration order: boxcar, last, bank, sums.
+  always_ff @(posedge clk_i) begin
+    if (ctrl_i.close) begin
+      box_o <= {ctrl_i.boxcar, ctrl_i.last, ctrl_i.bank, head_sum};
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (Cfg.build == ZqBuildAdc)
+    else $fatal(1, "zq_integrator: used in a non-ADC build");
+  end
+
+  // Samples summed into the open boxcar, and into the closing one.
+  localparam int unsigned CheckCountW = $clog2(ZqDecimMax + ZqWordLanes + 1);
+  logic [CheckCountW-1:0] check_count_q;
+  logic [CheckCountW-1:0] check_head_count;
+  logic [CheckCountW-1:0] check_tail_count;
+
+  always_comb begin
+    check_head_count = head_keep ? check_count_q : '0;
+    check_tail_count = tail_keep ? check_count_q : '0;
+    for (int unsigned lane = 0; lane < ZqWordLanes; lane++) begin
+      check_head_count += CheckCountW'(head_lanes[lane]);
+      check_tail_count += CheckCountW'(tail_lanes[lane]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_count_q <= '0;
+    end else if (load) begin
+      check_count_q <= check_tail_count;
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_start_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_i.start |-> ctrl_i.lane_valid[ctrl_i.start_lane])
+  else $error("zq_integrator: window starts at a lane outside it");
+
+  a_close_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_i.close |-> ctrl_i.lane_valid[ctrl_i.close_lane])
+  else $error("zq_integrator: boxcar closes at a lane outside the window");
+
+  a_first_boxcar_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_i.close && !head_keep |-> ctrl_i.start_lane == 2'd0 && ctrl_i.close_lane == 2'd3)
+  else $error("zq_integrator: first boxcar closes in its start word with D above 4");
+
+  a_boxcar_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_i.close |-> check_head_count >= CheckCountW'(ZqDecimMin) &&
+      check_head_count <= CheckCountW'(ZqDecimMax))
+  else $error("zq_integrator: boxcar of %0d samples", check_head_count);
+
+  a_open_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_count_q <= CheckCountW'(ZqDecimMax))
+  else $error("zq_integrator: open boxcar past the largest D");
+
+  a_box_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) box_valid_o |-> !$isunknown(box_o))
+  else $error("zq_integrator: unknown boxcar sum");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
