@@ -1,0 +1,6 @@
+rtl/zq_pkg.sv
+-f rtl/zq_wrappers.f
+-f rtl/zq_macros_sim.f
+rtl/zq_sample_ingress.sv
+rtl/zq_integrator.sv
+dv/unit/ingress/tb_zq_sample_ingress.sv
