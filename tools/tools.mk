@@ -9,8 +9,10 @@ SIM_TEST := tools/sim_test.sh
 
 # elaboration check
 ELAB := gatesyn
-ELAB_CMD = $(ELAB) lint --top $(TOP) --rules chip --no-latches \
-  $(foreach m,$(MACRO_NAMES),--blackbox $m) $(foreach f,$(MACRO_FILES),--ours $f) -f $(IQ_F)
+# $(call elab_cmd,TOP,FILE_LIST)
+elab_cmd = $(ELAB) lint --top $(1) --rules chip --no-latches \
+  $(foreach m,$(MACRO_NAMES),--blackbox $m) $(foreach f,$(MACRO_FILES),--ours $f) -f $(2)
+ELAB_CMD = $(call elab_cmd,$(TOP),$(IQ_F))
 
 # synthesis
 SYNTH := gatesyn
