@@ -9,6 +9,8 @@ TOP := zq_iq_top
 CLOCK := clk_i
 RESET := rst_ni
 IQ_F := rtl/zq_iq.f
+FE_TOP := zq_adc_feedline
+FE_F := rtl/zq_adc_fe.f
 MACROS_F := rtl/zq_macros_sim.f
 SDC := syn/zq_iq.sdc
 VLT := rtl/macros/lint_waivers.vlt $(wildcard rtl/lint_waivers.vlt)
@@ -38,7 +40,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth equiv pnr pnr-unit pnr-flow pnr-equiv test coverage clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe equiv pnr pnr-unit pnr-flow pnr-equiv test coverage clean
 
 all: lint elab test
 
@@ -46,22 +48,26 @@ $(B)/macros.txt: $(MACROS_F) $(wildcard rtl/macros/*)
 	mkdir -p $(@D)
 	scripts/macros.sh $(MACROS_F) > $@
 
-# lint
+# lint: the IQ build and the ADC feedline
 lint: lint-verilator lint-slang
 
-lint-verilator: $(IQ_F) $(MACROS_F)
+lint-verilator: $(IQ_F) $(FE_F) $(MACROS_F)
 	verilator --lint-only -Wall --top-module $(TOP) $(VLT) -f $(MACROS_F) -f $(IQ_F)
+	verilator --lint-only -Wall --top-module $(FE_TOP) $(VLT) -f $(MACROS_F) -f $(FE_F)
 
-lint-slang: $(IQ_F) $(MACROS_F)
+lint-slang: $(IQ_F) $(FE_F) $(MACROS_F)
 	slang --top $(TOP) -q -Werror --suppress-warnings 'rtl/macros/*' \
 	  $(addprefix -f ,$(SLANG_WAIVERS)) -f $(MACROS_F) -f $(IQ_F)
+	slang --top $(FE_TOP) -q -Werror --suppress-warnings 'rtl/macros/*' \
+	  $(addprefix -f ,$(SLANG_WAIVERS)) -f $(MACROS_F) -f $(FE_F)
 
 format-check:
 	files=$$(ls rtl/*.sv) && verible-verilog-format --verify --inplace $$files
 
 # elaboration check
-elab: $(IQ_F) $(B)/macros.txt
+elab: $(IQ_F) $(FE_F) $(B)/macros.txt
 	$(ELAB_CMD)
+	$(call elab_cmd,$(FE_TOP),$(FE_F))
 
 # synthesis
 synth: $(IQ_F) $(SDC) $(B)/macros.txt
@@ -70,6 +76,10 @@ synth: $(IQ_F) $(SDC) $(B)/macros.txt
 	scripts/flist.sh $(IQ_F) > $(SYN_DIR)/files.f
 	$(SYNTH_CMD) 2>&1 | tee $(SYN_DIR)/synth.log
 	$(SYNTH_SUMMARY) $(SYN_DIR)/synth.log
+
+# synthesis of one ADC feedline as a top of its own
+synth-fe:
+	$(MAKE) --no-print-directory synth TOP=$(FE_TOP) IQ_F=$(FE_F) SYN_DIR=$(B)/synth_fe
 
 # equivalence of the synthesized netlist to the RTL
 equiv: $(IQ_F) $(B)/macros.txt
