@@ -38,10 +38,14 @@ module zq_sample_ingress
   end
 
   // WORD COUNT
-  // The high part takes its incremented copy when the low part wraps. The copy is one cycle stale
-  // after a wrap, where a timestamp never carries into the high part.
+  // The high part takes its incremented copy when the low part wraps. The copy is built in two
+  // halves over two cycles and is stale for two cycles after a wrap, where a timestamp never
+  // carries into the high part.
+  localparam int unsigned HalfW = CountHiW / 2;
+
   logic [CountLoW-1:0] count_lo_q;
   logic [CountHiW-1:0] count_hi_q;
+  logic [HalfW:0] count_half_inc_q;
   logic [CountHiW-1:0] count_hi_inc_q;
   logic started_q;
 
@@ -49,11 +53,16 @@ module zq_sample_ingress
     if (!rst_ni) begin
       count_lo_q <= '0;
       count_hi_q <= '0;
+      count_half_inc_q <= (HalfW + 1)'(1);
       count_hi_inc_q <= CountHiW'(1);
       started_q <= 1'b0;
     end else begin
       count_lo_q <= count_lo_q + CountLoW'(1);
-      count_hi_inc_q <= count_hi_q + CountHiW'(1);
+      count_half_inc_q <= {1'b0, count_hi_q[HalfW-1:0]} + (HalfW + 1)'(1);
+      count_hi_inc_q <= {
+        count_hi_q[CountHiW-1:HalfW] + (CountHiW - HalfW)'(count_half_inc_q[HalfW]),
+        count_half_inc_q[HalfW-1:0]
+      };
       if (&count_lo_q) begin
         count_hi_q <= count_hi_inc_q;
       end
