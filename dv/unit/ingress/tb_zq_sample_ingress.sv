@@ -394,6 +394,32 @@ module tb_zq_sample_ingress;
     offer(int'(target % 4));
   endtask
 
+  // Move the word count to a new high part, keeping the low part, by depositing the counter and
+  // its incremented copies. Only while idle: the mixed-sample ring is indexed by the count.
+  logic [45:0] jump_high;
+  logic [23:0] jump_half_inc;
+  logic [45:0] jump_high_inc;
+  logic [ZqTimeW-1:0] jump_samples;
+
+  task automatic jump_count(longint high);
+    longint next_count;
+    next_count = (high << 16) | (cyc & (WrapCycle - 1));
+    jump_high = 46'(high);
+    jump_half_inc = 24'((high & 64'h7f_ffff) + 1);
+    jump_high_inc = 46'(high + 1);
+    jump_samples = 64'(4 * next_count);
+    force dut.count_hi_q = jump_high;
+    force dut.count_half_inc_q = jump_half_inc;
+    force dut.count_hi_inc_q = jump_high_inc;
+    force dut.check_count_q = jump_samples;
+    release dut.count_hi_q;
+    release dut.count_half_inc_q;
+    release dut.count_hi_inc_q;
+    release dut.check_count_q;
+    cyc = next_count;
+    $display("word count moved to %0d", cyc);
+  endtask
+
   task automatic wait_idle();
     backpressure = 0;
     stall_left   = 0;
@@ -489,19 +515,26 @@ module tb_zq_sample_ingress;
       end
     end
 
-    // The low word count wraps: a trigger just before it carries into the high part.
-    enable = 1'b0;
-    wait_idle();
-    align   = 5'd31;
-    decim   = 7'd4;
-    boxcars = 11'd60;
-    enable  = 1'b1;
-    while (cyc < WrapCycle - 300) @(negedge clk);
-    offer_at_gap(0);
-    offer_at_gap(1);
-    while (cyc < WrapCycle - 3) @(negedge clk);
-    offer(3);
-    offer_at_gap(0);
+    // The low word count wraps, once from the count reached and once after a jump that makes the
+    // wrap carry across the halves of the high part. A trigger just before a wrap carries.
+    for (int jump = 0; jump < 2; jump++) begin
+      longint wrap;
+      enable = 1'b0;
+      wait_idle();
+      if (jump == 1) jump_count((longint'(1) << ((ZqTimeW - 2 - 16) / 2)) - 1);
+      wrap = (cyc / WrapCycle + 1) * WrapCycle;
+      if (wrap - cyc < 400) wrap += WrapCycle;
+      align   = 5'd31;
+      decim   = 7'd4;
+      boxcars = 11'd60;
+      enable  = 1'b1;
+      while (cyc < wrap - 300) @(negedge clk);
+      offer_at_gap(0);
+      offer_at_gap(1);
+      while (cyc < wrap - 3) @(negedge clk);
+      offer(3);
+      offer_at_gap(0);
+    end
     enable = 1'b0;
     wait_idle();
 
