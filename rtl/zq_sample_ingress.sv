@@ -71,6 +71,13 @@ module zq_sample_ingress
   end
 
   // STATIC SETTINGS
+  // The window length W is ready two cycles after the settings, the other values one cycle after.
+  // W is the sum of two partial products, by the low and high bits of D.
+  localparam int unsigned DecimLoW = 3;
+  localparam int unsigned DecimHiW = ZqDecimW - DecimLoW;
+
+  logic [DecimLoW+ZqBoxcarsW-1:0] window_lo_q;
+  logic [DecimHiW+ZqBoxcarsW-1:0] window_hi_q;
   logic [ZqDecimW-1:0] decim_m1_q;
   logic [ZqDecimW-1:0] decim_m4_q;
   logic [ZqBoxcarsW-1:0] boxcars_m1_q;
@@ -78,15 +85,21 @@ module zq_sample_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      window_lo_q <= '0;
+      window_hi_q <= '0;
       decim_m1_q <= '0;
       decim_m4_q <= '0;
       boxcars_m1_q <= '0;
       window_q <= '0;
     end else begin
+      window_lo_q <= (DecimLoW + ZqBoxcarsW)'(decim_i[DecimLoW-1:0]) *
+          (DecimLoW + ZqBoxcarsW)'(boxcars_i);
+      window_hi_q <= (DecimHiW + ZqBoxcarsW)'(decim_i[ZqDecimW-1:DecimLoW]) *
+          (DecimHiW + ZqBoxcarsW)'(boxcars_i);
       decim_m1_q <= decim_i - ZqDecimW'(1);
       decim_m4_q <= decim_i - ZqDecimW'(4);
       boxcars_m1_q <= boxcars_i - ZqBoxcarsW'(1);
-      window_q <= WindowW'(decim_i) * WindowW'(boxcars_i);
+      window_q <= (WindowW'(window_hi_q) << DecimLoW) + WindowW'(window_lo_q);
     end
   end
 
@@ -101,15 +114,18 @@ module zq_sample_ingress
   logic staged_window_q;
   logic [OffsetW-1:0] staged_offset_q;
   logic staged_bank_q;
+  logic delayed_window_q;
+  logic [OffsetW-1:0] delayed_offset_q;
   logic [EndW-1:0] end_dist_q;
 
   assign trig_ready_o = started_q && enable_i && queue_ready;
   assign accept = trig_valid_i && trig_ready_o;
   assign offset = OffsetW'(trig_i.lane) + OffsetW'(align_i);
 
-  // A window staged from the previous cycle overruns every trigger of this one, as it lasts far
-  // longer than ALIGN. That lets its end enter end_dist_q a cycle late, from registered settings.
-  assign overrun = staged_window_q || ((EndW'(offset) + EndW'(4)) < end_dist_q);
+  // A window accepted in one of the two previous cycles overruns every trigger of this one, as it
+  // lasts far longer than ALIGN. That lets its end enter end_dist_q two cycles late, when W is
+  // ready.
+  assign overrun = staged_window_q || delayed_window_q || ((EndW'(offset) + EndW'(4)) < end_dist_q);
 
   assign stamp_lo = {1'b0, count_lo_q, 2'b00} + (StampLoW + 1)'(offset);
 
@@ -142,12 +158,12 @@ module zq_sample_ingress
 
   // STAGED WINDOW AND END OF THE LATEST WINDOW
   // end_dist_q is E less the first sample of the current word, floored at 0, leaving out the
-  // staged window.
+  // windows of the two previous triggers.
   logic [EndW-1:0] end_dist_d;
 
   always_comb begin
-    if (staged_window_q) begin
-      end_dist_d = EndW'(staged_offset_q) + EndW'(window_q) - EndW'(4);
+    if (delayed_window_q) begin
+      end_dist_d = EndW'(delayed_offset_q) + EndW'(window_q) - EndW'(8);
     end else if (end_dist_q > EndW'(4)) begin
       end_dist_d = end_dist_q - EndW'(4);
     end else begin
@@ -160,6 +176,8 @@ module zq_sample_ingress
       staged_window_q <= 1'b0;
       staged_offset_q <= '0;
       staged_bank_q <= 1'b0;
+      delayed_window_q <= 1'b0;
+      delayed_offset_q <= '0;
       end_dist_q <= '0;
     end else begin
       staged_window_q <= accept && !overrun;
@@ -167,6 +185,8 @@ module zq_sample_ingress
         staged_offset_q <= offset;
         staged_bank_q   <= trig_bank_i;
       end
+      delayed_window_q <= staged_window_q;
+      delayed_offset_q <= staged_offset_q;
       end_dist_q <= end_dist_d;
     end
   end
@@ -392,12 +412,16 @@ module zq_sample_ingress
       accept |-> entry_in.timestamp == check_count_q + ZqTimeW'(offset))
   else $error("zq_sample_ingress: timestamp differs from 4c + lane + ALIGN");
 
-  a_window_setting :
+  a_decim_setting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       staged_window_q |-> decim_m1_q >= ZqDecimW'(ZqDecimMin - 1) &&
-      decim_m1_q < ZqDecimW'(ZqDecimMax) && window_q >= WindowW'(ZqWindowMin) &&
-      window_q <= WindowW'(ZqWindowMax))
-  else $error("zq_sample_ingress: D or W out of range");
+      decim_m1_q < ZqDecimW'(ZqDecimMax))
+  else $error("zq_sample_ingress: D out of range");
+
+  a_window_setting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      delayed_window_q |-> window_q >= WindowW'(ZqWindowMin) && window_q <= WindowW'(ZqWindowMax))
+  else $error("zq_sample_ingress: W out of range");
 
   a_start_after_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
