@@ -27,6 +27,24 @@ while read -r name _; do
   done
 done <<<"$tests"
 
+# spur check of every NCO series dump; a test given +nco_dump=FILE must leave FILE, named
+# nco_dump_*.txt so that the loop finds it
+while read -r name _ _ _ rest; do
+  dir=build/test/$name
+  for dump in "$dir"/nco_dump_*.txt; do
+    [[ -e $dump ]] || continue
+    "${PYTHON:-python3}" dv/tests/check_nco_spurs.py "$dump" >>"$dir/sim.log" 2>&1 || echo FAIL >"$dir/result"
+  done
+  for word in $rest; do
+    [[ $word == +nco_dump=* ]] || continue
+    file=${word#+nco_dump=}
+    if [[ $file != nco_dump_*.txt || ! -s $dir/$file ]]; then
+      echo "run_tests: no spur dump $file (a dump named nco_dump_*.txt)" >>"$dir/sim.log"
+      echo FAIL >"$dir/result"
+    fi
+  done
+done <<<"$tests"
+
 pass=0 fail=0 kfail=0 hard=0
 while read -r name _; do
   result=$(cat "build/test/$name/result" 2>/dev/null || echo FAIL)
