@@ -105,6 +105,17 @@ module zq_kernel_filter
     out_bank_q <= {out_bank_q[Latency-1:ShiftStage+1], bank_q[ShiftStage]};
   end
 
+  // OUTPUT SHIFTS
+  // The shifts of the window's bank are registered a stage ahead, because the ports reach a wide
+  // fan-out of shifter selects.
+  logic [ZqTones-1:0][ZqOutShiftW-1:0] shift_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[ShiftStage-1]) begin
+      shift_q <= out_shift_i[bank_q[ShiftStage-1]];
+    end
+  end
+
   // TONES
   zq_box_t [ZqTones-1:0] box_sums;
 
@@ -122,7 +133,7 @@ module zq_kernel_filter
         .high_valid_i (valid_q[HighStage]),
         .high_first_i (first_q[HighStage]),
         .shift_valid_i(shift_valid),
-        .shift_i      (out_shift_i[bank_q[ShiftStage]][t]),
+        .shift_i      (shift_q[t]),
         .round_valid_i(out_q[Latency-1]),
         .iq_o         (res_o.tone[t])
     );
@@ -176,9 +187,7 @@ module zq_kernel_filter
   endfunction
 
   out_shift_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) shift_valid |-> shifts_legal(
-      out_shift_i[bank_q[ShiftStage]]
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shift_valid |-> shifts_legal(shift_q))
   else $error("output shift of bank %0d past %0d", bank_q[ShiftStage], ZqOutShiftMax);
   /* verilator lint_on SYNCASYNCNET */
 `endif
