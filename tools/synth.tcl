@@ -39,6 +39,7 @@ synthesize -stages $out/stages
 write_netlist $out/$opt(top).v
 report_results > $out/results.rpt
 report_checks -path_count 20 > $out/timing.rpt
+report_checks -path_count 100000 -format end > $out/endpoints.rpt
 report_cell_usage > $out/area.rpt
 report_design_area >> $out/area.rpt
 puts [format "worst slack: %.1f ps (ideal clock, wires by fan-out)" [worst_slack]]
