@@ -117,6 +117,7 @@ module zq_kernel_filter
   end
 
   // TONES
+  // The sums are copied out because the formatter cannot parse a select of a field named sum.
   zq_box_t [ZqTones-1:0] box_sums;
 
   assign box_sums = box_i.sum;
