@@ -264,6 +264,7 @@ endtask
 // DIRECTED: RESET IN MID-WINDOW
 task automatic test_reset();
   int unsigned f[8], p[8];
+  int cut_tap, cut_tone;
   load_bank(0);
   load_bank(1);
   source = SrcRandom;
@@ -276,11 +277,12 @@ task automatic test_reset();
     random_bank(0, 8192, tap_bits[0]);
     random_bank(1, 8192, tap_bits[1]);
 
-    // one window running, one waiting and entries held in the queue
+    // one window running, one waiting and entries held in the queue; in odd rounds both
+    // windows use bank 0 and a firmware write to bank 1 is cut by the reset
     ready_percent = 0;
     s = earliest_start(3);
     window_at(s, 0);
-    window_at(s + window_len(), 1);
+    window_at(s + window_len(), !round[0]);
     offer(random_trigger(0), 1);
     step($urandom_range(window_len() / 8, window_len() / 4 + 10));
 
@@ -288,6 +290,19 @@ task automatic test_reset();
     trig_valid = 1'b1;
     trig = random_trigger($urandom_range(3));
     trig_bank = 1'($urandom);
+    if (round[0]) begin
+      cut_tap = $urandom_range(Taps - 1);
+      cut_tone = $urandom_range(ZqTones - 1);
+      fw_req = 1'b1;
+      fw_we = 1'b1;
+      fw_bank = 1'b1;
+      fw_tap = 8'(cut_tap);
+      fw_tone = 3'(cut_tone);
+      fw_wdata = random_tap(tap_bits[1]);
+      step();
+      fw_req = 1'b0;
+      step($urandom_range(1));
+    end
     rst_ni = 1'b0;
     ready_percent = 100;
     step($urandom_range(1, 5));
@@ -297,6 +312,13 @@ task automatic test_reset();
       do step(); while (accepted == seen_before);
       trig_valid = 1'b0;
       if (last_accept != 1) fail($sformatf("first trigger after reset accepted at %0d", last_accept));
+    end
+
+    // the cut write may or may not have landed: write the tap again
+    if (round[0]) begin
+      wait_bank_free(1);
+      fw_access(1'b1, 1, cut_tap, cut_tone, random_tap(tap_bits[1]));
+      fw_access(1'b0, 1, cut_tap, cut_tone);
     end
 
     // the kernels kept their taps through reset
@@ -344,6 +366,113 @@ task automatic test_fw_traffic();
       end
     join
   end
+endtask
+
+// DIRECTED: LIMITS OF THE SETTINGS AND OF THE ARITHMETIC
+// Full-scale constant samples at FREQ 0 and taps of -32768 give the largest boxcar sums and
+// kernel products; the shifts range from saturation to 47.
+task automatic limits_run(int d, int b, int a, int len, int unsigned tap, int x);
+  int unsigned f[8], p[8];
+  int shift[8] = '{0, 12, 26, 27, 28, 29, 40, 47};
+  for (int t = 0; t < ZqTones; t++) begin
+    f[t] = t < 4 ? 0 : $urandom;
+    p[t] = t < 2 ? 0 : $urandom;
+  end
+  set_static(d, b, a, f, p);
+  for (int bank = 0; bank < Banks; bank++) begin
+    wait_bank_free(bank);
+    for (int k = 0; k < Taps; k++) begin
+      for (int t = 0; t < ZqTones; t++) begin
+        if (k < len || k == Taps - 1 || $urandom_range(15) == 0) begin
+          fw_access(1'b1, bank, k, t, k == len - 1 || bank == 1 ? tap : random_tap(15));
+        end
+      end
+    end
+    set_bank(bank, len, shift);
+  end
+  source = SrcConst;
+  impulse_value = x;
+  window_at(next_start(3), 0);
+  window_at(next_start(1), 1);
+  window_at(next_start(2), 0);
+  wait_idle();
+endtask
+
+task automatic test_limits();
+  load_bank(0);
+  load_bank(1);
+  limits_run(4, 1200, 31, 256, 32'h8000_8000, -8192);
+  limits_run(4, 1200, 0, 1, 32'h8000_8000, 8191);
+  limits_run(64, 75, 17, 256, 32'h8000_7fff, -8192);
+  limits_run(64, 4, 3, 256, 32'h7fff_8000, 8191);
+  limits_run(4, 60, 31, 256, 32'h8000_8000, -8192);
+  limits_run(5, 960, 29, 200, 32'h8000_8000, -8192);
+  limits_run(13, 19, 1, 19, 32'h0001_0000, 8191);
+  source = SrcExtreme;
+  begin
+    int unsigned f[8], p[8];
+    int shift[8];
+    random_tones(f, p);
+    set_static(4, 1200, 30, f, p);
+    for (int t = 0; t < ZqTones; t++) shift[t] = $urandom_range(20, ZqOutShiftMax);
+    set_bank(0, Taps, shift);
+    set_bank(1, $urandom_range(1, Taps), shift);
+    for (int w = 0; w < 6; w++) window_at(next_start($urandom_range(1, 3)), 1'(w));
+  end
+endtask
+
+// DIRECTED: WINDOWS AFTER LONG IDLE STRETCHES
+// The sample count runs on while no window is open, so phases must not depend on how long
+// the feedline was idle or on when FREQ and PHASE were last set.
+task automatic test_idle();
+  int unsigned f[8], p[8];
+  int gaps[$] = '{1000, 8000, 16000, 16300, 16400, 17000, 33000, 70000};
+  load_bank(0);
+  load_bank(1);
+  source = SrcRandom;
+  foreach (gaps[n]) begin
+    random_tones(f, p);
+    set_static(4, 60, 0, f, p);
+    random_bank(0, 8192, tap_bits[0]);
+    step(gaps[n]);
+    $display("idle %0d cycles, window at cycle %0d", gaps[n], next_cycle);
+    window_at(next_start(3), 0);
+    step(gaps[n]);
+    $display("idle %0d cycles, window at cycle %0d", gaps[n], next_cycle);
+    window_at(next_start(3), 0);
+    wait_idle();
+  end
+endtask
+
+// DIRECTED: THE LO AT SINGLE SAMPLES OF LONG WINDOWS
+// One impulse of -8192 per window, K = 1 with the tap 1 and shift 0: each tone's point is
+// exactly (-cos, sin) at the impulse, so any phase error anywhere in the window shows.
+task automatic test_nco_phase();
+  int shift[8] = '{default: 0};
+  source = SrcImpulse;
+  impulse_value = -8192;
+  for (int round = 0; round < 12; round++) begin
+    int unsigned f[8], p[8];
+    int d, b;
+    random_window(round < 4 ? ZqWindowMax : 1200, d, b);
+    random_tones(f, p);
+    set_static(d, b, $urandom_range(31), f, p);
+    for (int bank = 0; bank < Banks; bank++) begin
+      set_bank(bank, 1, shift);
+      for (int t = 0; t < ZqTones; t++) fw_access(1'b1, bank, 0, t, 32'h0000_0001);
+    end
+    $display("nco_phase %0d: D %0d B %0d ALIGN %0d", round, d, b, cur_align);
+    for (int w = 0; w < 10; w++) begin
+      longint unsigned s = next_start($urandom_range(1, 4));
+      int at = w < 2 ? (w == 0 ? 0 : window_len() - 1) : $urandom_range(window_len() - 1);
+      impulses[s+at] = 1;
+      window_at(s, 1'(w));
+      if (last_start != s) impulses[last_start+at] = 1;
+    end
+    wait_idle();
+    impulses.delete();
+  end
+  source = SrcRandom;
 endtask
 
 // NCO SPURS
@@ -420,6 +549,9 @@ task automatic run_test(string name);
     "reset": test_reset();
     "fw_traffic": test_fw_traffic();
     "nco_spurs": test_nco_spurs();
+    "limits": test_limits();
+    "idle": test_idle();
+    "nco_phase": test_nco_phase();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask

@@ -154,7 +154,8 @@ module tb_zq_adc_feedline;
     SrcSmall,  // uniform over +-small_amplitude
     SrcExtreme,  // full-scale values and their neighbours
     SrcGen,  // the model's eight-tone generator
-    SrcImpulse  // impulse_value at the samples in impulses, 0 elsewhere
+    SrcImpulse,  // impulse_value at the samples in impulses, 0 elsewhere
+    SrcConst  // impulse_value on every sample
   } source_e;
 
   source_e source = SrcRandom;
@@ -188,6 +189,7 @@ module tb_zq_adc_feedline;
         SrcExtreme: w[l] = ZqAdcW'(extreme_sample());
         SrcGen: w[l] = ZqAdcW'(x[l]);
         SrcImpulse: w[l] = impulses.exists(4 * c + l) ? ZqAdcW'(impulse_value) : '0;
+        SrcConst: w[l] = ZqAdcW'(impulse_value);
         default: w[l] = '0;
       endcase
     end
@@ -590,12 +592,14 @@ module tb_zq_adc_feedline;
     end
   endtask
 
-  // a shift that leaves the point near full scale for the given window and kernel
+  // a shift between one that suits a random walk over the window and one that suits a sum
+  // of equal terms, each bringing the point near full scale
   function automatic int fitting_shift(int amplitude, int tap_bits, int spread);
-    real mag = real'(window_len()) * amplitude * 4.0 * (2.0 ** tap_bits);
-    int s = 0;
-    while (s < ZqOutShiftMax && mag / (2.0 ** s) > 16384.0) s++;
-    s += $urandom_range(2 * spread) - spread;
+    real unit = amplitude * 4.0 * (2.0 ** tap_bits);
+    int lo = 0, hi = 0, s;
+    while (lo < ZqOutShiftMax && unit * $sqrt(real'(window_len())) / (2.0 ** lo) > 16384.0) lo++;
+    while (hi < ZqOutShiftMax && unit * real'(window_len()) / (2.0 ** hi) > 16384.0) hi++;
+    s = $urandom_range(hi + spread, lo) - spread;
     return s < 0 ? 0 : (s > ZqOutShiftMax ? ZqOutShiftMax : s);
   endfunction
 
