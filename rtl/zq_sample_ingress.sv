@@ -32,6 +32,7 @@ module zq_sample_ingress
   localparam int unsigned CountLoW = 16;
   localparam int unsigned CountHiW = ZqTimeW - 2 - CountLoW;
   localparam int unsigned StampLoW = CountLoW + 2;
+  localparam int unsigned NearW = OffsetW + 1;  // lane + ALIGN + 4, and end_dist_q below 64
 
   if (ZqSampleIngressLatency != 2) begin : g_bad_latency
     $error("zq_sample_ingress: built for ZqSampleIngressLatency = 2");
@@ -40,13 +41,16 @@ module zq_sample_ingress
   // WORD COUNT
   // The high part takes its incremented copy when the low part wraps. The copy is built in two
   // halves over two cycles and is stale for two cycles after a wrap, where a timestamp never
-  // carries into the high part.
+  // carries into the high part. Within 8 words of a wrap, wrap_gap_q holds 2^16 less the low
+  // part, so the carry of a timestamp is known from lane + ALIGN without the low sum.
   localparam int unsigned HalfW = CountHiW / 2;
 
   logic [CountLoW-1:0] count_lo_q;
   logic [CountHiW-1:0] count_hi_q;
   logic [HalfW:0] count_half_inc_q;
   logic [CountHiW-1:0] count_hi_inc_q;
+  logic wrap_near_q;
+  logic [3:0] wrap_gap_q;
   logic started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -55,6 +59,8 @@ module zq_sample_ingress
       count_hi_q <= '0;
       count_half_inc_q <= (HalfW + 1)'(1);
       count_hi_inc_q <= CountHiW'(1);
+      wrap_near_q <= 1'b0;
+      wrap_gap_q <= '0;
       started_q <= 1'b0;
     end else begin
       count_lo_q <= count_lo_q + CountLoW'(1);
@@ -66,6 +72,9 @@ module zq_sample_ingress
       if (&count_lo_q) begin
         count_hi_q <= count_hi_inc_q;
       end
+      wrap_near_q <= (&count_lo_q[CountLoW-1:4]) && (count_lo_q[3:0] >= 4'd7) &&
+          (count_lo_q[3:0] != 4'd15);
+      wrap_gap_q <= ~count_lo_q[3:0];
       started_q <= 1'b1;
     end
   end
@@ -108,7 +117,8 @@ module zq_sample_ingress
   logic accept;
   logic overrun;
   logic [OffsetW-1:0] offset;
-  logic [StampLoW:0] stamp_lo;
+  logic [StampLoW-1:0] stamp_lo;
+  logic stamp_carry;
   zq_trig_entry_t entry_in;
 
   logic staged_window_q;
@@ -117,6 +127,7 @@ module zq_sample_ingress
   logic delayed_window_q;
   logic [OffsetW-1:0] delayed_offset_q;
   logic [EndW-1:0] end_dist_q;
+  logic end_far_q;
 
   assign trig_ready_o = started_q && enable_i && queue_ready;
   assign accept = trig_valid_i && trig_ready_o;
@@ -125,13 +136,16 @@ module zq_sample_ingress
   // A window accepted in one of the two previous cycles overruns every trigger of this one, as it
   // lasts far longer than ALIGN. That lets its end enter end_dist_q two cycles late, when W is
   // ready.
-  assign overrun = staged_window_q || delayed_window_q || ((EndW'(offset) + EndW'(4)) < end_dist_q);
+  // end_far_q marks end_dist_q beyond any lane + ALIGN, so the compare is six bits wide.
+  assign overrun = staged_window_q || delayed_window_q || end_far_q ||
+      ((NearW'(offset) + NearW'(4)) < NearW'(end_dist_q[NearW-2:0]));
 
-  assign stamp_lo = {1'b0, count_lo_q, 2'b00} + (StampLoW + 1)'(offset);
+  assign stamp_lo = {count_lo_q, 2'b00} + StampLoW'(offset);
+  assign stamp_carry = wrap_near_q && (offset >= {wrap_gap_q, 2'b00});
 
   always_comb begin
     entry_in.trig = trig_i;
-    entry_in.timestamp = {stamp_lo[StampLoW] ? count_hi_inc_q : count_hi_q, stamp_lo[StampLoW-1:0]};
+    entry_in.timestamp = {stamp_carry ? count_hi_inc_q : count_hi_q, stamp_lo};
     entry_in.overrun = overrun;
     entry_in.bank = trig_bank_i;
   end
@@ -179,6 +193,7 @@ module zq_sample_ingress
       delayed_window_q <= 1'b0;
       delayed_offset_q <= '0;
       end_dist_q <= '0;
+      end_far_q <= 1'b0;
     end else begin
       staged_window_q <= accept && !overrun;
       if (accept) begin
@@ -188,6 +203,7 @@ module zq_sample_ingress
       delayed_window_q <= staged_window_q;
       delayed_offset_q <= staged_offset_q;
       end_dist_q <= end_dist_d;
+      end_far_q <= end_dist_d >= EndW'(2 ** (NearW - 1));
     end
   end
 
@@ -411,6 +427,18 @@ module zq_sample_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept |-> entry_in.timestamp == check_count_q + ZqTimeW'(offset))
   else $error("zq_sample_ingress: timestamp differs from 4c + lane + ALIGN");
+
+  a_stamp_carry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stamp_carry == ((StampLoW + 1)'({count_lo_q, 2'b00}) + (StampLoW + 1)'(offset) >=
+      (StampLoW + 1)'(2 ** StampLoW)))
+  else $error("zq_sample_ingress: timestamp carry disagrees with the low sum");
+
+  a_overrun_compare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      overrun == (staged_window_q || delayed_window_q ||
+      ((EndW'(offset) + EndW'(4)) < end_dist_q)))
+  else $error("zq_sample_ingress: short OVERRUN compare disagrees with the full one");
 
   a_decim_setting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
