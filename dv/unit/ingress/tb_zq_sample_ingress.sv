@@ -355,8 +355,11 @@ module tb_zq_sample_ingress;
   int backpressure = 0;  // percent of cycles with entry_ready low
   int stall_left = 0;
 
+  // A trigger not offered still has a random lane: the timestamp carry and the OVERRUN compare are
+  // checked in every cycle.
   always @(negedge clk) begin
     for (int lane = 0; lane < ZqWordLanes; lane++) adc[lane] = zq_adc_t'($urandom);
+    if (!trig_valid) trig.lane = 2'($urandom);
     mix_ring[cyc%MixRing] = random_mix();
     mix = (cyc >= CtrlLatency) ? mix_ring[(cyc-CtrlLatency)%MixRing] : random_mix();
     if (stall_left > 0) begin
