@@ -293,9 +293,9 @@ module tb_zq_adc_feedline;
     bit busy_expect;
     logic [1:0] bank_busy_expect;
 
-    // busy flags from what was in flight before this edge
-    busy_expect = in_flight();
+    // busy flags from the windows open before this edge, and the entry on the port
     bank_busy_expect = {windows_open[1] != 0, windows_open[0] != 0};
+    busy_expect = bank_busy_expect != 0 || entry_valid === 1'b1;
     busy_checks++;
     if (busy !== busy_expect) fail($sformatf("busy_o %b, expected %b", busy, busy_expect));
     if (bank_busy !== bank_busy_expect) begin
