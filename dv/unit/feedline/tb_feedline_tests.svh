@@ -478,10 +478,10 @@ endtask
 // NCO SPURS
 // Every window holds one impulse of -8192, where the mixer gives exactly (-cos, sin), and the
 // kernel is one tap of 1 with shift 0, so each tone's point is the LO at the impulse. With
-// PHASE[t] = P + 256 t FREQ and the impulse at sample w of window w, tone t of window w is
-// the LO at step 256 t + w of one run at FREQ.
+// PHASE[t] = P + 512 t FREQ and the impulse at sample w of window w, tone t of window w is
+// the LO at step 512 t + w of one run at FREQ.
 task automatic nco_series(int fd, int unsigned f);
-  localparam int Windows = 256;
+  localparam int Windows = 512;
   int unsigned fr[8], ph[8], p0 = $urandom;
   longint unsigned s;
   int shift[8];
@@ -491,7 +491,7 @@ task automatic nco_series(int fd, int unsigned f);
     ph[t] = p0 + 32'(t * Windows) * f;
     shift[t] = 0;
   end
-  set_static(4, 64, 0, fr, ph);
+  set_static(4, Windows / 4, 0, fr, ph);
   set_bank(0, 1, shift);
   for (int t = 0; t < ZqTones; t++) fw_access(1'b1, 0, 0, t, 32'h0000_0001);
 
