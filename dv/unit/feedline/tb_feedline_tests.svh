@@ -391,7 +391,7 @@ task automatic limits_run(int d, int b, int a, int len, int unsigned tap, int x)
     set_bank(bank, len, shift);
   end
   source = SrcConst;
-  impulse_value = x;
+  fixed_value = x;
   window_at(next_start(3), 0);
   window_at(next_start(1), 1);
   window_at(next_start(2), 0);
@@ -450,7 +450,7 @@ endtask
 task automatic test_nco_phase();
   int shift[8] = '{default: 0};
   source = SrcImpulse;
-  impulse_value = -8192;
+  fixed_value = -8192;
   for (int round = 0; round < 12; round++) begin
     int unsigned f[8], p[8];
     int d, b;
@@ -534,7 +534,7 @@ task automatic test_nco_spurs();
     return;
   end
   source = SrcImpulse;
-  impulse_value = -8192;
+  fixed_value = -8192;
   foreach (worst[n]) nco_series(fd, worst[n]);
   $fclose(fd);
   source = SrcRandom;

@@ -154,13 +154,13 @@ module tb_zq_adc_feedline;
     SrcSmall,  // uniform over +-small_amplitude
     SrcExtreme,  // full-scale values and their neighbours
     SrcGen,  // the model's eight-tone generator
-    SrcImpulse,  // impulse_value at the samples in impulses, 0 elsewhere
-    SrcConst  // impulse_value on every sample
+    SrcImpulse,  // fixed_value at the samples in impulses, 0 elsewhere
+    SrcConst  // fixed_value everywhere
   } source_e;
 
   source_e source = SrcRandom;
   int small_amplitude = 64;
-  int impulse_value = -8192;
+  int fixed_value = -8192;
   bit impulses[longint unsigned];
   int ready_percent = 100;  // chance of entry_ready_i high in a cycle
 
@@ -188,8 +188,8 @@ module tb_zq_adc_feedline;
         SrcSmall: w[l] = ZqAdcW'($urandom_range(2 * small_amplitude) - small_amplitude);
         SrcExtreme: w[l] = ZqAdcW'(extreme_sample());
         SrcGen: w[l] = ZqAdcW'(x[l]);
-        SrcImpulse: w[l] = impulses.exists(4 * c + l) ? ZqAdcW'(impulse_value) : '0;
-        SrcConst: w[l] = ZqAdcW'(impulse_value);
+        SrcImpulse: w[l] = impulses.exists(4 * c + l) ? ZqAdcW'(fixed_value) : '0;
+        SrcConst: w[l] = ZqAdcW'(fixed_value);
         default: w[l] = '0;
       endcase
     end
@@ -220,7 +220,7 @@ module tb_zq_adc_feedline;
   longint next_cycle = 0;
   int unsigned accepted = 0, overruns = 0, entries = 0, results = 0, fw_dones = 0;
   int unsigned errors = 0;
-  int unsigned busy_checks = 0, ready_low_full = 0, ready_low_enable = 0;
+  int unsigned ready_low_full = 0, ready_low_enable = 0;
   int unsigned values = 0, saturated = 0, small_values = 0;
   string test_name;
   longint last_accept = -1;
@@ -253,7 +253,6 @@ module tb_zq_adc_feedline;
   int unsigned fw_expect;
   bit fw_holding = 0;
   zq_tap_t fw_held;
-  int unsigned fw_last_read;
 
   // CHECKS AND MODEL, ON THE VALUES OF THE CYCLE THAT ENDS
   bit entry_stalled = 0;
@@ -296,7 +295,6 @@ module tb_zq_adc_feedline;
     // busy flags from the windows open before this edge, and the entry on the port
     bank_busy_expect = {windows_open[1] != 0, windows_open[0] != 0};
     busy_expect = bank_busy_expect != 0 || entry_valid === 1'b1;
-    busy_checks++;
     if (busy !== busy_expect) fail($sformatf("busy_o %b, expected %b", busy, busy_expect));
     if (bank_busy !== bank_busy_expect) begin
       fail($sformatf("bank_busy_o %b, expected %b", bank_busy, bank_busy_expect));
