@@ -133,10 +133,10 @@ module zq_sample_ingress
   assign accept = trig_valid_i && trig_ready_o;
   assign offset = OffsetW'(trig_i.lane) + OffsetW'(align_i);
 
-  // A window accepted in one of the two previous cycles overruns every trigger of this one, as it
-  // lasts far longer than ALIGN. That lets its end enter end_dist_q two cycles late, when W is
-  // ready.
-  // end_far_q marks end_dist_q beyond any lane + ALIGN, so the compare is six bits wide.
+  // A window accepted in either of the two previous cycles overruns every trigger of this one, as
+  // it lasts far longer than ALIGN, so its end can enter end_dist_q two cycles late, once W is
+  // ready. end_far_q marks an end_dist_q beyond any lane + ALIGN and keeps the compare six bits
+  // wide.
   assign overrun = staged_window_q || delayed_window_q || end_far_q ||
       ((NearW'(offset) + NearW'(4)) < NearW'(end_dist_q[NearW-2:0]));
 
