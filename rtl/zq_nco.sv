@@ -1,4 +1,4 @@
-// Oscillator of one tone: cosine and negated sine of four phases per clock, four register stages.
+// Oscillator of one tone: cosine and negated sine of four phases per clock, three register stages.
 module zq_nco
   import zq_pkg::*;
 (
@@ -13,7 +13,7 @@ module zq_nco
 );
 
   localparam int unsigned Lanes = ZqWordLanes;
-  localparam int unsigned Restarts = Lanes + 1;  // PHASE + j FREQ for j = 0 .. Lanes
+  localparam int unsigned Restarts = 2 * Lanes;  // PHASE + j FREQ for j = 0 .. 2 Lanes - 1
   localparam int unsigned QuadrantLsb = 30;
   localparam int unsigned IndexLsb = 22;
   localparam int unsigned IndexW = 8;
@@ -39,78 +39,81 @@ module zq_nco
     $error("zq_nco: phase fields do not tile the phase word");
   end
 
+  // Phase offset d from the table point, in 2^-20 rad.
+  function automatic logic signed [OffsetW-1:0] phase_offset(logic [ZqPhaseW-1:0] phase);
+    logic signed [FracW-1:0] frac;  // u
+    logic signed [OffsetProductW-1:0] product;
+    frac = {!phase[IndexLsb-1], phase[FracLsb+:FracW-1]};
+    product = frac * RadPerStep;
+    return OffsetW'((product + OffsetRound) >>> OffsetShift);
+  endfunction
+
   // DERIVED MULTIPLES
-  // FREQ and PHASE change only while the feedline is idle, so their multiples are registered and
-  // follow a change one cycle later.
-  logic [ZqPhaseW-1:0] freq_q, freq3_q;
+  // FREQ and PHASE change only while the feedline is idle. They are registered as they arrive, and
+  // their multiples follow a change three cycles later. The phase offsets of the restart phases
+  // are held too, which keeps the window start out of the offset products.
+  logic [ZqPhaseW-1:0] freq_in_q, phase_in_q;
   logic [ZqPhaseW-1:0] restart_q[Restarts];
+  logic signed [OffsetW-1:0] restart_offset_q[Lanes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      freq_q <= '0;
-      freq3_q <= '0;
+      freq_in_q <= '0;
+      phase_in_q <= '0;
       restart_q <= '{default: '0};
+      restart_offset_q <= '{default: '0};
     end else begin
-      freq_q <= freq_i;
-      freq3_q <= freq_i + (freq_i << 1);
-      restart_q[0] <= phase_i;
-      restart_q[1] <= phase_i + freq_i;
-      restart_q[2] <= phase_i + (freq_i << 1);
-      restart_q[3] <= phase_i + freq_i + (freq_i << 1);
-      restart_q[4] <= phase_i + (freq_i << 2);
+      freq_in_q  <= freq_i;
+      phase_in_q <= phase_i;
+      for (int j = 0; j < Restarts; j++) begin
+        restart_q[j] <= phase_in_q + freq_in_q * ZqPhaseW'(j);
+      end
+      for (int j = 0; j < Lanes; j++) begin
+        restart_offset_q[j] <= phase_offset(restart_q[j]);
+      end
     end
   end
 
-  // STAGE 1: PHASE ACCUMULATOR
-  // The accumulator holds the phase of lane 0 of the word at the input. From the start lane on,
-  // a window's first word takes the phases from PHASE, and the lanes before it keep running.
-  logic [ZqPhaseW-1:0] base_q, base_next;
-  logic [ZqPhaseW-1:0] lane_step[Lanes];
+  // PHASE ACCUMULATOR
+  // Each lane runs its own accumulator, which holds the lane's phase for the word at the input, so
+  // a window start costs a multiplexer and no add in front of the lookup. From the start lane on, a
+  // window's first word takes its phases from PHASE, and the lanes before it keep running. Every
+  // lane of the next word lies in the window, so all four accumulators restart.
+  logic [ZqPhaseW-1:0] running_q[Lanes];
   logic [ZqPhaseW-1:0] phase[Lanes];
-  logic [ZqPhaseW-1:0] phase1_q[Lanes];
+  logic signed [OffsetW-1:0] phase_offset_next[Lanes];
   logic [Lanes-1:0] restart;  // lanes from the start lane on
 
-  assign lane_step[0] = '0;
-  assign lane_step[1] = freq_q;
-  assign lane_step[2] = freq_q << 1;
-  assign lane_step[3] = freq3_q;
   assign restart = start_i ? {Lanes{1'b1}} << start_lane_i : '0;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_phase
-    logic [2:0] offset;
+    logic [1:0] step;  // from the start lane
 
-    assign offset   = 3'(l) - 3'(start_lane_i);
-    assign phase[l] = restart[l] ? restart_q[offset] : base_q + lane_step[l];
-  end
+    assign step = 2'(l) - start_lane_i;
+    assign phase[l] = restart[l] ? restart_q[3'(step)] : running_q[l];
+    assign phase_offset_next[l] = restart[l] ? restart_offset_q[step] : phase_offset(running_q[l]);
 
-  assign base_next = start_i ? restart_q[3'(Lanes)-3'(start_lane_i)] : base_q + (freq_q << 2);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      base_q <= '0;
-    end else begin
-      base_q <= base_next;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        running_q[l] <= '0;
+      end else if (start_i) begin
+        running_q[l] <= restart_q[3'(l)+3'(Lanes)-3'(start_lane_i)];
+      end else begin
+        running_q[l] <= running_q[l] + (freq_in_q << 2);
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    phase1_q <= phase;
-  end
-
-  // STAGE 2: TABLE LOOKUP AND PHASE OFFSET
-  logic signed [OffsetW-1:0] offset2_q[Lanes];
-  logic [ValueW-1:0] sin2_q[Lanes], cos2_q[Lanes];
-  logic [1:0] quadrant2_q[Lanes];
+  // STAGE 1: TABLE LOOKUP
+  logic signed [OffsetW-1:0] offset1_q[Lanes];
+  logic [ValueW-1:0] sin1_q[Lanes], cos1_q[Lanes];
+  logic [1:0] quadrant1_q[Lanes];
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lookup
     logic [IndexW-1:0] index;
-    logic signed [FracW-1:0] frac;  // u, from the table point
-    logic signed [OffsetProductW-1:0] offset_product;
     logic [ValueW-1:0] table_sin, table_cos;
 
-    assign index = phase1_q[l][IndexLsb+:IndexW];
-    assign frac = {!phase1_q[l][IndexLsb-1], phase1_q[l][FracLsb+:FracW-1]};
-    assign offset_product = frac * RadPerStep;
+    assign index = phase[l][IndexLsb+:IndexW];
 
     zq_nco_table u_table (
         .index_i(index),
@@ -119,106 +122,109 @@ module zq_nco
     );
 
     always_ff @(posedge clk_i) begin
-      offset2_q[l] <= OffsetW'((offset_product + OffsetRound) >>> OffsetShift);
-      sin2_q[l] <= table_sin;
-      cos2_q[l] <= table_cos;
-      quadrant2_q[l] <= phase1_q[l][QuadrantLsb+:2];
+      offset1_q[l] <= phase_offset_next[l];
+      sin1_q[l] <= table_sin;
+      cos1_q[l] <= table_cos;
+      quadrant1_q[l] <= phase[l][QuadrantLsb+:2];
     end
   end
 
-  // STAGE 3: INTERPOLATION PRODUCTS
-  logic signed [FixW-1:0] sin_fix3_q[Lanes], cos_fix3_q[Lanes];
-  logic [ValueW-1:0] sin3_q[Lanes], cos3_q[Lanes];
-  logic [1:0] quadrant3_q[Lanes];
+  // STAGE 2: INTERPOLATION PRODUCTS
+  logic signed [FixW-1:0] sin_fix2_q[Lanes], cos_fix2_q[Lanes];
+  logic [ValueW-1:0] sin2_q[Lanes], cos2_q[Lanes];
+  logic [1:0] quadrant2_q[Lanes];
 
   for (genvar l = 0; l < Lanes; l++) begin : g_product
     logic signed [ProductW-1:0] sin_product, cos_product;
 
-    assign sin_product = offset2_q[l] * $signed({1'b0, cos2_q[l]});
-    assign cos_product = offset2_q[l] * $signed({1'b0, sin2_q[l]});
+    assign sin_product = offset1_q[l] * $signed({1'b0, cos1_q[l]});
+    assign cos_product = offset1_q[l] * $signed({1'b0, sin1_q[l]});
 
     always_ff @(posedge clk_i) begin
-      sin_fix3_q[l] <= FixW'((sin_product + ProductRound) >>> ProductShift);
-      cos_fix3_q[l] <= FixW'((cos_product + ProductRound) >>> ProductShift);
-      sin3_q[l] <= sin2_q[l];
-      cos3_q[l] <= cos2_q[l];
-      quadrant3_q[l] <= quadrant2_q[l];
+      sin_fix2_q[l] <= FixW'((sin_product + ProductRound) >>> ProductShift);
+      cos_fix2_q[l] <= FixW'((cos_product + ProductRound) >>> ProductShift);
+      sin2_q[l] <= sin1_q[l];
+      cos2_q[l] <= cos1_q[l];
+      quadrant2_q[l] <= quadrant1_q[l];
     end
   end
 
-  // STAGE 4: QUADRANT
+  // STAGE 3: QUADRANT
   // The candidates sq, cq, -sq, -cq are the sine of quadrants 0 to 3 in turn, so the cosine of
   // quadrant q is candidate q + 1 and the negated sine candidate q + 2. The clamp to +-32767 is
   // left out because sq and cq lie in 0 to 32767 at every table point and offset, which the table
   // generator checks.
-  logic signed [ZqLoW-1:0] cos4_q[Lanes], neg_sin4_q[Lanes];
+  logic signed [ZqLoW-1:0] cos3_q[Lanes], neg_sin3_q[Lanes];
 
   for (genvar l = 0; l < Lanes; l++) begin : g_quadrant
     logic signed [SumW-1:0] sin_value, cos_value;
     logic signed [SumW-1:0] candidate[Candidates];
     logic [1:0] cos_pick, neg_sin_pick;
 
-    assign sin_value = SumW'($signed({1'b0, sin3_q[l]}));
-    assign cos_value = SumW'($signed({1'b0, cos3_q[l]}));
-    assign candidate[0] = sin_value + SumW'(sin_fix3_q[l]);
-    assign candidate[1] = cos_value - SumW'(cos_fix3_q[l]);
-    assign candidate[2] = -sin_value - SumW'(sin_fix3_q[l]);
-    assign candidate[3] = -cos_value + SumW'(cos_fix3_q[l]);
-    assign cos_pick = quadrant3_q[l] + 2'd1;
-    assign neg_sin_pick = quadrant3_q[l] + 2'd2;
+    assign sin_value = SumW'($signed({1'b0, sin2_q[l]}));
+    assign cos_value = SumW'($signed({1'b0, cos2_q[l]}));
+    assign candidate[0] = sin_value + SumW'(sin_fix2_q[l]);
+    assign candidate[1] = cos_value - SumW'(cos_fix2_q[l]);
+    assign candidate[2] = -sin_value - SumW'(sin_fix2_q[l]);
+    assign candidate[3] = -cos_value + SumW'(cos_fix2_q[l]);
+    assign cos_pick = quadrant2_q[l] + 2'd1;
+    assign neg_sin_pick = quadrant2_q[l] + 2'd2;
 
     always_ff @(posedge clk_i) begin
-      cos4_q[l] <= ZqLoW'(candidate[cos_pick]);
-      neg_sin4_q[l] <= ZqLoW'(candidate[neg_sin_pick]);
+      cos3_q[l] <= ZqLoW'(candidate[cos_pick]);
+      neg_sin3_q[l] <= ZqLoW'(candidate[neg_sin_pick]);
     end
   end
 
-  assign cos_o = cos4_q;
-  assign neg_sin_o = neg_sin4_q;
+  assign cos_o = cos3_q;
+  assign neg_sin_o = neg_sin3_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   localparam logic signed [SumW-1:0] LoMax = (1 <<< (ZqLoW - 1)) - 1;
   localparam logic signed [SumW-1:0] LoMin = -LoMax;
 
-  // The phase checks hold only while FREQ and PHASE stay put, and they do once the reset is past.
-  // The reset only disables the checks here.
+  // The phase checks hold from a window start on, until FREQ or PHASE change, and the restart
+  // check while both have stayed put long enough to reach the multiples. The reset only disables
+  // the checks here.
   /* verilator lint_off SYNCASYNCNET */
   logic [2:0] steady_q;
-  logic steady;
+  logic steady, changed, tracking_q;
   logic [ZqPhaseW-1:0] last_phase;
 
-  assign last_phase = phase1_q[Lanes-1];
-
-  assign steady = &steady_q && (freq_i == freq_q) && (phase_i == restart_q[0]);
+  assign last_phase = phase[Lanes-1];
+  assign changed = (freq_i != freq_in_q) || (phase_i != phase_in_q);
+  assign steady = &steady_q && !changed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      steady_q <= '0;
+      steady_q   <= '0;
+      tracking_q <= 1'b0;
     end else begin
-      steady_q <= {steady_q[1:0], (freq_i == freq_q) && (phase_i == restart_q[0])};
+      steady_q   <= {steady_q[1:0], !changed};
+      tracking_q <= !changed && (tracking_q || (start_i && steady));
     end
   end
 
   // Each word continues the phase of the one before, unless a window starts at its lane 0.
   phase_continuous_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) steady && !(start_i && start_lane_i == '0)
-      |=> phase1_q[0] == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tracking_q && !changed && !(start_i && start_lane_i ==
+      '0) |-> phase[0] == $past(
       last_phase
-  ) + freq_q)
+  ) + freq_i)
   else $error("zq_nco: lane 0 does not continue the previous word's phase");
 
   for (genvar l = 0; l < Lanes; l++) begin : g_checks
     if (l > 0) begin : g_step
       step_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) steady && !(start_i && start_lane_i
-          == 2'(l)) |=> phase1_q[l] == phase1_q[l-1] + freq_q)
+      assert property (@(posedge clk_i) disable iff (!rst_ni) tracking_q && !changed && !(start_i &&
+          start_lane_i == 2'(l)) |-> phase[l] == phase[l-1] + freq_i)
       else $error("zq_nco: lane %0d is not one step past lane %0d", l, l - 1);
     end
 
     restart_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) steady && start_i && start_lane_i
-        == 2'(l) |=> phase1_q[l] == phase_i)
+        == 2'(l) |-> phase[l] == phase_i)
     else $error("zq_nco: lane %0d did not restart at PHASE", l);
 
     for (genvar k = 0; k < Candidates; k++) begin : g_range

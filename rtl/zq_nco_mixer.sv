@@ -17,13 +17,20 @@ module zq_nco_mixer
     output zq_word_ctrl_t                             ctrl_o
 );
 
-  localparam int unsigned NcoLatency = 4;
-  localparam int unsigned Latency = NcoLatency + 1;
+  localparam int unsigned NcoLatency = 3;
+  localparam int unsigned ProductLatency = 2;
+  localparam int unsigned Latency = NcoLatency + ProductLatency;
   localparam int unsigned Lanes = ZqWordLanes;
-  localparam int unsigned ProductW = ZqAdcW + ZqLoW;
+  localparam int unsigned LowW = 7;  // sample bits below the split
+  localparam int unsigned HighW = ZqAdcW - LowW;
+  localparam int unsigned LowProductW = LowW + 1 + ZqLoW;
+  localparam int unsigned LowKeptW = LowProductW - LowW;
+  localparam int unsigned HighProductW = HighW + ZqLoW;
+  localparam int unsigned SumW = HighProductW + 1;
   localparam int unsigned MixShift = 13;
+  localparam int unsigned SumShift = MixShift - LowW;
 
-  localparam logic signed [ProductW-1:0] MixRound = 1 <<< (MixShift - 1);
+  localparam logic signed [SumW-1:0] SumRound = 1 <<< (SumShift - 1);
 
   if (Latency != ZqMixerLatency) begin : g_bad_latency
     $error(
@@ -31,8 +38,8 @@ module zq_nco_mixer
     );
   end
 
-  if (ProductW - MixShift < ZqMixW) begin : g_bad_mix_width
-    $error("zq_nco_mixer: the mixed sample is wider than the product");
+  if (SumW - SumShift < ZqMixW || LowKeptW > SumW) begin : g_bad_mix_width
+    $error("zq_nco_mixer: the mixed sample does not fit the split product");
   end
 
   // CONTROL DELAY LINE
@@ -52,22 +59,19 @@ module zq_nco_mixer
   assign ctrl_o = ctrl_q[Latency];
 
   // SAMPLE DELAY LINE
-  // The last stage is held once per tone to cut the fan-out into the mixer products. Synthesis
-  // must keep the copies apart.
-  zq_adc_word_t word_q[1:NcoLatency-1];
-  (* keep *) zq_adc_word_t tone_word_q[ZqTones];
+  zq_adc_word_t word_q[1:NcoLatency];
 
   always_ff @(posedge clk_i) begin
     word_q[1] <= word_i;
-    for (int s = 2; s < NcoLatency; s++) begin
+    for (int s = 2; s <= NcoLatency; s++) begin
       word_q[s] <= word_q[s-1];
-    end
-    for (int t = 0; t < ZqTones; t++) begin
-      tone_word_q[t] <= word_q[NcoLatency-1];
     end
   end
 
   // OSCILLATORS AND MIXERS
+  // Each mixer product is split at bit 7 of the sample over two stages. The upper part of the
+  // sample and the rounding constant give multiples of 2^7, so the lowest 7 bits of the lower
+  // part's product cannot carry into the result and are dropped after the first stage.
   zq_mix_word_t mix_q;
 
   for (genvar t = 0; t < ZqTones; t++) begin : g_tone
@@ -85,14 +89,30 @@ module zq_nco_mixer
     );
 
     for (genvar l = 0; l < Lanes; l++) begin : g_lane
-      logic signed [ProductW-1:0] i_product, q_product;
+      logic signed [LowProductW-1:0] i_low, q_low;
+      logic signed [HighProductW-1:0] i_high, q_high;
+      logic signed [LowKeptW-1:0] i_low_q, q_low_q;
+      logic signed [HighProductW-1:0] i_high_q, q_high_q;
+      logic signed [SumW-1:0] i_sum, q_sum;
 
-      assign i_product = $signed(tone_word_q[t][l]) * cos[l];
-      assign q_product = $signed(tone_word_q[t][l]) * neg_sin[l];
+      assign i_low  = $signed({1'b0, word_q[NcoLatency][l][LowW-1:0]}) * cos[l];
+      assign q_low  = $signed({1'b0, word_q[NcoLatency][l][LowW-1:0]}) * neg_sin[l];
+      assign i_high = $signed(word_q[NcoLatency][l][ZqAdcW-1:LowW]) * cos[l];
+      assign q_high = $signed(word_q[NcoLatency][l][ZqAdcW-1:LowW]) * neg_sin[l];
 
       always_ff @(posedge clk_i) begin
-        mix_q[t][l].i <= ZqMixW'((i_product + MixRound) >>> MixShift);
-        mix_q[t][l].q <= ZqMixW'((q_product + MixRound) >>> MixShift);
+        i_low_q  <= LowKeptW'(i_low >>> LowW);
+        q_low_q  <= LowKeptW'(q_low >>> LowW);
+        i_high_q <= i_high;
+        q_high_q <= q_high;
+      end
+
+      assign i_sum = SumW'(i_low_q) + SumW'(i_high_q) + SumRound;
+      assign q_sum = SumW'(q_low_q) + SumW'(q_high_q) + SumRound;
+
+      always_ff @(posedge clk_i) begin
+        mix_q[t][l].i <= ZqMixW'(i_sum >>> SumShift);
+        mix_q[t][l].q <= ZqMixW'(q_sum >>> SumShift);
       end
     end
   end
@@ -128,6 +148,31 @@ module zq_nco_mixer
       ctrl_i.start_lane
   ])
   else $error("zq_nco_mixer: window start on a lane outside the window");
+
+  // The split products against the whole ones.
+  localparam int unsigned WholeW = ZqAdcW + ZqLoW;
+  localparam logic signed [WholeW-1:0] WholeRound = 1 <<< (MixShift - 1);
+
+  for (genvar t = 0; t < ZqTones; t++) begin : g_whole
+    for (genvar l = 0; l < Lanes; l++) begin : g_lane
+      logic signed [WholeW-1:0] i_product, q_product;
+      logic signed [ZqMixW-1:0] i_whole, q_whole;
+
+      assign i_product = $signed(word_q[NcoLatency][l]) * g_tone[t].cos[l];
+      assign q_product = $signed(word_q[NcoLatency][l]) * g_tone[t].neg_sin[l];
+      assign i_whole   = ZqMixW'((i_product + WholeRound) >>> MixShift);
+      assign q_whole   = ZqMixW'((q_product + WholeRound) >>> MixShift);
+
+      split_product_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+          {i_whole, q_whole}
+      ) |-> ##(ProductLatency) mix_o[t][l] == $past(
+          {q_whole, i_whole}, ProductLatency
+      ))
+      else
+        $error("zq_nco_mixer: split product of tone %0d, lane %0d disagrees with the whole", t, l);
+    end
+  end
 
   for (genvar t = 0; t < ZqTones; t++) begin : g_known
     for (genvar l = 0; l < Lanes; l++) begin : g_lane
