@@ -140,6 +140,7 @@ task automatic test_random();
     random_bank(bank, amplitude, tap_bits[bank]);
     if (mixed) random_bank(!bank, amplitude, tap_bits[!bank]);
     ready_percent = $urandom_range(2) == 0 ? 100 : $urandom_range(20, 90);
+    wobble = mixed;
     $display("phase %0d: D %0d B %0d ALIGN %0d source %s bank %0d%s K %0d/%0d", ph, d, b,
              cur_align, source.name(), bank, mixed ? " mixed" : "", kernel_len[0],
              kernel_len[1]);

@@ -226,6 +226,7 @@ module tb_zq_adc_feedline;
   longint last_accept = -1;
   longint unsigned last_start = 0;
   bit enable_pulses = 0;
+  bit wobble = 0;
   bit verbose = 0;
 
   // results kept for the spur test
@@ -464,12 +465,21 @@ module tb_zq_adc_feedline;
   endtask
 
   // offer a trigger and hold it until it is accepted
+  // With wobble set, a waiting trigger may be withdrawn for a cycle and its bank changes on
+  // every cycle, as the epoch controller may change it; the bank of the acceptance cycle counts.
   task automatic offer(zq_trigger_t t, bit bank);
     int unsigned seen_before = accepted;
     trig_valid = 1'b1;
     trig = t;
     trig_bank = bank;
-    do step(); while (accepted == seen_before && rst_ni);
+    step();
+    while (accepted == seen_before && rst_ni) begin
+      if (wobble) begin
+        trig_valid = $urandom_range(9) != 0;
+        trig_bank = 1'($urandom);
+      end
+      step();
+    end
     trig_valid = 1'b0;
   endtask
 
