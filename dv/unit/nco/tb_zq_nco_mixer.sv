@@ -201,7 +201,8 @@ module tb_zq_nco_mixer;
     end
     run_cycles(SettleCycles);
     stopping = 1'b0;
-    gap = $urandom_range(3);
+    // Every other part starts a window in the first word the new multiples allow.
+    gap = (part % 2 == 1) ? 0 : $urandom_range(3);
   endtask
 
   task automatic pulse_reset();
