@@ -27,12 +27,12 @@ module zq_kernel_filter
     output zq_window_result_t                                                     res_o
 );
 
-  // pieces, low column, mid column, high column, shift, round
+  // copies, pieces, low column, mid column, high column, shift
   localparam int unsigned Latency = 6;
-  localparam int unsigned LowStage = 1;
-  localparam int unsigned MidStage = 2;
-  localparam int unsigned HighStage = 3;
-  localparam int unsigned ShiftStage = 4;
+  localparam int unsigned LowStage = 2;
+  localparam int unsigned MidStage = 3;
+  localparam int unsigned HighStage = 4;
+  localparam int unsigned OutStage = 5;
   localparam int unsigned FrontLatency = ZqSampleIngressLatency + ZqMixerLatency +
       ZqIntegratorLatency;
 
@@ -67,52 +67,52 @@ module zq_kernel_filter
 
   // BOXCAR CONTROL
   // Stage n holds the control of the boxcar whose sum entered n cycles ago.
-  logic [ShiftStage:1] valid_q;
-  logic [ HighStage:1] first_q;
-  logic [ShiftStage:1] last_q;
-  logic [ShiftStage:1] bank_q;
+  logic [OutStage:1] valid_q;
+  logic first_q;
+  logic [OutStage:1] last_q;
+  logic [OutStage:1] bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[ShiftStage-1:1], box_valid_i};
+      valid_q <= {valid_q[OutStage-1:1], box_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    first_q <= {first_q[HighStage-1:1], box_i.boxcar == '0};
-    last_q  <= {last_q[ShiftStage-1:1], box_i.last};
-    bank_q  <= {bank_q[ShiftStage-1:1], box_i.bank};
-  end
-
-  // WINDOW END
-  logic shift_valid;
-  logic [Latency:ShiftStage+1] out_q;
-  logic [Latency:ShiftStage+1] out_bank_q;
-
-  assign shift_valid = valid_q[ShiftStage] && last_q[ShiftStage];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_q <= '0;
-    end else begin
-      out_q <= {out_q[Latency-1:ShiftStage+1], shift_valid};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    out_bank_q <= {out_bank_q[Latency-1:ShiftStage+1], bank_q[ShiftStage]};
+    first_q <= box_i.boxcar == '0;
+    last_q  <= {last_q[OutStage-1:1], box_i.last};
+    bank_q  <= {bank_q[OutStage-1:1], box_i.bank};
   end
 
   // OUTPUT SHIFTS
-  // The shifts of the window's bank are registered a stage ahead, because the ports reach a wide
-  // fan-out of shifter selects.
+  // Each boxcar carries the shifts of its bank, for the rounding constant that starts the
+  // accumulator and for the final shift.
   logic [ZqTones-1:0][ZqOutShiftW-1:0] shift_q;
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[ShiftStage-1]) begin
-      shift_q <= out_shift_i[bank_q[ShiftStage-1]];
+    shift_q <= out_shift_i[box_i.bank];
+  end
+
+  // WINDOW END
+  logic out_valid;
+  logic out_q;
+  logic out_bank_q;
+
+  assign out_valid = valid_q[OutStage] && last_q[OutStage];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= 1'b0;
+    end else begin
+      out_q <= out_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid) begin
+      out_bank_q <= bank_q[OutStage];
     end
   end
 
@@ -124,32 +124,29 @@ module zq_kernel_filter
 
   for (genvar t = 0; t < ZqTones; t++) begin : g_tone
     zq_kernel_tone u_tone (
-        .clk_i        (clk_i),
-        .box_i        (box_sums[t]),
-        .tap_i        (tap[t]),
-        .low_valid_i  (valid_q[LowStage]),
-        .low_first_i  (first_q[LowStage]),
-        .mid_valid_i  (valid_q[MidStage]),
-        .mid_first_i  (first_q[MidStage]),
-        .high_valid_i (valid_q[HighStage]),
-        .high_first_i (first_q[HighStage]),
-        .shift_valid_i(shift_valid),
-        .shift_i      (shift_q[t]),
-        .round_valid_i(out_q[Latency-1]),
-        .iq_o         (res_o.tone[t])
+        .clk_i       (clk_i),
+        .box_i       (box_sums[t]),
+        .tap_i       (tap[t]),
+        .first_i     (first_q),
+        .shift_i     (shift_q[t]),
+        .low_valid_i (valid_q[LowStage]),
+        .mid_valid_i (valid_q[MidStage]),
+        .high_valid_i(valid_q[HighStage]),
+        .out_valid_i (out_valid),
+        .iq_o        (res_o.tone[t])
     );
   end
 
-  assign res_valid_o = out_q[Latency];
-  assign res_o.bank  = out_bank_q[Latency];
+  assign res_valid_o = out_q;
+  assign res_o.bank  = out_bank_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // The reset only disables the checks here.
   /* verilator lint_off SYNCASYNCNET */
   tap_with_sum_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) box_valid_i == $past(tap_valid))
-  else $error("boxcar sum valid %0d but its tap valid %0d", box_valid_i, $past(tap_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) box_valid_i == tap_valid)
+  else $error("boxcar sum valid %0d but its tap valid %0d", box_valid_i, tap_valid);
 
   sum_after_close_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) box_valid_i |-> $past(
@@ -188,8 +185,8 @@ module zq_kernel_filter
   endfunction
 
   out_shift_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) shift_valid |-> shifts_legal(shift_q))
-  else $error("output shift of bank %0d past %0d", bank_q[ShiftStage], ZqOutShiftMax);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[1] |-> shifts_legal(shift_q))
+  else $error("output shift of bank %0d past %0d", bank_q[1], ZqOutShiftMax);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -22,9 +22,8 @@ module zq_kernel_taps
 
   localparam int unsigned Depth = 2 ** ZqTapAddrW;
   localparam int unsigned WordW = $bits(zq_kernel_word_t);
-  // The tap reaches tap_o this many cycles after its boxcar's close at ctrl_i, a cycle ahead of
-  // the sum, because each tone registers copies of it.
-  localparam int unsigned Lead = ZqMixerLatency + ZqIntegratorLatency - 1;
+  // The tap reaches tap_o this many cycles after its boxcar's close at ctrl_i, with the sum.
+  localparam int unsigned Lead = ZqMixerLatency + ZqIntegratorLatency;
   // ctrl register, address register, RAM read, tap register
   localparam int unsigned MinLead = 4;
   localparam int unsigned ReadDelay = Lead - MinLead;
@@ -32,8 +31,8 @@ module zq_kernel_taps
   if (Lead < MinLead) begin : g_bad_lead
     $error(
         "zq_kernel_taps: the boxcar sum follows its control after %0d cycles, at least %0d needed",
-        Lead + 1,
-        MinLead + 1
+        Lead,
+        MinLead
     );
   end
 

@@ -3,79 +3,135 @@ module zq_kernel_tone
   import zq_pkg::*;
 (
     input  logic                      clk_i,
-    input  zq_tap_t                   tap_i,          // cycle -1
-    input  zq_box_t                   box_i,          // cycle 0
-    input  logic                      low_valid_i,    // cycle 1
-    input  logic                      low_first_i,    // cycle 1
-    input  logic                      mid_valid_i,    // cycle 2
-    input  logic                      mid_first_i,    // cycle 2
-    input  logic                      high_valid_i,   // cycle 3
-    input  logic                      high_first_i,   // cycle 3
-    input  logic                      shift_valid_i,  // cycle 4
-    input  logic    [ZqOutShiftW-1:0] shift_i,        // cycle 4
-    input  logic                      round_valid_i,  // cycle 5
-    output zq_iq_t                    iq_o            // cycle 6
+    input  zq_box_t                   box_i,         // cycle 0
+    input  zq_tap_t                   tap_i,         // cycle 0
+    input  logic                      first_i,       // cycle 1
+    input  logic    [ZqOutShiftW-1:0] shift_i,
+    input  logic                      low_valid_i,   // cycle 2
+    input  logic                      mid_valid_i,   // cycle 3
+    input  logic                      high_valid_i,  // cycle 4
+    input  logic                      out_valid_i,   // cycle 5
+    output zq_iq_t                    iq_o           // cycle 6
 );
 
-  // Pieces: a boxcar sum in three parts and a tap in two, each part at most 9 bits signed.
-  localparam int unsigned PartW = 9;
-  localparam int unsigned PartStep = 8;
+  // Pieces: a boxcar sum in three parts and a tap in two, each part 8 bits and signed only at the
+  // top.
+  localparam int unsigned PartW = 8;
   localparam int unsigned BoxParts = 3;
   localparam int unsigned TapParts = 2;
-  localparam int unsigned PieceW = 2 * PartW;
+  localparam int unsigned PieceW = 2 * PartW + 2;
   localparam int unsigned Pieces = BoxParts * TapParts;
   localparam int unsigned Terms = 2 * Pieces;  // two products in each of Re and Im
 
   // Columns of the accumulator, each with the carries it hands to the next.
   localparam int unsigned ProductW = ZqBoxW + ZqTapW + 1;  // Re or Im of b * w
   localparam int unsigned AccW = ZqKernelAccW;
-  localparam int unsigned ColW = 13;
-  localparam int unsigned HighW = AccW - 2 * ColW;
-  localparam int unsigned TermHighW = ProductW - 2 * ColW;
-  localparam int unsigned LowSumW = ColW + 4;  // up to 13 columns of 13 bits
-  localparam int unsigned MidSumW = ColW + 4;  // up to 12 columns of 13 bits
-  localparam int unsigned MidAccW = ColW + 5;  // mid sum, its column and the low carries
+  localparam int unsigned LowW = 14;
+  localparam int unsigned MidW = 14;
+  localparam int unsigned HighW = AccW - LowW - MidW;
+  localparam int unsigned TermHighW = ProductW - LowW - MidW;
+  localparam int unsigned LowSumW = LowW + 4;  // up to 13 terms
+  localparam int unsigned MidSumW = MidW + 4;  // up to 12 terms
+  localparam int unsigned MidAccW = MidW + 5;  // mid sum, running mid column, low carries
   localparam int unsigned HighSumW = TermHighW + 2;  // signed, lower columns' carries not yet in
 
-  // Output shift and rounding
-  localparam int unsigned CutW = ZqSampleW + 2;  // (A + r) >>> s, before the final halving
-  localparam int unsigned WideW = AccW + 1;
+  localparam logic signed [AccW-1:0] OutMax = AccW'((1 << (ZqSampleW - 1)) - 1);
+  localparam logic signed [AccW-1:0] OutMin = AccW'(-(1 << (ZqSampleW - 1)));
 
-  localparam logic signed [CutW-1:0] CutMax = {1'b0, {(CutW - 1) {1'b1}}};
-  localparam logic signed [CutW-1:0] CutMin = {1'b1, {(CutW - 1) {1'b0}}};
-  localparam logic signed [CutW:0] OutMax = (CutW + 1)'((1 << (ZqSampleW - 1)) - 1);
-  localparam logic signed [CutW:0] OutMin = (CutW + 1)'(-(1 << (ZqSampleW - 1)));
+  // OUTPUT SHIFT
+  // The rounding constant 2^(s-1) of the output shift starts the accumulator, so that the window
+  // end needs only the shift and the saturation. Each column takes its part of the constant from
+  // a register, decoded a cycle ahead.
+  function automatic logic [AccW-1:0] round_bit(logic [ZqOutShiftW-1:0] shift);
+    if (shift == '0) return '0;
+    return AccW'(1) << (shift - 1'b1);
+  endfunction
 
-  // TAP COPIES
-  // Each product reads a copy of its tap part of its own, which synthesis must not join with the
-  // others, to keep the load on each register low.
+  logic [ZqOutShiftW-1:0] shift_q[2:4];
+  logic [LowW-1:0] low_round_q;
+  logic [MidW-1:0] mid_round_q;
+  logic [HighW-1:0] high_round_q;
+  // The final shift selects every shifter stage of Re and Im, which read copies of their own.
+  (* keep *) logic [ZqOutShiftW-1:0] re_shift_q, im_shift_q;
+
+  always_ff @(posedge clk_i) begin
+    shift_q[2] <= shift_i;
+    for (int n = 3; n <= 4; n++) shift_q[n] <= shift_q[n-1];
+    re_shift_q   <= shift_q[4];
+    im_shift_q   <= shift_q[4];
+    low_round_q  <= LowW'(round_bit(shift_i));
+    mid_round_q  <= MidW'(round_bit(shift_q[2]) >> LowW);
+    high_round_q <= HighW'(round_bit(shift_q[3]) >> (LowW + MidW));
+  end
+
+  // FIRST-BOXCAR FLAGS
+  // A flag selects the start value in place of the running sum for a whole column, so each half
+  // of each column reads a copy of its own, which synthesis must not join.
+  localparam int unsigned FirstCopies = 4;  // low and high half of Re, then of Im
+
+  (* keep *) logic [FirstCopies-1:0] low_first_q, mid_first_q, high_first_q;
+
+  always_ff @(posedge clk_i) begin
+    low_first_q  <= {FirstCopies{first_i}};
+    mid_first_q  <= {FirstCopies{low_first_q[0]}};
+    high_first_q <= {FirstCopies{mid_first_q[0]}};
+  end
+
+  function automatic logic [AccW-1:0] start_or_sum(logic [1:0] first, int width,
+                                                   logic [AccW-1:0] start, logic [AccW-1:0] sum);
+    logic [AccW-1:0] picked;
+    for (int n = 0; n < AccW; n++) begin
+      picked[n] = first[n>=width/2] ? start[n] : sum[n];
+    end
+    return picked;
+  endfunction
+
+  // STAGE 1: COPIES
+  // Each product reads copies of its boxcar sum and tap of its own, which synthesis must not join
+  // with the others, to keep the load on each register low.
+  (* keep *) logic signed [ZqBoxW-1:0] bi_ii_q, bi_iq_q, bq_qq_q, bq_qi_q;
   (* keep *) logic signed [ZqTapW-1:0] wi_ii_q, wi_qi_q, wq_qq_q, wq_iq_q;
 
   always_ff @(posedge clk_i) begin
+    bi_ii_q <= box_i.i;
+    bi_iq_q <= box_i.i;
+    bq_qq_q <= box_i.q;
+    bq_qi_q <= box_i.q;
     wi_ii_q <= tap_i.i;
     wi_qi_q <= tap_i.i;
     wq_qq_q <= tap_i.q;
     wq_iq_q <= tap_i.q;
   end
 
-  // STAGE 1: PIECES
+  // STAGE 2: PIECES
   typedef logic signed [Pieces-1:0][PieceW-1:0] pieces_t;
 
-  function automatic logic signed [PartW-1:0] box_part(logic signed [ZqBoxW-1:0] b, int part);
-    if (part == BoxParts - 1) return PartW'($signed(b[ZqBoxW-1:2*PartStep]));
-    return $signed({1'b0, b[part*PartStep+:PartStep]});
-  endfunction
-
-  function automatic logic signed [PartW-1:0] tap_part(logic signed [ZqTapW-1:0] w, int part);
-    if (part == TapParts - 1) return PartW'($signed(w[ZqTapW-1:PartStep]));
-    return $signed({1'b0, w[PartStep-1:0]});
+  // The rows of each piece are written out, because synthesis builds a much shorter tree from them
+  // than from a multiply operator of the same size. A signed part has its top bit of negative
+  // weight, and its rows are sign-extended.
+  function automatic logic signed [PieceW-1:0] part_product(logic [PartW-1:0] b, logic b_signed,
+                                                            logic [PartW-1:0] w, logic w_signed);
+    logic signed [PieceW-1:0] b_ext, sum;
+    b_ext = b_signed ? PieceW'($signed(b)) : PieceW'(b);
+    sum   = '0;
+    for (int j = 0; j < PartW; j++) begin
+      if (w_signed && j == PartW - 1) begin
+        sum -= w[j] ? (b_ext <<< j) : '0;
+      end else begin
+        sum += w[j] ? (b_ext <<< j) : '0;
+      end
+    end
+    return sum;
   endfunction
 
   function automatic pieces_t pieces(logic signed [ZqBoxW-1:0] b, logic signed [ZqTapW-1:0] w);
     pieces_t p;
+    logic [PartW-1:0] b_part, w_part;
     for (int m = 0; m < BoxParts; m++) begin
       for (int n = 0; n < TapParts; n++) begin
-        p[m*TapParts+n] = box_part(b, m) * tap_part(w, n);
+        b_part = (m == BoxParts - 1) ? PartW'($signed(b[ZqBoxW-1:2*PartW])) : b[m*PartW+:PartW];
+        w_part = w[n*PartW+:PartW];
+        p[m*TapParts+n] = part_product(b_part, m == BoxParts - 1, w_part, n == TapParts - 1);
       end
     end
     return p;
@@ -84,13 +140,13 @@ module zq_kernel_tone
   pieces_t ii_q, qq_q, iq_q, qi_q;
 
   always_ff @(posedge clk_i) begin
-    ii_q <= pieces(box_i.i, wi_ii_q);
-    qq_q <= pieces(box_i.q, wq_qq_q);
-    iq_q <= pieces(box_i.i, wq_iq_q);
-    qi_q <= pieces(box_i.q, wi_qi_q);
+    ii_q <= pieces(bi_ii_q, wi_ii_q);
+    qq_q <= pieces(bq_qq_q, wq_qq_q);
+    iq_q <= pieces(bi_iq_q, wq_iq_q);
+    qi_q <= pieces(bq_qi_q, wi_qi_q);
   end
 
-  // STAGE 2: COLUMN SUMS AND LOW COLUMN ACCUMULATE
+  // STAGE 3: COLUMN SUMS AND LOW COLUMN
   // A subtracted piece enters as its complement, and the low column adds the missing ones.
   typedef struct packed {
     logic [LowSumW-1:0]         low;
@@ -99,7 +155,7 @@ module zq_kernel_tone
   } columns_t;
 
   function automatic columns_t columns(pieces_t plus, pieces_t other, logic subtract,
-                                       logic [ColW-1:0] low_acc);
+                                       logic [LowW-1:0] low_acc);
     logic [ProductW-1:0] term;
     columns_t sum;
     sum.low  = LowSumW'(low_acc) + (subtract ? LowSumW'(Pieces) : '0);
@@ -109,21 +165,25 @@ module zq_kernel_tone
       int piece;
       piece = n % Pieces;
       term  = (n < Pieces) ? ProductW'($signed(plus[piece])) : ProductW'($signed(other[piece]));
-      term  = term << (PartStep * (piece / TapParts + piece % TapParts));
+      term  = term << (PartW * (piece / TapParts + piece % TapParts));
       if (subtract && n >= Pieces) term = ~term;
-      sum.low += LowSumW'(term[ColW-1:0]);
-      sum.mid += MidSumW'(term[2*ColW-1:ColW]);
-      sum.high += HighSumW'($signed(term[ProductW-1:2*ColW]));
+      sum.low += LowSumW'(term[LowW-1:0]);
+      sum.mid += MidSumW'(term[LowW+MidW-1:LowW]);
+      sum.high += HighSumW'($signed(term[ProductW-1:LowW+MidW]));
     end
     return sum;
   endfunction
 
   columns_t re_col, im_col;
-  logic [ColW-1:0] re_low_acc, im_low_acc;
+  logic [LowW-1:0] re_low_acc, im_low_acc;
   columns_t re_col_q, im_col_q;
 
-  assign re_low_acc = low_first_i ? '0 : re_col_q.low[ColW-1:0];
-  assign im_low_acc = low_first_i ? '0 : im_col_q.low[ColW-1:0];
+  assign re_low_acc = LowW'(start_or_sum(
+      low_first_q[1:0], LowW, AccW'(low_round_q), AccW'(re_col_q.low[LowW-1:0])
+  ));
+  assign im_low_acc = LowW'(start_or_sum(
+      low_first_q[3:2], LowW, AccW'(low_round_q), AccW'(im_col_q.low[LowW-1:0])
+  ));
   assign re_col = columns(ii_q, qq_q, 1'b1, re_low_acc);
   assign im_col = columns(iq_q, qi_q, 1'b0, im_low_acc);
 
@@ -134,18 +194,18 @@ module zq_kernel_tone
     end
   end
 
-  // STAGE 3: MID COLUMN
+  // STAGE 4: MID COLUMN
   typedef struct packed {
     logic signed [HighSumW-1:0] high_sum;
     logic [MidAccW-1:0]         mid;
-    logic [ColW-1:0]            low;
+    logic [LowW-1:0]            low;
   } mid_t;
 
-  function automatic mid_t add_mid(columns_t col, logic [ColW-1:0] mid_acc);
+  function automatic mid_t add_mid(columns_t col, logic [MidW-1:0] mid_acc);
     mid_t next;
     next.high_sum = col.high;
-    next.mid = MidAccW'(mid_acc) + MidAccW'(col.mid) + MidAccW'(col.low[LowSumW-1:ColW]);
-    next.low = col.low[ColW-1:0];
+    next.mid = MidAccW'(mid_acc) + MidAccW'(col.mid) + MidAccW'(col.low[LowSumW-1:LowW]);
+    next.low = col.low[LowW-1:0];
     return next;
   endfunction
 
@@ -153,61 +213,57 @@ module zq_kernel_tone
 
   always_ff @(posedge clk_i) begin
     if (mid_valid_i) begin
-      re_mid_q <= add_mid(re_col_q, mid_first_i ? '0 : re_mid_q.mid[ColW-1:0]);
-      im_mid_q <= add_mid(im_col_q, mid_first_i ? '0 : im_mid_q.mid[ColW-1:0]);
+      re_mid_q <= add_mid(
+          re_col_q,
+          MidW'(start_or_sum(
+              mid_first_q[1:0], MidW, AccW'(mid_round_q), AccW'(re_mid_q.mid[MidW-1:0])))
+      );
+      im_mid_q <= add_mid(
+          im_col_q,
+          MidW'(start_or_sum(
+              mid_first_q[3:2], MidW, AccW'(mid_round_q), AccW'(im_mid_q.mid[MidW-1:0])))
+      );
     end
   end
 
-  // STAGE 4: HIGH COLUMN
+  // STAGE 5: HIGH COLUMN
   function automatic logic [AccW-1:0] add_high(mid_t mid, logic [HighW-1:0] high_acc);
     logic [HighW-1:0] high;
-    high = high_acc + HighW'(mid.high_sum) + HighW'(mid.mid[MidAccW-1:ColW]);
-    return {high, mid.mid[ColW-1:0], mid.low};
+    high = high_acc + HighW'(mid.high_sum) + HighW'(mid.mid[MidAccW-1:MidW]);
+    return {high, mid.mid[MidW-1:0], mid.low};
   endfunction
 
   logic signed [AccW-1:0] re_acc_q, im_acc_q;
 
   always_ff @(posedge clk_i) begin
     if (high_valid_i) begin
-      re_acc_q <= add_high(re_mid_q, high_first_i ? '0 : re_acc_q[AccW-1:2*ColW]);
-      im_acc_q <= add_high(im_mid_q, high_first_i ? '0 : im_acc_q[AccW-1:2*ColW]);
+      re_acc_q <= add_high(
+          re_mid_q,
+          HighW'(start_or_sum(
+              high_first_q[1:0], HighW, AccW'(high_round_q), AccW'(re_acc_q[AccW-1:LowW+MidW])))
+      );
+      im_acc_q <= add_high(
+          im_mid_q,
+          HighW'(start_or_sum(
+              high_first_q[3:2], HighW, AccW'(high_round_q), AccW'(im_acc_q[AccW-1:LowW+MidW])))
+      );
     end
   end
 
-  // STAGE 5: SHIFT
-  // (A + 2^(s-1)) >>> s is taken as ((2A >>> s) + 1) >>> 1, which also holds for s = 0. The
-  // shifted value is clamped to s18 first, which changes no saturated result.
-  function automatic logic signed [CutW-1:0] shift_cut(logic signed [AccW-1:0] acc,
-                                                       logic [ZqOutShiftW-1:0] shift);
-    logic signed [WideW-1:0] wide;
-    wide = $signed({acc, 1'b0}) >>> shift;
-    if (wide > WideW'(CutMax)) return CutMax;
-    if (wide < WideW'(CutMin)) return CutMin;
-    return CutW'(wide);
-  endfunction
-
-  logic signed [CutW-1:0] re_cut_q, im_cut_q;
-
-  always_ff @(posedge clk_i) begin
-    if (shift_valid_i) begin
-      re_cut_q <= shift_cut(re_acc_q, shift_i);
-      im_cut_q <= shift_cut(im_acc_q, shift_i);
-    end
-  end
-
-  // STAGE 6: ROUND AND SATURATE
-  function automatic zq_sample_t round_sat(logic signed [CutW-1:0] cut);
-    logic signed [CutW:0] rounded;
-    rounded = ((CutW + 1)'(cut) + (CutW + 1)'(1)) >>> 1;
-    if (rounded > OutMax) return zq_sample_t'(OutMax);
-    if (rounded < OutMin) return zq_sample_t'(OutMin);
-    return zq_sample_t'(rounded);
+  // STAGE 6: SHIFT AND SATURATE
+  function automatic zq_sample_t shift_sat(logic signed [AccW-1:0] acc,
+                                           logic [ZqOutShiftW-1:0] shift);
+    logic signed [AccW-1:0] shifted;
+    shifted = acc >>> shift;
+    if (shifted > OutMax) return zq_sample_t'(OutMax);
+    if (shifted < OutMin) return zq_sample_t'(OutMin);
+    return zq_sample_t'(shifted);
   endfunction
 
   always_ff @(posedge clk_i) begin
-    if (round_valid_i) begin
-      iq_o.i <= round_sat(re_cut_q);
-      iq_o.q <= round_sat(im_cut_q);
+    if (out_valid_i) begin
+      iq_o.i <= shift_sat(re_acc_q, re_shift_q);
+      iq_o.q <= shift_sat(im_acc_q, im_shift_q);
     end
   end
 
