@@ -50,6 +50,14 @@ module zq_adc_feedline
     );
   end
 
+  if (ZqFeLatency <= ZqSampleIngressLatency + ZqMixerLatency + ZqIntegratorLatency)
+  begin : g_bad_tail
+    $error(
+        "zq_adc_feedline: ZqFeLatency of %0d cycles leaves no time for the kernel filter",
+        ZqFeLatency
+    );
+  end
+
   // SAMPLE INGRESS
   zq_adc_word_t word;
   zq_word_ctrl_t word_ctrl;
