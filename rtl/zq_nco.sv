@@ -228,10 +228,14 @@ module zq_nco
     else $error("zq_nco: lane %0d did not restart at PHASE", l);
 
     for (genvar k = 0; k < Candidates; k++) begin : g_range
+      logic signed [SumW-1:0] value;
+
+      assign value = g_quadrant[l].candidate[k];
+
       in_range_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-          g_quadrant[l].candidate[k]
-      ) |-> g_quadrant[l].candidate[k] inside {[LoMin : LoMax]})
+          value
+      ) |-> value >= LoMin && value <= LoMax)
       else $error("zq_nco: lane %0d, candidate %0d outside +-32767", l, k);
     end
   end

@@ -163,12 +163,19 @@ module zq_nco_mixer
       assign i_whole   = ZqMixW'((i_product + WholeRound) >>> MixShift);
       assign q_whole   = ZqMixW'((q_product + WholeRound) >>> MixShift);
 
+      logic [2*ZqMixW-1:0] whole_q[ProductLatency];
+
+      always_ff @(posedge clk_i) begin
+        whole_q[0] <= {q_whole, i_whole};
+        for (int s = 1; s < ProductLatency; s++) begin
+          whole_q[s] <= whole_q[s-1];
+        end
+      end
+
       split_product_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-          {i_whole, q_whole}
-      ) |-> ##(ProductLatency) mix_o[t][l] == $past(
-          {q_whole, i_whole}, ProductLatency
-      ))
+          whole_q[ProductLatency-1]
+      ) |-> mix_o[t][l] == whole_q[ProductLatency-1])
       else
         $error("zq_nco_mixer: split product of tone %0d, lane %0d disagrees with the whole", t, l);
     end

@@ -1,6 +1,10 @@
 #include <math.h>
 #include <stdint.h>
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 static const double Pi = 3.14159265358979323846;
 
 /* Floor of value / 2^shift, independent of how C shifts negative numbers. */
@@ -62,3 +66,7 @@ void tb_nco_mix(int x, unsigned int phase, int *mi, int *mq)
   *mi = (int)shift_floor((int64_t)x * cos_value + (1 << 12), 13);
   *mq = (int)shift_floor((int64_t)x * -sin_value + (1 << 12), 13);
 }
+
+#ifdef __cplusplus
+}
+#endif
