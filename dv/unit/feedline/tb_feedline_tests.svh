@@ -287,10 +287,8 @@ task automatic test_reset();
     offer(random_trigger(0), 1);
     step($urandom_range(window_len() / 8, window_len() / 4 + 10));
 
-    // reset with a trigger offered through it and from the first cycle after it
-    trig_valid = 1'b1;
-    trig = random_trigger($urandom_range(3));
-    trig_bank = 1'($urandom);
+    // reset with a trigger offered through it and from the first cycle after it; in odd rounds
+    // that trigger takes bank 0, so no window reads the cut tap before it is written again
     if (round[0]) begin
       cut_tap = $urandom_range(Taps - 1);
       cut_tone = $urandom_range(ZqTones - 1);
@@ -304,6 +302,9 @@ task automatic test_reset();
       fw_req = 1'b0;
       step($urandom_range(1));
     end
+    trig_valid = 1'b1;
+    trig = random_trigger($urandom_range(3));
+    trig_bank = round[0] ? 1'b0 : 1'($urandom);
     rst_ni = 1'b0;
     ready_percent = 100;
     step($urandom_range(1, 5));
@@ -315,11 +316,12 @@ task automatic test_reset();
       if (last_accept != 1) fail($sformatf("first trigger after reset accepted at %0d", last_accept));
     end
 
-    // the cut write may or may not have landed: write the tap again
+    // the cut write may or may not have landed: the tap is written again, and the other
+    // tones of its word must have kept their taps
     if (round[0]) begin
       wait_bank_free(1);
       fw_access(1'b1, 1, cut_tap, cut_tone, random_tap(tap_bits[1]));
-      fw_access(1'b0, 1, cut_tap, cut_tone);
+      for (int t = 0; t < ZqTones; t++) fw_access(1'b0, 1, cut_tap, t);
     end
 
     // the kernels kept their taps through reset
