@@ -65,6 +65,7 @@ module tb_zq_kernel_filter;
   int errors = 0;
   int windows = 0;
   int zero_gaps = 0;
+  int long_windows = 0;
   int bank_changes = 0;
   int saturated = 0;
   int fw_reads = 0;
@@ -120,7 +121,7 @@ module tb_zq_kernel_filter;
   logic prev_bank = 1'b0;
   bit   prev_valid = 0;
 
-  task automatic window(logic bank, int boxcars, int spacing);
+  task automatic window(logic bank, int boxcars, int spacing, int sum_w);
     zq_boxcar_t next_box;
     zq_box_t [ZqTones-1:0] sums;
     int k_len;
@@ -142,8 +143,8 @@ module tb_zq_kernel_filter;
       next_box.bank = bank;
       for (int t = 0; t < ZqTones; t++) begin
         int bi, bq;
-        bi = random_s(ZqBoxW);
-        bq = random_s(ZqBoxW);
+        bi = random_s(sum_w);
+        bq = random_s(sum_w);
         sums[t].i = ZqBoxW'(bi);
         sums[t].q = ZqBoxW'(bq);
         acc_re[t] += longint'(bi) * tap_i_model[bank][j][t] - longint'(bq) * tap_q_model[bank][j][t];
@@ -162,6 +163,7 @@ module tb_zq_kernel_filter;
       if (want.tone[t].i inside {16'sh7fff, 16'sh8000}) saturated++;
     end
     expected.push_back(want);
+    if (boxcars > Taps) long_windows++;
     expected_cycle.push_back(cycle + Lead + Latency);
     windows++;
   endtask
@@ -259,13 +261,17 @@ module tb_zq_kernel_filter;
   task automatic stream(int count, int bank_mode);
     for (int n = 0; n < count; n++) begin
       logic bank;
-      int boxcars, spacing, gap;
+      int boxcars, spacing, gap, pick, sum_w;
       bank = (bank_mode < 2) ? 1'(bank_mode) : 1'($urandom_range(0, 1));
-      boxcars = ($urandom_range(0, 7) == 0) ? $urandom_range(250, 300) : $urandom_range(1, 48);
+      pick = $urandom_range(0, 15);
+      boxcars = (pick == 0) ? $urandom_range(1000, 1200) : (pick < 3) ? $urandom_range(250, 300) :
+          $urandom_range(1, 48);
+      // A window as long as the longest legal one holds smaller sums, so that A still fits s48.
+      sum_w = (pick == 0) ? 16 : ZqBoxW;
       spacing = ($urandom_range(0, 1) == 0) ? 1 : $urandom_range(1, 16);
       gap = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 20);
       if (gap == 0 && windows > 0) zero_gaps++;
-      window(bank, boxcars, spacing);
+      window(bank, boxcars, spacing, sum_w);
       idle(gap);
     end
   endtask
@@ -320,7 +326,7 @@ module tb_zq_kernel_filter;
     // Reset in mid-window discards it.
     kernel_len[0] = 9'd4;
     fork
-      window(1'b0, 30, 1);
+      window(1'b0, 30, 1, ZqBoxW);
       begin
         idle(10);
         rst_n = 1'b0;
@@ -341,13 +347,15 @@ module tb_zq_kernel_filter;
       $error("%0d windows without a result", expected.size());
       errors++;
     end
-    if (zero_gaps == 0 || bank_changes == 0 || saturated == 0) begin
-      $error("stream did not reach every case: %0d zero gaps, %0d bank changes, %0d saturated",
-             zero_gaps, bank_changes, saturated);
+    if (zero_gaps == 0 || bank_changes == 0 || saturated == 0 || long_windows == 0) begin
+      $error(
+          "stream did not reach every case: %0d zero gaps, %0d bank changes, %0d saturated, %0d long",
+          zero_gaps, bank_changes, saturated, long_windows);
       errors++;
     end
-    $display("tb_zq_kernel_filter: %0d windows, %0d with zero gap, %0d bank changes", windows,
-             zero_gaps, bank_changes);
+    $display(
+        "tb_zq_kernel_filter: %0d windows, %0d with zero gap, %0d bank changes, %0d past %0d boxcars",
+        windows, zero_gaps, bank_changes, long_windows, Taps);
     $display("tb_zq_kernel_filter: %0d saturated outputs, %0d firmware writes, %0d reads",
              saturated, fw_writes, fw_reads);
     if (errors != 0) $fatal(1, "tb_zq_kernel_filter: FAIL");
