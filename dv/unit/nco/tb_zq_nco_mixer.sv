@@ -16,6 +16,8 @@ module tb_zq_nco_mixer;
   localparam int unsigned PartCycles = 2500;
   localparam int unsigned SettleCycles = 2;  // idle words after a reset or a new setting
   localparam int unsigned MaxErrors = 10;
+  localparam int unsigned SweepSamples = 1 << 20;  // every table point and offset of a quadrant
+  localparam logic [ZqPhaseW-1:0] SweepStep = 1 << 10;
 
   typedef struct {
     zq_word_ctrl_t ctrl;
@@ -50,6 +52,7 @@ module tb_zq_nco_mixer;
   int unsigned gap;  // samples before the next window starts
   int unsigned index;  // sample index n in the running window
   bit stopping;  // no new window until the next part
+  bit sweep;  // one long window over the whole table, samples at full scale
 
   expect_t expected[$];
   int unsigned errors, samples, windows, zero_gaps, partial_words, resets;
@@ -66,6 +69,7 @@ module tb_zq_nco_mixer;
   endfunction
 
   function automatic int unsigned window_length();
+    if (sweep) return SweepSamples;
     return ($urandom_range(9) == 0) ? $urandom_range(400, 240) : $urandom_range(60, 5);
   endfunction
 
@@ -205,6 +209,27 @@ module tb_zq_nco_mixer;
     gap = (part % 2 == 1) ? 0 : $urandom_range(3);
   endtask
 
+  // One window per tone over all table points and offsets of a quadrant: tones 0 to 3 start at
+  // quadrants 0 to 3, tones 4 to 7 half a quadrant later.
+  task automatic sweep_table();
+    stopping = 1'b1;
+    while (left > 0) run_cycles(1);
+    run_cycles(Latency);
+    for (int t = 0; t < Tones; t++) begin
+      freq[t]  = SweepStep;
+      phase[t] = ZqPhaseW'(t % 4) << 30 | ZqPhaseW'(t / 4) << 29;
+    end
+    sweep = 1'b1;
+    run_cycles(SettleCycles);
+    stopping = 1'b0;
+    gap = 0;
+    run_cycles(1);
+    stopping = 1'b1;
+    while (left > 0) run_cycles(1);
+    run_cycles(Latency);
+    sweep = 1'b0;
+  endtask
+
   task automatic pulse_reset();
     @(negedge clk);
     rst_n = 1'b0;
@@ -236,6 +261,7 @@ module tb_zq_nco_mixer;
       if (part == Parts / 2) pulse_reset();
       run_cycles(PartCycles / 2);
     end
+    sweep_table();
     stopping = 1'b1;
     run_cycles(Latency + 1);
 
@@ -243,7 +269,8 @@ module tb_zq_nco_mixer;
         "%0d windows, %0d samples checked on %0d tones, %0d zero gaps, %0d partial words, %0d resets",
         windows, samples, Tones, zero_gaps, partial_words, resets);
     $display("starts by lane: %0d %0d %0d %0d", starts[0], starts[1], starts[2], starts[3]);
-    if (zero_gaps == 0 || partial_words == 0 || starts[0] == 0 || starts[3] == 0) begin
+    if (zero_gaps == 0 || partial_words == 0 || starts[0] == 0 || starts[3] == 0 ||
+        samples < SweepSamples) begin
       $error("stimulus missed a case it must cover");
     end
     if (errors != 0) $error("%0d mismatches", errors);
