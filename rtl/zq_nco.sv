@@ -190,41 +190,46 @@ module zq_nco
   /* verilator lint_off SYNCASYNCNET */
   logic [2:0] steady_q;
   logic steady, changed, tracking_q;
-  logic [ZqPhaseW-1:0] last_phase;
+  logic [ZqPhaseW-1:0] last_phase_q;  // lane 3 of the word before
 
-  assign last_phase = phase[Lanes-1];
   assign changed = (freq_i != freq_in_q) || (phase_i != phase_in_q);
-  assign steady = &steady_q && !changed;
+  assign steady  = &steady_q && !changed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      steady_q   <= '0;
+      steady_q <= '0;
       tracking_q <= 1'b0;
+      last_phase_q <= '0;
     end else begin
-      steady_q   <= {steady_q[1:0], !changed};
+      steady_q <= {steady_q[1:0], !changed};
       tracking_q <= !changed && (tracking_q || (start_i && steady));
+      last_phase_q <= phase[Lanes-1];
     end
   end
 
   // Each word continues the phase of the one before, unless a window starts at its lane 0.
+  logic following;
+  logic [Lanes-1:0] start_at;
+
+  assign following = tracking_q && !changed;
+  assign start_at  = start_i ? Lanes'(1) << start_lane_i : '0;
+
   phase_continuous_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tracking_q && !changed && !(start_i && start_lane_i ==
-      '0) |-> phase[0] == $past(
-      last_phase
-  ) + freq_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) following && !start_at[0] |-> phase[0] ==
+      last_phase_q + freq_i)
   else $error("zq_nco: lane 0 does not continue the previous word's phase");
 
   for (genvar l = 0; l < Lanes; l++) begin : g_checks
     if (l > 0) begin : g_step
       step_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) tracking_q && !changed && !(start_i &&
-          start_lane_i == 2'(l)) |-> phase[l] == phase[l-1] + freq_i)
+      assert property (@(posedge clk_i) disable iff (!rst_ni) following && !start_at[l] |-> phase[l]
+          == phase[l-1] + freq_i)
       else $error("zq_nco: lane %0d is not one step past lane %0d", l, l - 1);
     end
 
     restart_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) steady && start_i && start_lane_i
-        == 2'(l) |-> phase[l] == phase_i)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) steady && start_at[l] |-> phase[l] ==
+        phase_i)
     else $error("zq_nco: lane %0d did not restart at PHASE", l);
 
     for (genvar k = 0; k < Candidates; k++) begin : g_range
