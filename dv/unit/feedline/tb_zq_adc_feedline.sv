@@ -629,6 +629,7 @@ module tb_zq_adc_feedline;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     verbose = $test$plusargs("verbose");
+    if (ZqFeLatency > 16) fail($sformatf("ZqFeLatency %0d is over 16", ZqFeLatency));
     for (int t = 0; t < ZqTones; t++) begin
       cur_freq[t] = 0;
       cur_phase[t] = 0;
