@@ -178,10 +178,12 @@ module zq_kernel_filter
   else $error("window result without a last boxcar");
 
   function automatic logic shifts_legal(logic [ZqTones-1:0][ZqOutShiftW-1:0] shifts);
+    logic legal;
+    legal = 1'b1;
     for (int t = 0; t < ZqTones; t++) begin
-      if (shifts[t] > ZqOutShiftW'(ZqOutShiftMax)) return 1'b0;
+      legal &= shifts[t] <= ZqOutShiftW'(ZqOutShiftMax);
     end
-    return 1'b1;
+    return legal;
   endfunction
 
   out_shift_a :

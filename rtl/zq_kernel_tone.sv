@@ -43,8 +43,7 @@ module zq_kernel_tone
   // end needs only the shift and the saturation. Each column takes its part of the constant from
   // a register, decoded a cycle ahead.
   function automatic logic [AccW-1:0] round_bit(logic [ZqOutShiftW-1:0] shift);
-    if (shift == '0) return '0;
-    return AccW'(1) << (shift - 1'b1);
+    return (shift == '0) ? '0 : AccW'(1) << (shift - 1'b1);
   endfunction
 
   logic [ZqOutShiftW-1:0] shift_q[2:4];
@@ -254,10 +253,16 @@ module zq_kernel_tone
   function automatic zq_sample_t shift_sat(logic signed [AccW-1:0] acc,
                                            logic [ZqOutShiftW-1:0] shift);
     logic signed [AccW-1:0] shifted;
+    zq_sample_t saturated;
     shifted = acc >>> shift;
-    if (shifted > OutMax) return zq_sample_t'(OutMax);
-    if (shifted < OutMin) return zq_sample_t'(OutMin);
-    return zq_sample_t'(shifted);
+    if (shifted > OutMax) begin
+      saturated = zq_sample_t'(OutMax);
+    end else if (shifted < OutMin) begin
+      saturated = zq_sample_t'(OutMin);
+    end else begin
+      saturated = zq_sample_t'(shifted);
+    end
+    return saturated;
   endfunction
 
   always_ff @(posedge clk_i) begin
