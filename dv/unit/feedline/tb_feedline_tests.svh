@@ -478,6 +478,36 @@ task automatic test_nco_phase();
   source = SrcRandom;
 endtask
 
+// DIRECTED: A WINDOW IN THE FIRST WORD AFTER NEW SETTINGS
+// Constant samples of -8000 / D and the kernel (1, 0, 0 ...) with K = 2 give the exact sum of
+// the first boxcar's mixed samples, below full scale at shift 0, so a phase or a length left
+// over from the previous settings shows. The trigger is offered in the cycle enable_i rises.
+task automatic test_fresh();
+  int shift[8] = '{default: 0};
+  for (int bank = 0; bank < Banks; bank++) begin
+    for (int t = 0; t < ZqTones; t++) begin
+      fw_access(1'b1, bank, 0, t, 32'h0000_0001);
+      fw_access(1'b1, bank, 1, t, 32'h0000_0000);
+    end
+    set_bank(bank, 2, shift);
+  end
+  source = SrcConst;
+  for (int round = 0; round < 40; round++) begin
+    int unsigned f[8], p[8];
+    int d, b;
+    random_window(round[0] ? 400 : 1200, d, b);
+    random_tones(f, p);
+    wait_idle();
+    fixed_value = -8000 / d;
+    set_static(d, b, $urandom_range(3) == 0 ? $urandom_range(31) : $urandom_range(3), f, p);
+    offer(random_trigger($urandom_range(3)), 1'(round));
+    if (last_accept != next_cycle - 1 || enable !== 1'b1) fail("testbench: trigger not taken at once");
+    window_at(next_start($urandom_range(1, 2)), 1'(round + 1));
+  end
+  wait_idle();
+  source = SrcRandom;
+endtask
+
 // NCO SPURS
 // Every window holds one impulse of -8192, where the mixer gives exactly (-cos, sin), and the
 // kernel is one tap of 1 with shift 0, so each tone's point is the LO at the impulse. With
@@ -555,6 +585,7 @@ task automatic run_test(string name);
     "limits": test_limits();
     "idle": test_idle();
     "nco_phase": test_nco_phase();
+    "fresh": test_fresh();
     default: fail($sformatf("no test %s", name));
   endcase
 endtask
