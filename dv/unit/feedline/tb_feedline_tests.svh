@@ -132,6 +132,7 @@ task automatic test_random();
     bit bank = ph[0];
     bit mixed = $urandom_range(3) == 0;
     bit done = 0;
+    wait_idle();
     random_window($urandom_range(3) == 0 ? ZqWindowMax : 800, d, b);
     choose_source(amplitude);
     random_tones(f, p);
