@@ -1,4 +1,4 @@
-// Classifier core shared by both builds: tagger, lane, assembler and registers.
+// Classifier core shared by both builds: tagger, lane, assembler, statistics and registers.
 module zq_core
   import zq_pkg::*;
 #(
@@ -74,12 +74,19 @@ module zq_core
   zq_round_t emit_round;
   logic assembler_busy;
 
+  // STATISTICS
+  zq_stats_ctrl_t stats_ctrl;
+  zq_stats_status_t stats_status;
+  zq_stat_rd_req_t stats_rd_req;
+  zq_stat_rd_rsp_t stats_rd_rsp;
+
   // STATUS AND COUNTERS
   logic drained_q;
   zq_counter_inc_t tagger_inc;
   zq_counter_inc_t epoch_inc;
   zq_counter_inc_t assembler_inc;
   zq_counter_inc_t lane_inc;
+  zq_counter_inc_t stats_inc;
   zq_counter_inc_t counter_inc;
 
   assign enable_o = enable;
@@ -114,7 +121,11 @@ module zq_core
       .depth_o       (depth),
       .map_o         (channel_map),
       .check_count_o (check_count),
-      .data_count_o  (data_count)
+      .data_count_o  (data_count),
+      .stats_ctrl_o  (stats_ctrl),
+      .stats_status_i(stats_status),
+      .stats_rd_req_o(stats_rd_req),
+      .stats_rd_rsp_i(stats_rd_rsp)
   );
 
   zq_shot_tagger #(
@@ -235,6 +246,20 @@ module zq_core
       .counter_inc_o   (assembler_inc)
   );
 
+  zq_cal_stats #(
+      .Cfg(Cfg)
+  ) u_stats (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .res_valid_i  (res_valid),
+      .res_i        (res),
+      .ctrl_i       (stats_ctrl),
+      .status_o     (stats_status),
+      .rd_req_i     (stats_rd_req),
+      .rd_rsp_o     (stats_rd_rsp),
+      .counter_inc_o(stats_inc)
+  );
+
   // LEAK COUNTER
   always_comb begin
     lane_inc = '0;
@@ -249,7 +274,7 @@ module zq_core
     end else begin
       for (int unsigned counter = 0; counter < ZqCounters; counter++) begin
         counter_inc[counter] <= tagger_inc[counter] + epoch_inc[counter] + assembler_inc[counter]
-            + lane_inc[counter];
+            + lane_inc[counter] + stats_inc[counter];
       end
     end
   end
@@ -281,7 +306,7 @@ module zq_core
   else $error("zq_core: datapath read of the shadow bank with no swap pending");
 
   // Every counter has one source: no counter is ever incremented by two units.
-  localparam int unsigned Sources = 4;
+  localparam int unsigned Sources = 5;
 
   logic [ZqCounters-1:0][Sources-1:0] source_now;
   logic [ZqCounters-1:0][Sources-1:0] source_seen_q;
@@ -294,7 +319,8 @@ module zq_core
         tagger_inc[counter] != '0,
         epoch_inc[counter] != '0,
         assembler_inc[counter] != '0,
-        lane_inc[counter] != '0
+        lane_inc[counter] != '0,
+        stats_inc[counter] != '0
       };
       if ($countones(source_now[counter] | source_seen_q[counter]) > 1) begin
         counter_shared = 1'b1;

@@ -14,6 +14,16 @@ module zq_counters #(
 
   logic [Counters-1:0][CounterW-1:0] count_q;
   logic [CounterW-1:0] rd_data_q;
+  // Counters as read; entries past Counters are zero so the read mux is 2^n wide.
+  logic [CounterW-1:0] rd_words[2**SelectW];
+
+  for (genvar i = 0; i < 2 ** SelectW; i++) begin : g_rd_word
+    if (i < Counters) begin : g_word
+      assign rd_words[i] = count_q[i];
+    end else begin : g_none
+      assign rd_words[i] = '0;
+    end
+  end
 
   // COUNT
   // A clear drops every increment of its cycle.
@@ -36,7 +46,7 @@ module zq_counters #(
     if (!rst_ni) begin
       rd_data_q <= '0;
     end else begin
-      rd_data_q <= count_q[rd_index_i];
+      rd_data_q <= rd_words[rd_index_i];
     end
   end
 
@@ -46,7 +56,7 @@ module zq_counters #(
 `ifndef SYNTHESIS
   logic [CounterW-1:0] selected;
 
-  assign selected = count_q[rd_index_i];
+  assign selected = rd_words[rd_index_i];
 
   a_read_before_increment :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_data_o == $past(selected))

@@ -10,6 +10,7 @@ rtl/zq_fifo.sv
 rtl/zq_regfile.sv
 rtl/zq_channel_map.sv
 rtl/zq_counters.sv
+rtl/zq_regfile_stats.sv
 rtl/zq_iq_ingress.sv
 rtl/zq_time_counter.sv
 rtl/zq_tagger_lookup.sv
@@ -32,5 +33,9 @@ rtl/zq_round_queue.sv
 rtl/zq_frame_emitter.sv
 rtl/zq_axis_skid.sv
 rtl/zq_detector_assembler.sv
+rtl/zq_stat_moments.sv
+rtl/zq_stat_hist.sv
+rtl/zq_stat_capture.sv
+rtl/zq_cal_stats.sv
 rtl/zq_core.sv
 rtl/zq_iq_top.sv

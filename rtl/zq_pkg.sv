@@ -292,34 +292,133 @@ package zq_pkg;
   localparam logic [ZqAxilAddrW-1:0] ZqRegCounterBase = 16'h0040;
   localparam logic [ZqAxilAddrW-1:0] ZqRegMapBase = 16'h0400;
   localparam logic [ZqAxilAddrW-1:0] ZqRegParamBase = 16'h4000;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegStatsCtrl = 16'h0100;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegStatsStatus = 16'h0104;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegHistSelect = 16'h0108;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegHistOffset = 16'h010C;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegHistShift = 16'h0110;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegCaptureCtrl = 16'h0114;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegCaptureStatus = 16'h0118;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegMomentSelect = 16'h0120;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegMomentBase = 16'h0140;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegHistBase = 16'h8000;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegCaptureBase = 16'hC000;
 
   localparam logic [31:0] ZqIdValue = 32'h5A51_5244;
   localparam logic [ZqTimeoutW-1:0] ZqTimeoutReset = 24'h01_0000;
 
   // ERROR AND EVENT COUNTERS, IN REGISTER ORDER FROM ZqRegCounterBase
-  typedef enum logic [3:0] {
-    ZqCntDuplicate     = 4'd0,
-    ZqCntLate          = 4'd1,
-    ZqCntOutOfRange    = 4'd2,
-    ZqCntUnmapped      = 4'd3,
-    ZqCntExtra         = 4'd4,
-    ZqCntOverrun       = 4'd5,
-    ZqCntTimeout       = 4'd6,
-    ZqCntLeak          = 4'd7,
-    ZqCntResync        = 4'd8,
-    ZqCntSkippedRounds = 4'd9,
-    ZqCntFrames        = 4'd10,
-    ZqCntGapFrames     = 4'd11,
-    ZqCntDroppedRounds = 4'd12,
-    ZqCntDiscarded     = 4'd13,
-    ZqCntRefused       = 4'd14,
-    ZqCntSwaps         = 4'd15
+  typedef enum logic [4:0] {
+    ZqCntDuplicate     = 5'd0,
+    ZqCntLate          = 5'd1,
+    ZqCntOutOfRange    = 5'd2,
+    ZqCntUnmapped      = 5'd3,
+    ZqCntExtra         = 5'd4,
+    ZqCntOverrun       = 5'd5,
+    ZqCntTimeout       = 5'd6,
+    ZqCntLeak          = 5'd7,
+    ZqCntResync        = 5'd8,
+    ZqCntSkippedRounds = 5'd9,
+    ZqCntFrames        = 5'd10,
+    ZqCntGapFrames     = 5'd11,
+    ZqCntDroppedRounds = 5'd12,
+    ZqCntDiscarded     = 5'd13,
+    ZqCntRefused       = 5'd14,
+    ZqCntSwaps         = 5'd15,
+    ZqCntStatOverflow  = 5'd16,
+    ZqCntStatSkipped   = 5'd17
   } zq_counter_e;
 
-  localparam int unsigned ZqCounters = 16;
+  localparam int unsigned ZqCounters = 18;
 
   typedef logic [15:0] zq_inc_t;
   typedef zq_inc_t [ZqCounters-1:0] zq_counter_inc_t;
+
+  // CALIBRATION STATISTICS
+  localparam int unsigned ZqMomentFields = 6;
+  localparam int unsigned ZqMomentW = 48;
+  localparam int unsigned ZqMomentEntryW = ZqMomentFields * ZqMomentW;
+  localparam int unsigned ZqMomentWords = 2 * ZqMomentFields;  // snapshot words
+  localparam int unsigned ZqHistAxisW = 6;  // 64 bins per axis
+  localparam int unsigned ZqHistBinW = 2 * ZqHistAxisW;
+  localparam int unsigned ZqHistBins = 2 ** ZqHistBinW;
+  localparam int unsigned ZqHistCountW = 32;
+  localparam int unsigned ZqHistShiftW = 4;
+  localparam int unsigned ZqCaptureDepth = 1024;
+  localparam int unsigned ZqCaptureAddrW = $clog2(ZqCaptureDepth);
+  localparam int unsigned ZqCaptureCountW = ZqCaptureAddrW + 1;
+  localparam int unsigned ZqCaptureWords = 4;
+  localparam logic [ZqPrepW-1:0] ZqStateAny = 2'd3;  // histogram takes every label
+
+  typedef enum logic [2:0] {
+    ZqMomCount = 3'd0,
+    ZqMomSumI  = 3'd1,
+    ZqMomSumQ  = 3'd2,
+    ZqMomSumII = 3'd3,
+    ZqMomSumQQ = 3'd4,
+    ZqMomSumIQ = 3'd5
+  } zq_moment_field_e;
+
+  typedef logic [ZqMomentFields-1:0][ZqMomentW-1:0] zq_moment_entry_t;
+
+  // capture record, words 0 to 3 of the capture window without their zero bits
+  typedef struct packed {
+    logic [31:0]           timestamp;
+    logic                  bank;
+    zq_llr_t               llr;
+    logic                  erasure;
+    logic                  leak;
+    logic                  hard;
+    zq_status_e            status;
+    logic [ZqPrepW-1:0]    prepared;
+    zq_round_t             round;
+    logic [ZqChannelW-1:0] channel;
+    zq_sample_t            q;
+    zq_sample_t            i;
+  } zq_capture_t;
+
+  // settings from the register file, in force for the records of the cycle they are seen
+  typedef struct packed {
+    logic                    freeze;
+    logic                    clear_moments;    // one-cycle start
+    logic                    clear_hist;       // one-cycle start
+    logic [ZqChannelW-1:0]   hist_channel;
+    logic [ZqPrepW-1:0]      hist_state;
+    zq_sample_t              offset_i;
+    zq_sample_t              offset_q;
+    logic [ZqHistShiftW-1:0] shift_i;
+    logic [ZqHistShiftW-1:0] shift_q;
+    logic                    capture_arm;      // one-cycle start
+    logic                    capture_filter;
+    logic [ZqChannelW-1:0]   capture_channel;
+  } zq_stats_ctrl_t;
+
+  typedef struct packed {
+    logic                       clearing_moments;
+    logic                       clearing_hist;
+    logic                       capture_running;
+    logic [ZqCaptureCountW-1:0] capture_count;
+  } zq_stats_status_t;
+
+  // firmware reads of the statistics memories, one outstanding
+  typedef enum logic [1:0] {
+    ZqStatRdMoment  = 2'd0,
+    ZqStatRdHist    = 2'd1,
+    ZqStatRdCapture = 2'd2
+  } zq_stat_rd_e;
+
+  typedef struct packed {
+    logic                  req;
+    zq_stat_rd_e           target;
+    logic [ZqHistBinW-1:0] addr;    // moment entry, bin or capture record
+  } zq_stat_rd_req_t;
+
+  typedef struct packed {
+    logic                    done;     // one cycle, data valid with it
+    zq_moment_entry_t        moment;
+    logic [ZqHistCountW-1:0] bin;
+    zq_capture_t             capture;
+  } zq_stat_rd_rsp_t;
 
   // ADC FRONT END
   localparam int unsigned ZqFeedlines = 4;

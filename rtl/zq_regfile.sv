@@ -1,4 +1,4 @@
-// AXI4-Lite register file with the channel map, counters and the parameter window.
+// AXI4-Lite register file with the channel map, counters, the parameter window and statistics.
 module zq_regfile #(
     parameter zq_pkg::zq_cfg_t Cfg = zq_pkg::ZqCfgIq,
     parameter type axil_req_t = zq_pkg::zq_axil_req_t,
@@ -10,35 +10,39 @@ module zq_regfile #(
     localparam int unsigned TimeoutW = zq_pkg::ZqTimeoutW,
     localparam int unsigned DepthW = zq_pkg::ZqDepthW
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // The protection fields are ignored.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  axil_req_t                                  axil_req_i,
+    input  axil_req_t                                   axil_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output axil_rsp_t                                  axil_rsp_o,
-    input  logic                                       drained_i,
-    input  logic                                       swap_pending_i,
-    input  logic                                       active_bank_i,
-    input  zq_pkg::zq_round_t                          r_swap_i,
-    input  zq_pkg::zq_round_t                          base_i,
-    input  zq_pkg::zq_round_t                          emit_round_i,
-    input  zq_pkg::zq_counter_inc_t                    counter_inc_i,
-    output logic                                       fw_req_o,
-    output logic                                       fw_we_o,
-    output logic                    [    ChannelW-1:0] fw_channel_o,
-    output logic                    [      StateW-1:0] fw_state_o,
-    output logic                    [      ParamW-1:0] fw_wdata_o,
-    input  logic                    [      ParamW-1:0] fw_rdata_i,
-    output logic                                       enable_o,
-    output logic                                       restart_o,
-    output logic                                       swap_req_o,
-    output zq_pkg::zq_round_t                          round_start_o,
-    output logic                    [    TimeoutW-1:0] timeout_o,
-    output logic                    [      DepthW-1:0] depth_o,
-    output zq_pkg::zq_map_entry_t   [Cfg.channels-1:0] map_o,
-    output logic                    [      CountW-1:0] check_count_o,
-    output logic                    [      CountW-1:0] data_count_o
+    output axil_rsp_t                                   axil_rsp_o,
+    input  logic                                        drained_i,
+    input  logic                                        swap_pending_i,
+    input  logic                                        active_bank_i,
+    input  zq_pkg::zq_round_t                           r_swap_i,
+    input  zq_pkg::zq_round_t                           base_i,
+    input  zq_pkg::zq_round_t                           emit_round_i,
+    input  zq_pkg::zq_counter_inc_t                     counter_inc_i,
+    output logic                                        fw_req_o,
+    output logic                                        fw_we_o,
+    output logic                     [    ChannelW-1:0] fw_channel_o,
+    output logic                     [      StateW-1:0] fw_state_o,
+    output logic                     [      ParamW-1:0] fw_wdata_o,
+    input  logic                     [      ParamW-1:0] fw_rdata_i,
+    output logic                                        enable_o,
+    output logic                                        restart_o,
+    output logic                                        swap_req_o,
+    output zq_pkg::zq_round_t                           round_start_o,
+    output logic                     [    TimeoutW-1:0] timeout_o,
+    output logic                     [      DepthW-1:0] depth_o,
+    output zq_pkg::zq_map_entry_t    [Cfg.channels-1:0] map_o,
+    output logic                     [      CountW-1:0] check_count_o,
+    output logic                     [      CountW-1:0] data_count_o,
+    output zq_pkg::zq_stats_ctrl_t                      stats_ctrl_o,
+    input  zq_pkg::zq_stats_status_t                    stats_status_i,
+    output zq_pkg::zq_stat_rd_req_t                     stats_rd_req_o,
+    input  zq_pkg::zq_stat_rd_rsp_t                     stats_rd_rsp_i
 );
 
   import zq_pkg::*;
@@ -50,12 +54,12 @@ module zq_regfile #(
   localparam int unsigned StagedWords = 3;
   localparam int unsigned WordSelW = 2;
   localparam int unsigned CounterSelW = $clog2(ZqCounters);
+  localparam int unsigned CounterEnd = 32'(ZqRegCounterBase) + 4 * ZqCounters;
   localparam logic [StateW-1:0] StateRefused = 2'd3;
   localparam logic [WordSelW-1:0] LastWord = 2'd3;
 
   // Address layout
   localparam int unsigned WordLsb = 2;
-  localparam int unsigned CounterLsb = WordLsb + CounterSelW;
   localparam int unsigned MapLsb = WordLsb + ChannelW;
   localparam int unsigned ParamWordLsb = WordLsb;
   localparam int unsigned ParamStateLsb = ParamWordLsb + WordSelW;
@@ -68,7 +72,7 @@ module zq_regfile #(
   localparam int unsigned CtrlClear = 2;
   localparam int unsigned SwapRequest = 0;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     SelNone,
     SelId,
     SelBuild,
@@ -84,7 +88,8 @@ module zq_regfile #(
     SelFbLatency,
     SelCounter,
     SelMap,
-    SelParam
+    SelParam,
+    SelStats
   } sel_e;
 
   typedef enum logic [3:0] {
@@ -98,6 +103,7 @@ module zq_regfile #(
     StFetch,
     StFetchWait,
     StFetchData,
+    StStatWait,
     StResp
   } state_e;
 
@@ -165,6 +171,14 @@ module zq_regfile #(
   logic map_wr;
   logic [DataW-1:0] counter_rdata;
   zq_counter_inc_t counter_inc;
+  logic stats_hit;
+  logic stats_read_only;
+  logic stats_bad_value;
+  logic stats_refused;
+  logic stats_req;
+  logic stats_ready;
+  logic resp_start;
+  logic [DataW-1:0] stats_rdata;
 
   // REQUEST
   // Ready is raised one cycle after valid is seen, and only for the transaction chosen in idle.
@@ -205,7 +219,7 @@ module zq_regfile #(
     decode = '0;
     decode.sel = SelNone;
     decode.channel = addr_q[WordLsb+:ChannelW];
-    decode.counter = addr_q[WordLsb+:CounterSelW];
+    decode.counter = CounterSelW'((addr_q - ZqRegCounterBase) >> WordLsb);
     decode.state = addr_q[ParamStateLsb+:StateW];
     decode.word = addr_q[ParamWordLsb+:WordSelW];
 
@@ -224,7 +238,7 @@ module zq_regfile #(
         ZqRegWindow: decode.sel = SelWindow;
         ZqRegFbLatency: decode.sel = SelFbLatency;
         default: begin
-          if (addr_q[AddrW-1:CounterLsb] == ZqRegCounterBase[AddrW-1:CounterLsb]) begin
+          if ((addr_q >= ZqRegCounterBase) && (32'(addr_q) < CounterEnd)) begin
             decode.sel = SelCounter;
           end else if ((addr_q[AddrW-1:MapLsb] == ZqRegMapBase[AddrW-1:MapLsb]) &&
                        (int'(addr_q[WordLsb+:ChannelW]) < Channels)) begin
@@ -233,6 +247,8 @@ module zq_regfile #(
                        (int'(addr_q[ParamChannelLsb+:ChannelW]) < Channels)) begin
             decode.sel = SelParam;
             decode.channel = addr_q[ParamChannelLsb+:ChannelW];
+          end else if (stats_hit) begin
+            decode.sel = SelStats;
           end
         end
       endcase
@@ -241,6 +257,7 @@ module zq_regfile #(
     unique case (decode.sel)
       SelId, SelBuild, SelStatus, SelRSwap, SelMapCounts, SelWindow, SelFbLatency, SelCounter:
       decode.read_only = 1'b1;
+      SelStats: decode.read_only = stats_read_only;
       default: decode.read_only = 1'b0;
     endcase
 
@@ -255,6 +272,7 @@ module zq_regfile #(
       decode.bad_value = write_q && ((wdata_q[DepthW-1:0] == '0) ||
           (int'(wdata_q[DepthW-1:0]) > int'(Cfg.max_depth)));
       SelParam: decode.bad_value = decode.state == StateRefused;
+      SelStats: decode.bad_value = stats_bad_value;
       default: decode.bad_value = 1'b0;
     endcase
   end
@@ -315,7 +333,8 @@ module zq_regfile #(
   assign counted = !bad_access && !dec_q.bad_value && (
       (write_q && dec_q.static_reg && !drained_i) ||
       ((dec_q.sel == SelParam) && swap_pending_i) ||
-      (write_q && (dec_q.sel == SelSwap) && wdata_q[SwapRequest] && swap_pending_i));
+      (write_q && (dec_q.sel == SelSwap) && wdata_q[SwapRequest] && swap_pending_i) ||
+      ((dec_q.sel == SelStats) && stats_refused));
 
   always_comb begin
     refused = bad_access || counted || dec_q.bad_value;
@@ -415,15 +434,26 @@ module zq_regfile #(
           state_d = StCommit;
         end else if (!refused && (dec_q.sel == SelParam)) begin
           state_d = StFetch;
+        end else if (!refused && (dec_q.sel == SelStats)) begin
+          state_d = StStatWait;
         end else begin
           state_d = StResp;
         end
       end
       StCommit: state_d = StSettle;
-      StSettle: state_d = StResp;
+      StSettle: begin
+        if (stats_ready) begin
+          state_d = StResp;
+        end
+      end
       StFetch: state_d = StFetchWait;
       StFetchWait: state_d = StFetchData;
       StFetchData: state_d = StResp;
+      StStatWait: begin
+        if (stats_ready) begin
+          state_d = StResp;
+        end
+      end
       StResp: begin
         if ((b_valid_q && axil_req_i.b_ready) || (r_valid_q && axil_req_i.r_ready)) begin
           state_d = StIdle;
@@ -463,6 +493,9 @@ module zq_regfile #(
       if (state_q == StFetchData) begin
         rdata_q <= fw_rdata_i[dec_q.word*DataW+:DataW];
       end
+      if ((state_q == StStatWait) && stats_ready) begin
+        rdata_q <= stats_rdata;
+      end
 
       if (state_d == StResp && state_q != StResp) begin
         b_valid_q <= write_q;
@@ -501,6 +534,34 @@ module zq_regfile #(
       .check_count_o(check_count_o),
       .data_count_o (data_count_o),
       .dense_o      (dense)
+  );
+
+  // STATISTICS
+  // A statistics access is performed when a read passes its check or a write commits.
+  assign stats_req = (dec_q.sel == SelStats) &&
+      (((state_q == StCheck) && !write_q && !refused) || commit);
+  assign resp_start = (state_d == StResp) && (state_q != StResp);
+
+  zq_regfile_stats #(
+      .Cfg(Cfg)
+  ) u_stats (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .addr_i      (addr_q),
+      .write_i     (write_q),
+      .wdata_i     (wdata_q),
+      .hit_o       (stats_hit),
+      .read_only_o (stats_read_only),
+      .bad_value_o (stats_bad_value),
+      .refused_o   (stats_refused),
+      .req_i       (stats_req),
+      .resp_start_i(resp_start),
+      .ready_o     (stats_ready),
+      .rdata_o     (stats_rdata),
+      .ctrl_o      (stats_ctrl_o),
+      .status_i    (stats_status_i),
+      .rd_req_o    (stats_rd_req_o),
+      .rd_rsp_i    (stats_rd_rsp_i)
   );
 
   // COUNTERS

@@ -5,7 +5,7 @@ module tb_zq_regfile;
 
   localparam zq_cfg_t Cfg = ZqCfgIq;
   localparam int Channels = Cfg.channels;
-  localparam int Counters = 16;
+  localparam int Counters = 18;
   localparam int RandomTransactions = 4000;
 
   // Addresses as listed in the register map
@@ -24,6 +24,17 @@ module tb_zq_regfile;
   localparam logic [15:0] AddrCounter = 16'h0040;
   localparam logic [15:0] AddrMap = 16'h0400;
   localparam logic [15:0] AddrParam = 16'h4000;
+  localparam logic [15:0] AddrStatsCtrl = 16'h0100;
+  localparam logic [15:0] AddrStatsStatus = 16'h0104;
+  localparam logic [15:0] AddrHistSelect = 16'h0108;
+  localparam logic [15:0] AddrHistOffset = 16'h010C;
+  localparam logic [15:0] AddrHistShift = 16'h0110;
+  localparam logic [15:0] AddrCaptureCtrl = 16'h0114;
+  localparam logic [15:0] AddrCaptureStatus = 16'h0118;
+  localparam logic [15:0] AddrMomentSelect = 16'h0120;
+  localparam logic [15:0] AddrMoment = 16'h0140;
+  localparam logic [15:0] AddrHist = 16'h8000;
+  localparam logic [15:0] AddrCapture = 16'hC000;
 
   localparam logic [1:0] Okay = 2'd0;
   localparam logic [1:0] Slverr = 2'd2;
@@ -61,6 +72,10 @@ module tb_zq_regfile;
   zq_map_entry_t [Channels-1:0] map;
   logic [8:0] check_count;
   logic [8:0] data_count;
+  zq_stats_ctrl_t stats_ctrl;
+  zq_stats_status_t stats_status;
+  zq_stat_rd_req_t stats_rd_req;
+  zq_stat_rd_rsp_t stats_rd_rsp;
 
   // The first rising edge comes after reset is asserted.
   initial begin
@@ -96,7 +111,11 @@ module tb_zq_regfile;
       .depth_o       (depth),
       .map_o         (map),
       .check_count_o (check_count),
-      .data_count_o  (data_count)
+      .data_count_o  (data_count),
+      .stats_ctrl_o  (stats_ctrl),
+      .stats_status_i(stats_status),
+      .stats_rd_req_o(stats_rd_req),
+      .stats_rd_rsp_i(stats_rd_rsp)
   );
 
   // CHECKS
@@ -148,6 +167,28 @@ module tb_zq_regfile;
   logic [1:0] fw_state_seen;
   logic [127:0] fw_wdata_seen;
   logic enable_prev = 1'b0;
+  int n_clear_moments;
+  int n_clear_hist;
+  int n_arm;
+  int n_stat_rd;
+  longint stats_pulse_cycle;
+  longint stats_change_cycle;
+  logic [63:0] stats_settings_prev;
+
+  // Statistics settings without the start pulses
+  function automatic logic [63:0] stats_settings(input zq_stats_ctrl_t c);
+    return {
+      c.freeze,
+      c.hist_channel,
+      c.hist_state,
+      c.offset_i,
+      c.offset_q,
+      c.shift_i,
+      c.shift_q,
+      c.capture_filter,
+      c.capture_channel
+    };
+  endfunction
 
   always @(posedge clk) begin
     aw_hs_q <= rst_ni && req.aw_valid && rsp.aw_ready;
@@ -193,7 +234,22 @@ module tb_zq_regfile;
         fw_wdata_seen   = fw_wdata;
       end
       if (fw_req && !fw_we) n_fw_read++;
+      if (stats_ctrl.clear_moments) begin
+        n_clear_moments++;
+        stats_pulse_cycle = cycle;
+      end
+      if (stats_ctrl.clear_hist) begin
+        n_clear_hist++;
+        stats_pulse_cycle = cycle;
+      end
+      if (stats_ctrl.capture_arm) begin
+        n_arm++;
+        stats_pulse_cycle = cycle;
+      end
+      if (stats_rd_req.req) n_stat_rd++;
+      if (stats_settings(stats_ctrl) != stats_settings_prev) stats_change_cycle = cycle;
     end
+    stats_settings_prev = stats_settings(stats_ctrl);
     enable_prev = enable;
     cycle = cycle + 1;
   end
@@ -213,8 +269,101 @@ module tb_zq_regfile;
     n_clear = 0;
     n_fw_write = 0;
     n_fw_read = 0;
+    n_clear_moments = 0;
+    n_clear_hist = 0;
+    n_arm = 0;
+    n_stat_rd = 0;
+    stats_pulse_cycle = -1;
+    stats_change_cycle = -1;
     b_seen = 1'b0;
   endfunction
+
+  // STATISTICS UNIT MODEL
+  // Memory contents are fixed patterns of the address. The answer comes after a random delay and
+  // the data is random whenever it is not due.
+  bit st_clearing_moments = 1'b0;
+  bit st_clearing_hist = 1'b0;
+  bit st_running = 1'b0;
+  logic [10:0] st_count = '0;
+
+  always_comb begin
+    stats_status.clearing_moments = st_clearing_moments;
+    stats_status.clearing_hist = st_clearing_hist;
+    stats_status.capture_running = st_running;
+    stats_status.capture_count = st_count;
+  end
+
+  function automatic logic [31:0] pattern_word(input int kind, input int addr, input int word);
+    logic [31:0] seed;
+    seed = 32'(kind * 7919 + addr * 131 + word) * 32'h9E37_79B9 + 32'h0BAD_5EED;
+    return seed ^ (seed >> 13);
+  endfunction
+
+  function automatic zq_moment_entry_t moment_pattern(input int entry);
+    zq_moment_entry_t m;
+    logic [31:0] high;
+    for (int f = 0; f < 6; f++) begin
+      high = pattern_word(0, entry, 2 * f + 1);
+      m[f] = {high[15:0], pattern_word(0, entry, 2 * f)};
+    end
+    return m;
+  endfunction
+
+  function automatic zq_capture_t capture_pattern(input int index);
+    return zq_capture_t'({
+      pattern_word(2, index, 3),
+      pattern_word(2, index, 2),
+      pattern_word(2, index, 1),
+      pattern_word(2, index, 0)
+    });
+  endfunction
+
+  zq_stat_rd_req_t st_rd_q;
+  int st_rd_wait;
+  bit st_rd_busy = 1'b0;
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_rd_busy <= 1'b0;
+      stats_rd_rsp.done <= 1'b0;
+    end else begin
+      stats_rd_rsp <= zq_stat_rd_rsp_t'({
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom
+      });
+      stats_rd_rsp.done <= 1'b0;
+      if (stats_rd_req.req) begin
+        check(!st_rd_busy, "statistics read while one is outstanding");
+        st_rd_q <= stats_rd_req;
+        st_rd_busy <= 1'b1;
+        st_rd_wait <= $urandom_range(6, 0);
+      end else if (st_rd_busy) begin
+        if (st_rd_wait == 0) begin
+          st_rd_busy <= 1'b0;
+          stats_rd_rsp.done <= 1'b1;
+          unique case (st_rd_q.target)
+            ZqStatRdMoment: stats_rd_rsp.moment <= moment_pattern(int'(st_rd_q.addr));
+            ZqStatRdHist: stats_rd_rsp.bin <= pattern_word(1, int'(st_rd_q.addr), 0);
+            default: stats_rd_rsp.capture <= capture_pattern(int'(st_rd_q.addr));
+          endcase
+        end else begin
+          st_rd_wait <= st_rd_wait - 1;
+        end
+      end
+    end
+  end
 
   // SHADOW BANK MODEL
   // Unwritten entries hold a fixed pattern, and the read data is random whenever it is not due.
@@ -277,6 +426,13 @@ module tb_zq_regfile;
   logic [127:0] m_shadow[int];
   logic [31:0] m_cnt[Counters];  // increments from counter_inc_i, cleared with the counters
   logic [31:0] m_refused;  // refusals counted by the register file itself
+  bit m_freeze;
+  logic [31:0] m_hist_select;
+  logic [31:0] m_hist_offset;
+  logic [31:0] m_hist_shift;
+  logic [31:0] m_capture_ctrl;
+  logic [31:0] m_moment_select;
+  zq_moment_entry_t m_snapshot;
 
   typedef struct {
     logic [1:0]   resp;
@@ -290,6 +446,10 @@ module tb_zq_regfile;
     logic [7:0]   fw_channel;
     logic [1:0]   fw_state;
     logic [127:0] fw_wdata;
+    bit           stat_rd;
+    bit           clear_moments;
+    bit           clear_hist;
+    bit           arm;
   } expect_t;
 
   typedef enum {
@@ -297,7 +457,8 @@ module tb_zq_regfile;
     KindRegister,
     KindCounter,
     KindMap,
-    KindParam
+    KindParam,
+    KindStats
   } kind_e;
 
   function automatic kind_e classify(input logic [15:0] addr);
@@ -307,6 +468,11 @@ module tb_zq_regfile;
     if (a >= int'(AddrCounter) && a < int'(AddrCounter) + 4 * Counters) return KindCounter;
     if (a >= int'(AddrMap) && a < int'(AddrMap) + 4 * Channels) return KindMap;
     if (a >= int'(AddrParam) && a < int'(AddrParam) + 64 * Channels) return KindParam;
+    if (a >= int'(AddrHist)) return KindStats;
+    if (a >= int'(AddrMoment) && a < int'(AddrMoment) + 4 * 12) return KindStats;
+    if (addr inside {AddrStatsCtrl, AddrStatsStatus, AddrHistSelect, AddrHistOffset, AddrHistShift,
+                     AddrCaptureCtrl, AddrCaptureStatus, AddrMomentSelect})
+      return KindStats;
     return KindUnlisted;
   endfunction
 
@@ -319,6 +485,112 @@ module tb_zq_regfile;
     foreach (m_staging[w]) m_staging[w] = '0;
     foreach (m_cnt[i]) m_cnt[i] = '0;
     m_refused = '0;
+    m_freeze = 1'b0;
+    m_hist_select = '0;
+    m_hist_offset = '0;
+    m_hist_shift = '0;
+    m_capture_ctrl = '0;
+    m_moment_select = '0;
+    m_snapshot = '0;
+  endfunction
+
+  // Statistics registers: the state refusals, counted, after the address and value checks
+  function automatic expect_t stats_write(input logic [15:0] addr, input logic [31:0] data);
+    expect_t e;
+    e = '{resp: Slverr, data: '0, fw_channel: '0, fw_state: '0, fw_wdata: '0, default: 1'b0};
+    if (!(addr inside {AddrStatsCtrl, AddrHistSelect, AddrHistOffset, AddrHistShift,
+                       AddrCaptureCtrl, AddrMomentSelect}))
+      return e;
+    if (addr == AddrMomentSelect && data[9:8] == 2'd3) return e;
+    if ((addr == AddrStatsCtrl && ((data[1] && st_clearing_moments) ||
+                                   (data[2] && st_clearing_hist))) ||
+        (addr inside {AddrHistSelect, AddrHistOffset, AddrHistShift} && !m_freeze) ||
+        (addr == AddrMomentSelect && (!m_freeze || st_clearing_moments))) begin
+      e.counted = 1'b1;
+      m_refused++;
+      return e;
+    end
+    e.resp = Okay;
+    unique case (addr)
+      AddrStatsCtrl: begin
+        m_freeze = data[0];
+        e.clear_moments = data[1];
+        e.clear_hist = data[2];
+      end
+      AddrHistSelect: m_hist_select = data & 32'h0000_03FF;
+      AddrHistOffset: m_hist_offset = data;
+      AddrHistShift:  m_hist_shift = data & 32'h0000_0F0F;
+      AddrCaptureCtrl: begin
+        m_capture_ctrl = data & 32'h0000_FF02;
+        e.arm = data[0];
+      end
+      default: begin
+        m_moment_select = data & 32'h0000_03FF;
+        m_snapshot = moment_pattern(3 * int'(data[7:0]) + int'(data[9:8]));
+        e.stat_rd = 1'b1;
+      end
+    endcase
+    return e;
+  endfunction
+
+  function automatic expect_t stats_read(input logic [15:0] addr);
+    expect_t e;
+    zq_capture_t record;
+    int index;
+    logic [47:0] field;
+    bit signed_field;
+    e = '{resp: Okay, data: '0, fw_channel: '0, fw_state: '0, fw_wdata: '0, default: 1'b0};
+    if (addr >= AddrCapture) begin
+      if (st_running) begin
+        e.resp = Slverr;
+        e.counted = 1'b1;
+        m_refused++;
+        return e;
+      end
+      e.stat_rd = 1'b1;
+      record = capture_pattern(int'(addr[13:4]));
+      unique case (addr[3:2])
+        2'd0: e.data = {record.q, record.i};
+        2'd1:
+        e.data = {
+          record.erasure,
+          record.leak,
+          record.hard,
+          record.status,
+          record.prepared,
+          record.round,
+          record.channel
+        };
+        2'd2: e.data = {23'd0, record.bank, record.llr};
+        default: e.data = record.timestamp;
+      endcase
+    end else if (addr >= AddrHist) begin
+      if (!m_freeze || st_clearing_hist) begin
+        e.resp = Slverr;
+        e.counted = 1'b1;
+        m_refused++;
+        return e;
+      end
+      e.stat_rd = 1'b1;
+      e.data = pattern_word(1, int'(addr[13:2]), 0);
+    end else if (addr >= AddrMoment) begin
+      index = (int'(addr) - int'(AddrMoment)) / 4;
+      field = m_snapshot[index/2];
+      signed_field = (index / 2) inside {1, 2, 5};
+      e.data = (index % 2 == 0) ? field[31:0] : {{16{signed_field && field[47]}}, field[47:32]};
+    end else begin
+      unique case (addr)
+        AddrStatsCtrl: e.data = {31'd0, m_freeze};
+        AddrStatsStatus: e.data = {29'd0, m_freeze, st_clearing_hist, st_clearing_moments};
+        AddrHistSelect: e.data = m_hist_select;
+        AddrHistOffset: e.data = m_hist_offset;
+        AddrHistShift: e.data = m_hist_shift;
+        AddrCaptureCtrl: e.data = m_capture_ctrl;
+        AddrCaptureStatus: e.data = {15'd0, st_running, 5'd0, st_count};
+        default: e.data = m_moment_select;
+      endcase
+    end
+    return e;
   endfunction
 
   function automatic int role_count(input bit role);
@@ -371,6 +643,7 @@ module tb_zq_regfile;
 
     // Address, strobe and access
     if (kind == KindUnlisted || strb != 4'hF || kind == KindCounter) return e;
+    if (kind == KindStats) return stats_write(addr, data);
     if (kind == KindRegister && !(addr inside {AddrCtrl, AddrSwap, AddrRoundStart, AddrTimeout,
                                                AddrDepth}))
       return e;
@@ -440,6 +713,7 @@ module tb_zq_regfile;
     e = '{resp: Okay, data: '0, fw_channel: '0, fw_state: '0, fw_wdata: '0, default: 1'b0};
     unique case (kind)
       KindUnlisted: e.resp = Slverr;
+      KindStats: e = stats_read(addr);
       KindCounter: e.data = counter_value((int'(addr) - int'(AddrCounter)) / 4);
       KindMap: e.data = m_map[(int'(addr)-int'(AddrMap))/4];
       KindParam: begin
@@ -561,6 +835,13 @@ module tb_zq_regfile;
           "%s: check_count_o %0d, expected %0d", where, check_count, role_count(1'b0)));
     check(data_count == 9'(role_count(1'b1)), $sformatf(
           "%s: data_count_o %0d, expected %0d", where, data_count, role_count(1'b1)));
+    check(
+        stats_ctrl.freeze == m_freeze && {stats_ctrl.hist_state, stats_ctrl.hist_channel} ==
+              m_hist_select[9:0] && {stats_ctrl.offset_q, stats_ctrl.offset_i} == m_hist_offset &&
+              {stats_ctrl.shift_q, stats_ctrl.shift_i} == {m_hist_shift[11:8], m_hist_shift[3:0]} &&
+              {stats_ctrl.capture_channel, stats_ctrl.capture_filter} ==
+              {m_capture_ctrl[15:8], m_capture_ctrl[1]},
+        $sformatf("%s: statistics settings %p", where, stats_ctrl));
     foreach (m_map[c]) begin
       if (32'(map[c]) != m_map[c]) begin
         check(1'b0, $sformatf("%s: map_o[%0d] %h, expected %h", where, c, map[c], m_map[c]));
@@ -575,6 +856,17 @@ module tb_zq_regfile;
     check(n_clear == int'(e.clear), $sformatf("%s: %0d counter clears", where, n_clear));
     check(n_fw_write == int'(e.fw_write), $sformatf("%s: %0d window writes", where, n_fw_write));
     check(n_fw_read == int'(e.fw_read), $sformatf("%s: %0d window reads", where, n_fw_read));
+    check(n_stat_rd == int'(e.stat_rd), $sformatf("%s: %0d statistics reads", where, n_stat_rd));
+    check(
+        n_clear_moments == int'(e.clear_moments) && n_clear_hist == int'(e.clear_hist) &&
+              n_arm == int'(e.arm),
+        $sformatf(
+        "%s: %0d moment clears, %0d histogram clears, %0d arms",
+        where,
+        n_clear_moments,
+        n_clear_hist,
+        n_arm
+        ));
     if (e.fw_write) begin
       check(fw_channel_seen == e.fw_channel && fw_state_seen == e.fw_state, $sformatf(
             "%s: window write to channel %0d state %0d", where, fw_channel_seen, fw_state_seen));
@@ -596,6 +888,21 @@ module tb_zq_regfile;
             "%s: enable_o %0b when the response was raised", where, enable_at_b));
       if (e.restart && m_enable)
         check(enable_rise_cycle > restart_cycle, $sformatf("%s: enable before restart", where));
+      // Statistics settings change in the first cycle of the response.
+      if (e.clear_moments || e.clear_hist || e.arm)
+        check(stats_pulse_cycle == b_first_cycle, $sformatf(
+              "%s: clear or arm at cycle %0d, response raised at %0d",
+              where,
+              stats_pulse_cycle,
+              b_first_cycle
+              ));
+      if (stats_change_cycle >= 0)
+        check(stats_change_cycle == b_first_cycle, $sformatf(
+              "%s: statistics settings changed at cycle %0d, response raised at %0d",
+              where,
+              stats_change_cycle,
+              b_first_cycle
+              ));
     end
   endfunction
 
@@ -706,24 +1013,33 @@ module tb_zq_regfile;
     foreach (map[c]) check(map[c] == '0, "map entry not cleared by reset");
     for (int a = 0; a <= int'(AddrFbLatency); a += 4) read_reg(16'(a));
     read_all_counters();
+    for (int a = int'(AddrStatsCtrl); a <= int'(AddrMomentSelect); a += 4) read_reg(16'(a));
+    for (int i = 0; i < 12; i++) read_reg(AddrMoment + 16'(4 * i));
   endtask
 
   task automatic test_refusals();
     logic [15:0] unlisted[$] = '{
         16'h0030,
         16'h003C,
-        16'h0080,
+        16'h0088,
         16'h00FC,
+        16'h011C,
+        16'h0124,
+        16'h013C,
+        16'h0170,
+        16'h017C,
+        16'h0200,
         16'h03FC,
         16'h0800,
         16'h3FFC,
-        16'h8000,
-        16'hC000,
-        16'hFFFC,
+        16'h7FFC,
         16'h0001,
         16'h0002,
         16'h0403,
-        16'h4001
+        16'h4001,
+        16'h0102,
+        16'h8001,
+        16'hC003
     };
     logic [15:0] read_only[$] = '{
         AddrId,
@@ -734,7 +1050,17 @@ module tb_zq_regfile;
         AddrWindow,
         AddrFbLatency,
         AddrCounter,
-        AddrCounter + 16'h3C
+        AddrCounter + 16'h3C,
+        AddrCounter + 16'h40,
+        AddrCounter + 16'h44,
+        AddrStatsStatus,
+        AddrCaptureStatus,
+        AddrMoment,
+        AddrMoment + 16'h2C,
+        AddrHist,
+        AddrHist + 16'h3FFC,
+        AddrCapture,
+        AddrCapture + 16'h3FFC
     };
     logic [15:0] statics[$] = '{AddrRoundStart, AddrTimeout, AddrDepth, AddrMap, AddrMap + 16'h3FC};
     $display("test: refusals");
@@ -1095,6 +1421,96 @@ module tb_zq_regfile;
     end
   endtask
 
+  function automatic logic [15:0] hist_addr(input int bin);
+    return AddrHist + 16'(4 * bin);
+  endfunction
+
+  function automatic logic [15:0] capture_addr(input int record, input int word);
+    return AddrCapture + 16'(16 * record + 4 * word);
+  endfunction
+
+  task automatic test_stats();
+    $display("test: statistics registers");
+    st_clearing_moments = 1'b0;
+    st_clearing_hist = 1'b0;
+    st_running = 1'b0;
+    st_count = 11'd0;
+
+    // Not frozen: memories and settings refused and counted
+    write_reg(AddrStatsCtrl, 32'd0);
+    read_reg(hist_addr(5));
+    write_reg(AddrHistSelect, 32'h0000_0203);
+    write_reg(AddrHistOffset, 32'h1234_5678);
+    write_reg(AddrHistShift, 32'h0000_0304);
+    write_reg(AddrMomentSelect, 32'h0000_0105);
+    write_reg(AddrMomentSelect, 32'h0000_0305);
+    read_reg(AddrCounter + 16'(4 * CntRefused));
+
+    // Frozen
+    write_reg(AddrStatsCtrl, 32'hFFFF_FFF9);
+    read_reg(AddrStatsCtrl);
+    read_reg(AddrStatsStatus);
+    write_reg(AddrHistSelect, 32'hFFFF_FFFF);
+    write_reg(AddrHistOffset, 32'h8001_7FFF);
+    write_reg(AddrHistShift, 32'hFFFF_FFFF);
+    for (int a = int'(AddrHistSelect); a <= int'(AddrHistShift); a += 4) read_reg(16'(a));
+    for (int n = 0; n < 8; n++) read_reg(hist_addr((n == 7) ? 4095 : $urandom_range(4095, 0)));
+    for (int n = 0; n < 6; n++) begin
+      int c = (n == 5) ? Channels - 1 : $urandom_range(Channels - 1, 0);
+      write_reg(AddrMomentSelect, {$urandom_range(1 << 21, 0), 2'(n % 3), 8'(c)});
+      read_reg(AddrMomentSelect);
+      for (int i = 0; i < 12; i++) read_reg(AddrMoment + 16'(4 * i));
+    end
+    write_reg(AddrMomentSelect, 32'h0000_0307);
+    read_reg(AddrMomentSelect);
+
+    // Clears while they run are refused; the other clear is not.
+    st_clearing_moments = 1'b1;
+    read_reg(AddrStatsStatus);
+    write_reg(AddrStatsCtrl, 32'h0000_0003);
+    write_reg(AddrStatsCtrl, 32'h0000_0005);
+    write_reg(AddrMomentSelect, 32'h0000_0001);
+    read_reg(AddrMoment);
+    read_reg(hist_addr(9));
+    st_clearing_moments = 1'b0;
+    st_clearing_hist = 1'b1;
+    write_reg(AddrStatsCtrl, 32'h0000_0005);
+    write_reg(AddrStatsCtrl, 32'h0000_0007);
+    read_reg(hist_addr(9));
+    write_reg(AddrHistSelect, 32'h0000_0011);
+    write_reg(AddrMomentSelect, 32'h0000_0202);
+    st_clearing_hist = 1'b0;
+    write_reg(AddrStatsCtrl, 32'h0000_0007);
+    read_reg(AddrCounter + 16'(4 * CntRefused));
+
+    // Capture: arm, filter and channel; reads refused while running
+    write_reg(AddrCaptureCtrl, 32'hFFFF_FFFF);
+    read_reg(AddrCaptureCtrl);
+    st_running = 1'b1;
+    st_count   = 11'd37;
+    read_reg(AddrCaptureStatus);
+    read_reg(capture_addr(3, 1));
+    write_reg(AddrCaptureCtrl, 32'h0000_0501);
+    write_reg(AddrCaptureCtrl, 32'h0000_0000);
+    st_running = 1'b0;
+    st_count   = 11'd1024;
+    read_reg(AddrCaptureStatus);
+    for (int w = 0; w < 4; w++) read_reg(capture_addr(0, w));
+    for (int w = 0; w < 4; w++) read_reg(capture_addr(1023, w));
+    for (int n = 0; n < 6; n++)
+      read_reg(capture_addr($urandom_range(1023, 0), $urandom_range(3, 0)));
+    write_reg(capture_addr(2, 0), 32'd1);
+    write_reg(hist_addr(2), 32'd1);
+    write_reg(AddrMoment + 16'h4, 32'd1);
+    write_reg(AddrCaptureStatus, 32'd1);
+
+    // Unfreeze
+    write_reg(AddrStatsCtrl, 32'h0000_0000);
+    read_reg(AddrStatsStatus);
+    read_reg(AddrMoment + 16'h8);
+    read_reg(AddrCounter + 16'(4 * CntRefused));
+  endtask
+
   task automatic test_random();
     $display("test: random transactions");
     clear_map();
@@ -1115,6 +1531,12 @@ module tb_zq_regfile;
       if ($urandom_range(7, 0) == 0) begin
         base = 16'($urandom);
         emit_round = 16'($urandom);
+      end
+      if ($urandom_range(15, 0) == 0) begin
+        st_clearing_moments = $urandom_range(3, 0) == 0;
+        st_clearing_hist = $urandom_range(3, 0) == 0;
+        st_running = $urandom_range(1, 0) == 0;
+        st_count = 11'($urandom_range(1024, 0));
       end
 
       data = $urandom;
@@ -1149,6 +1571,18 @@ module tb_zq_regfile;
       end else if (pick < 95) begin
         addr =
             param_addr($urandom_range(Channels - 1, 0), $urandom_range(3, 0), $urandom_range(3, 0));
+      end else if (pick < 98) begin
+        unique case ($urandom_range(
+            3, 0
+        ))
+          0: addr = AddrStatsCtrl + 16'(4 * $urandom_range(8, 0));
+          1: addr = AddrMoment + 16'(4 * $urandom_range(11, 0));
+          2: addr = hist_addr($urandom_range(4095, 0));
+          default: addr = capture_addr($urandom_range(1023, 0), $urandom_range(3, 0));
+        endcase
+        if (addr == AddrStatsCtrl) data[2:1] = 2'($urandom_range(3, 0) == 0 ? $urandom : 0);
+        if (addr == AddrMomentSelect && $urandom_range(3, 0) != 0)
+          data[9:8] = 2'($urandom_range(2, 0));
       end else begin
         addr = 16'($urandom);
       end
@@ -1191,6 +1625,7 @@ module tb_zq_regfile;
     test_params();
     test_same_cycle();
     test_reset_mid_transaction();
+    test_stats();
     test_random();
 
     $display("tb_zq_regfile: %0d writes accepted, %0d refused (%0d counted)", n_write_ok,

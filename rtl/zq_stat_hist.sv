@@ -1,0 +1,302 @@
+// Saturating 64 x 64 IQ histogram of one selected channel, one record per clock.
+module zq_stat_hist
+  import zq_pkg::*;
+#(
+    // Unused: the histogram is the same in both builds.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter zq_cfg_t Cfg = ZqCfgIq
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          rec_valid_i,       // labelled record
+    input  logic       [  ZqChannelW-1:0] channel_i,
+    input  logic       [     ZqPrepW-1:0] state_i,
+    input  zq_sample_t                    i_i,
+    input  zq_sample_t                    q_i,
+    input  logic                          freeze_i,
+    input  logic                          clear_i,
+    input  logic       [  ZqChannelW-1:0] select_channel_i,
+    input  logic       [     ZqPrepW-1:0] select_state_i,
+    input  zq_sample_t                    offset_i_i,
+    input  zq_sample_t                    offset_q_i,
+    input  logic       [ZqHistShiftW-1:0] shift_i_i,
+    input  logic       [ZqHistShiftW-1:0] shift_q_i,
+    output logic                          overflow_o,
+    output logic                          clearing_o,
+    input  logic                          rd_req_i,
+    input  logic       [  ZqHistBinW-1:0] rd_bin_i,
+    output logic                          rd_done_o,
+    output logic       [ZqHistCountW-1:0] rd_data_o
+);
+
+  localparam int unsigned AxisW = ZqHistAxisW;
+  localparam int unsigned BinW = ZqHistBinW;
+  localparam int unsigned DiffW = ZqSampleW + 1;
+  localparam int unsigned CountW = ZqHistCountW;
+
+  typedef logic [CountW-1:0] count_t;
+
+  // (value - offset) >>> shift, clamped to one axis
+  function automatic logic [AxisW-1:0] axis_bin(input zq_sample_t value, input zq_sample_t offset,
+                                                input logic [ZqHistShiftW-1:0] shift);
+    logic signed [DiffW-1:0] diff;
+    logic signed [DiffW-1:0] scaled;
+    diff   = DiffW'(value) - DiffW'(offset);
+    scaled = diff >>> shift;
+    if (scaled < 0) return '0;
+    if (scaled > DiffW'(2 ** AxisW - 1)) return '1;
+    return scaled[AxisW-1:0];
+  endfunction
+
+  // STAGE REGISTERS
+  logic s0_valid_q;
+  zq_sample_t s0_i_q;
+  zq_sample_t s0_q_q;
+  zq_sample_t s0_offset_i_q;
+  zq_sample_t s0_offset_q_q;
+  logic [ZqHistShiftW-1:0] s0_shift_i_q;
+  logic [ZqHistShiftW-1:0] s0_shift_q_q;
+
+  logic s1_valid_q;
+  logic [BinW-1:0] s1_bin_q;
+
+  logic s2_valid_q;
+  logic [BinW-1:0] s2_bin_q;
+  logic s2_fwd1_q;  // the record one ahead adds to the same bin
+  logic s2_fwd2_q;
+
+  logic s3_valid_q;
+  logic [BinW-1:0] s3_bin_q;
+  count_t s3_count_q;
+  logic s3_overflow_q;
+
+  logic s4_valid_q;
+  count_t s4_count_q;
+
+  // Clear and firmware read
+  logic clearing_q;
+  logic walking_q;
+  logic [BinW-1:0] walk_bin_q;
+  logic rd_pending_q;
+  logic [BinW-1:0] rd_bin_q;
+  logic rd_issue;
+  logic rd_issue_q;
+  logic pipe_empty;
+  logic selected;
+  logic take;
+
+  // RAM
+  logic ram_we;
+  logic [BinW-1:0] ram_waddr;
+  count_t ram_wdata;
+  logic ram_re;
+  logic [BinW-1:0] ram_raddr;
+  count_t ram_rdata;
+
+  count_t base;
+  logic saturated;
+
+  // INPUT
+  assign selected = (channel_i == select_channel_i) &&
+      ((select_state_i == ZqStateAny) || (state_i == select_state_i));
+  assign take = rec_valid_i && selected && !freeze_i && !clearing_q && !clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s0_valid_q <= 1'b0;
+    end else begin
+      s0_valid_q <= take;
+    end
+  end
+
+  // The settings travel with the record, so a later change never reaches it.
+  always_ff @(posedge clk_i) begin
+    s0_i_q        <= i_i;
+    s0_q_q        <= q_i;
+    s0_offset_i_q <= offset_i_i;
+    s0_offset_q_q <= offset_q_i;
+    s0_shift_i_q  <= shift_i_i;
+    s0_shift_q_q  <= shift_q_i;
+  end
+
+  // BIN
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_bin_q <= {
+      axis_bin(s0_q_q, s0_offset_q_q, s0_shift_q_q), axis_bin(s0_i_q, s0_offset_i_q, s0_shift_i_q)
+    };
+  end
+
+  // HAZARDS
+  // The RAM read of a record happens here. The two records ahead of it write their bin after
+  // this read, so their counts are forwarded in place of the read data.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_fwd1_q  <= 1'b0;
+      s2_fwd2_q  <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_fwd1_q  <= s1_valid_q && s2_valid_q && (s2_bin_q == s1_bin_q);
+      s2_fwd2_q  <= s1_valid_q && s3_valid_q && (s3_bin_q == s1_bin_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_bin_q <= s1_bin_q;
+  end
+
+  // INCREMENT
+  always_comb begin
+    if (s2_fwd1_q) begin
+      base = s3_count_q;
+    end else if (s2_fwd2_q) begin
+      base = s4_count_q;
+    end else begin
+      base = ram_rdata;
+    end
+    saturated = &base;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_bin_q      <= s2_bin_q;
+    s3_count_q    <= saturated ? base : base + count_t'(1);
+    s3_overflow_q <= saturated;
+    s4_count_q    <= s3_count_q;
+  end
+
+  assign overflow_o = s3_valid_q && s3_overflow_q;
+
+  // CLEAR
+  assign pipe_empty = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clearing_q <= 1'b1;
+      walking_q  <= 1'b0;
+      walk_bin_q <= '0;
+    end else begin
+      if (clear_i) begin
+        clearing_q <= 1'b1;
+        walking_q  <= 1'b0;
+        walk_bin_q <= '0;
+      end else if (walking_q) begin
+        walk_bin_q <= walk_bin_q + BinW'(1);
+        if (&walk_bin_q) begin
+          clearing_q <= 1'b0;
+          walking_q  <= 1'b0;
+        end
+      end else if (clearing_q && pipe_empty) begin
+        walking_q <= 1'b1;
+      end
+    end
+  end
+
+  assign clearing_o = clearing_q;
+
+  // FIRMWARE READ
+  assign rd_issue   = rd_pending_q && pipe_empty && !walking_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pending_q <= 1'b0;
+      rd_bin_q     <= '0;
+      rd_issue_q   <= 1'b0;
+    end else begin
+      if (rd_req_i) begin
+        rd_pending_q <= 1'b1;
+        rd_bin_q     <= rd_bin_i;
+      end else if (rd_issue) begin
+        rd_pending_q <= 1'b0;
+      end
+      rd_issue_q <= rd_issue;
+    end
+  end
+
+  assign rd_done_o = rd_issue_q;
+  assign rd_data_o = ram_rdata;
+
+  // RAM
+  assign ram_re = s1_valid_q || rd_issue;
+  assign ram_raddr = s1_valid_q ? s1_bin_q : rd_bin_q;
+  assign ram_we = s3_valid_q || walking_q;
+  assign ram_waddr = walking_q ? walk_bin_q : s3_bin_q;
+  assign ram_wdata = walking_q ? '0 : s3_count_q;
+
+  zq_ram_1r1w #(
+      .Depth(ZqHistBins),
+      .Width(CountW)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .wmask_i('1),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_walk_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walking_q |-> !s3_valid_q)
+  else $error("zq_stat_hist: clear walk and a record write in one cycle");
+
+  a_no_take_while_clearing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clearing_q |-> !take)
+  else $error("zq_stat_hist: record taken while a clear runs");
+
+  a_clear_not_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !clearing_q)
+  else $error("zq_stat_hist: clear started while one runs");
+
+  a_read_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> !s1_valid_q)
+  else $error("zq_stat_hist: firmware read beside a record read");
+
+  a_read_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> freeze_i && !clearing_q)
+  else $error("zq_stat_hist: firmware read while the histogram is updated");
+
+  a_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> !rd_pending_q && !rd_issue_q)
+  else $error("zq_stat_hist: second firmware read while one is outstanding");
+
+  a_fwd_nearest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && s3_valid_q && (s3_bin_q == s2_bin_q) |-> s2_fwd1_q)
+  else $error("zq_stat_hist: record one ahead on the same bin not forwarded");
+
+  a_fwd_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (s2_fwd1_q -> s3_valid_q) && (s2_fwd2_q -> s4_valid_q))
+  else $error("zq_stat_hist: forwarding from an empty stage");
+
+  a_settings_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !freeze_i |-> $stable(
+      {select_channel_i, select_state_i, offset_i_i, offset_q_i, shift_i_i, shift_q_i}
+  ))
+  else $error("zq_stat_hist: histogram setting changed while not frozen");
+`endif
+
+endmodule

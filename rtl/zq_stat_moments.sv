@@ -1,0 +1,414 @@
+// Saturating moment accumulators per channel and prepared state, one record per clock.
+module zq_stat_moments
+  import zq_pkg::*;
+#(
+    parameter zq_cfg_t Cfg = ZqCfgIq,
+    localparam int unsigned Entries = Cfg.channels * ZqStates,
+    localparam int unsigned EntryAw = $clog2(Entries)
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              rec_valid_i,  // labelled record
+    input  logic             [ZqChannelW-1:0] channel_i,
+    input  logic             [   ZqPrepW-1:0] state_i,
+    input  zq_sample_t                        i_i,
+    input  zq_sample_t                        q_i,
+    input  logic                              freeze_i,
+    input  logic                              clear_i,
+    output logic                              skipped_o,
+    output logic                              overflow_o,
+    output logic                              clearing_o,
+    input  logic                              rd_req_i,
+    input  logic             [   EntryAw-1:0] rd_entry_i,
+    output logic                              rd_done_o,
+    output zq_moment_entry_t                  rd_data_o
+);
+
+  localparam int unsigned Fields = ZqMomentFields;
+  localparam int unsigned HalfW = ZqMomentW / 2;
+  localparam int unsigned ProductW = 2 * ZqSampleW;
+  localparam logic [Fields-1:0] SignedField = 6'b100110;  // SUM_IQ, SUM_Q, SUM_I
+
+  typedef logic [HalfW-1:0] half_t;
+  typedef logic [ZqMomentW-1:0] field_t;
+
+  // saturation limits of each field, split in halves
+  function automatic field_t limit_max(input logic [2:0] field);
+    return SignedField[field] ? {1'b0, {(ZqMomentW - 1) {1'b1}}} : '1;
+  endfunction
+
+  function automatic field_t limit_min(input logic [2:0] field);
+    return SignedField[field] ? {1'b1, {(ZqMomentW - 1) {1'b0}}} : '0;
+  endfunction
+
+  // STAGE REGISTERS
+  logic s0_valid_q;
+  logic [ZqChannelW-1:0] s0_channel_q;
+  logic [ZqPrepW-1:0] s0_state_q;
+  zq_sample_t s0_i_q;
+  zq_sample_t s0_q_q;
+
+  logic s1_valid_q;
+  logic [EntryAw-1:0] s1_addr_q;
+  zq_sample_t s1_i_q;
+  zq_sample_t s1_q_q;
+
+  logic s2_valid_q;
+  logic [EntryAw-1:0] s2_addr_q;
+  field_t [Fields-1:0] s2_delta_q;
+  logic s2_fwd1_q;  // the record one ahead updates the same entry
+  logic s2_fwd2_q;
+  logic s2_fwd3_q;
+
+  logic s3_valid_q;
+  logic [EntryAw-1:0] s3_addr_q;
+  logic s3_fwd1_q;
+  logic [Fields-1:0][HalfW:0] s3_lo_chain_q;  // carry and low half on the forwarded base
+  logic [Fields-1:0][HalfW:0] s3_lo_max_q;  // the same on the upper limit
+  logic [Fields-1:0][HalfW:0] s3_lo_min_q;  // the same on the lower limit
+  half_t [Fields-1:0] s3_hi_base_q;
+  half_t [Fields-1:0] s3_hi_delta_q;
+
+  logic s4_valid_q;
+  logic [EntryAw-1:0] s4_addr_q;
+  zq_moment_entry_t s4_value_q;
+  logic [Fields-1:0] s4_sat_max_q;
+  logic [Fields-1:0] s4_sat_min_q;
+  logic s4_overflow_q;
+
+  logic s5_valid_q;
+  zq_moment_entry_t s5_value_q;
+
+  // Clear and firmware read
+  logic clearing_q;
+  logic walking_q;
+  logic [EntryAw-1:0] walk_addr_q;
+  logic rd_pending_q;
+  logic [EntryAw-1:0] rd_entry_q;
+  logic rd_issue;
+  logic rd_issue_q;
+  logic pipe_empty;
+  logic take;
+
+  // RAM
+  logic ram_we;
+  logic [EntryAw-1:0] ram_waddr;
+  zq_moment_entry_t ram_wdata;
+  logic ram_re;
+  logic [EntryAw-1:0] ram_raddr;
+  zq_moment_entry_t ram_rdata;
+
+  // Stage results
+  logic signed [ProductW-1:0] product_ii;
+  logic signed [ProductW-1:0] product_qq;
+  logic signed [ProductW-1:0] product_iq;
+  half_t [Fields-1:0] s3_lo_sel;
+  zq_moment_entry_t s3_value;
+  logic [Fields-1:0] s3_sat_max;
+  logic [Fields-1:0] s3_sat_min;
+
+  // INPUT
+  // A clear in force this cycle already skips the record.
+  assign take = rec_valid_i && !freeze_i && !clearing_q && !clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s0_valid_q <= 1'b0;
+      skipped_o  <= 1'b0;
+    end else begin
+      s0_valid_q <= take;
+      skipped_o  <= rec_valid_i && !take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s0_channel_q <= channel_i;
+    s0_state_q   <= state_i;
+    s0_i_q       <= i_i;
+    s0_q_q       <= q_i;
+  end
+
+  // ENTRY ADDRESS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_addr_q <= EntryAw'({s0_channel_q, 1'b0}) + EntryAw'(s0_channel_q) + EntryAw'(s0_state_q);
+    s1_i_q    <= s0_i_q;
+    s1_q_q    <= s0_q_q;
+  end
+
+  // PRODUCTS AND HAZARDS
+  // The RAM read of a record happens here. The three records ahead of it write their entry
+  // after this read, so their results are forwarded in place of the read data.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_fwd1_q  <= 1'b0;
+      s2_fwd2_q  <= 1'b0;
+      s2_fwd3_q  <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_fwd1_q  <= s1_valid_q && s2_valid_q && (s2_addr_q == s1_addr_q);
+      s2_fwd2_q  <= s1_valid_q && s3_valid_q && (s3_addr_q == s1_addr_q);
+      s2_fwd3_q  <= s1_valid_q && s4_valid_q && (s4_addr_q == s1_addr_q);
+    end
+  end
+
+  assign product_ii = s1_i_q * s1_i_q;
+  assign product_qq = s1_q_q * s1_q_q;
+  assign product_iq = s1_i_q * s1_q_q;
+
+  // Squares are at most 2^30, so their sign extension adds only zeros.
+  always_ff @(posedge clk_i) begin
+    s2_addr_q <= s1_addr_q;
+    s2_delta_q[ZqMomCount] <= field_t'(1);
+    s2_delta_q[ZqMomSumI] <= field_t'(s1_i_q);
+    s2_delta_q[ZqMomSumQ] <= field_t'(s1_q_q);
+    s2_delta_q[ZqMomSumII] <= field_t'(product_ii);
+    s2_delta_q[ZqMomSumQQ] <= field_t'(product_qq);
+    s2_delta_q[ZqMomSumIQ] <= field_t'(product_iq);
+  end
+
+  // LOW HALF
+  // The base of the low half comes from the nearest record ahead on the same entry. The record
+  // one ahead is still in the high-half stage, so its low half is taken before its own
+  // saturation, and the sums on both limits are kept in case that saturation happens.
+  for (genvar f = 0; f < Fields; f++) begin : g_low
+    half_t  base_lo;
+    half_t  base_hi;
+    half_t  delta_lo;
+    field_t delta;
+
+    assign delta = s2_delta_q[f];
+    assign delta_lo = delta[HalfW-1:0];
+
+    always_comb begin
+      if (s2_fwd1_q) begin
+        base_lo = s3_lo_sel[f];
+      end else if (s2_fwd2_q) begin
+        base_lo = s4_value_q[f][HalfW-1:0];
+      end else if (s2_fwd3_q) begin
+        base_lo = s5_value_q[f][HalfW-1:0];
+      end else begin
+        base_lo = ram_rdata[f][HalfW-1:0];
+      end
+
+      if (s2_fwd2_q) begin
+        base_hi = s4_value_q[f][ZqMomentW-1:HalfW];
+      end else if (s2_fwd3_q) begin
+        base_hi = s5_value_q[f][ZqMomentW-1:HalfW];
+      end else begin
+        base_hi = ram_rdata[f][ZqMomentW-1:HalfW];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      s3_lo_chain_q[f] <= {1'b0, base_lo} + {1'b0, delta_lo};
+      s3_lo_max_q[f]   <= {1'b0, limit_max(3'(f)) [HalfW-1:0]} + {1'b0, delta_lo};
+      s3_lo_min_q[f]   <= {1'b0, limit_min(3'(f)) [HalfW-1:0]} + {1'b0, delta_lo};
+      s3_hi_base_q[f]  <= base_hi;
+      s3_hi_delta_q[f] <= delta[ZqMomentW-1:HalfW];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+      s3_fwd1_q  <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+      s3_fwd1_q  <= s2_fwd1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_addr_q <= s2_addr_q;
+  end
+
+  // HIGH HALF AND SATURATION
+  for (genvar f = 0; f < Fields; f++) begin : g_high
+    logic [HalfW:0] lo;
+    half_t base_hi;
+    logic [HalfW:0] hi_sum;
+    logic over;
+    logic under;
+
+    always_comb begin
+      lo = s3_lo_chain_q[f];
+      base_hi = s3_hi_base_q[f];
+      if (s3_fwd1_q) begin
+        base_hi = s4_value_q[f][ZqMomentW-1:HalfW];
+        if (s4_sat_max_q[f]) begin
+          lo = s3_lo_max_q[f];
+        end else if (s4_sat_min_q[f]) begin
+          lo = s3_lo_min_q[f];
+        end
+      end
+
+      hi_sum = {1'b0, base_hi} + {1'b0, s3_hi_delta_q[f]} + (HalfW + 1)'(lo[HalfW]);
+
+      if (SignedField[f]) begin
+        over  = !base_hi[HalfW-1] && !s3_hi_delta_q[f][HalfW-1] && hi_sum[HalfW-1];
+        under = base_hi[HalfW-1] && s3_hi_delta_q[f][HalfW-1] && !hi_sum[HalfW-1];
+      end else begin
+        over  = hi_sum[HalfW];
+        under = 1'b0;
+      end
+
+      s3_lo_sel[f]  = lo[HalfW-1:0];
+      s3_sat_max[f] = over;
+      s3_sat_min[f] = under;
+      if (over) begin
+        s3_value[f] = limit_max(3'(f));
+      end else if (under) begin
+        s3_value[f] = limit_min(3'(f));
+      end else begin
+        s3_value[f] = {hi_sum[HalfW-1:0], lo[HalfW-1:0]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+      s5_valid_q <= s4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_addr_q     <= s3_addr_q;
+    s4_value_q    <= s3_value;
+    s4_sat_max_q  <= s3_sat_max;
+    s4_sat_min_q  <= s3_sat_min;
+    s4_overflow_q <= |{s3_sat_max, s3_sat_min};
+    s5_value_q    <= s4_value_q;
+  end
+
+  assign overflow_o = s4_valid_q && s4_overflow_q;
+
+  // CLEAR
+  // The walk waits until the records taken before the clear have written their entries.
+  assign pipe_empty = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clearing_q  <= 1'b1;
+      walking_q   <= 1'b0;
+      walk_addr_q <= '0;
+    end else begin
+      if (clear_i) begin
+        clearing_q  <= 1'b1;
+        walking_q   <= 1'b0;
+        walk_addr_q <= '0;
+      end else if (walking_q) begin
+        walk_addr_q <= walk_addr_q + EntryAw'(1);
+        if (32'(walk_addr_q) == Entries - 1) begin
+          clearing_q <= 1'b0;
+          walking_q  <= 1'b0;
+        end
+      end else if (clearing_q && pipe_empty) begin
+        walking_q <= 1'b1;
+      end
+    end
+  end
+
+  assign clearing_o = clearing_q;
+
+  // FIRMWARE READ
+  // Served once the pipeline is empty, which it becomes because reads are allowed only while
+  // frozen.
+  assign rd_issue   = rd_pending_q && pipe_empty && !walking_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pending_q <= 1'b0;
+      rd_entry_q   <= '0;
+      rd_issue_q   <= 1'b0;
+    end else begin
+      if (rd_req_i) begin
+        rd_pending_q <= 1'b1;
+        rd_entry_q   <= rd_entry_i;
+      end else if (rd_issue) begin
+        rd_pending_q <= 1'b0;
+      end
+      rd_issue_q <= rd_issue;
+    end
+  end
+
+  assign rd_done_o = rd_issue_q;
+  assign rd_data_o = ram_rdata;
+
+  // RAM
+  assign ram_re = s1_valid_q || rd_issue;
+  assign ram_raddr = s1_valid_q ? s1_addr_q : rd_entry_q;
+  assign ram_we = s4_valid_q || walking_q;
+  assign ram_waddr = walking_q ? walk_addr_q : s4_addr_q;
+  assign ram_wdata = walking_q ? '0 : s4_value_q;
+
+  zq_ram_1r1w #(
+      .Depth(Entries),
+      .Width(ZqMomentEntryW)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .wmask_i('1),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_walk_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walking_q |-> !s4_valid_q)
+  else $error("zq_stat_moments: clear walk and a record write in one cycle");
+
+  a_no_take_while_clearing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clearing_q |-> !take)
+  else $error("zq_stat_moments: record taken while a clear runs");
+
+  a_clear_not_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !clearing_q)
+  else $error("zq_stat_moments: clear started while one runs");
+
+  a_read_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> !s1_valid_q)
+  else $error("zq_stat_moments: firmware read beside a record read");
+
+  a_read_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> freeze_i && !clearing_q)
+  else $error("zq_stat_moments: firmware read while the moments are updated");
+
+  a_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> !rd_pending_q && !rd_issue_q)
+  else $error("zq_stat_moments: second firmware read while one is outstanding");
+
+  // The nearest record ahead on the same entry is the one forwarded.
+  a_fwd_nearest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && s3_valid_q && (s3_addr_q == s2_addr_q) |-> s2_fwd1_q)
+  else $error("zq_stat_moments: record one ahead on the same entry not forwarded");
+
+  a_fwd_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (s2_fwd1_q -> s3_valid_q) && (s2_fwd2_q -> s4_valid_q) && (s2_fwd3_q -> s5_valid_q))
+  else $error("zq_stat_moments: forwarding from an empty stage");
+
+  a_sat_one_side :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_valid_q |-> !(|(s4_sat_max_q & s4_sat_min_q)))
+  else $error("zq_stat_moments: field saturated at both limits");
+`endif
+
+endmodule
