@@ -1098,9 +1098,14 @@ unit                          inputs                                      output
                               ``data_count_i``, ``depth_i``,
                               ``round_start_i``, ``restart_i``,
                               ``m_axis_det`` response
+``zq_cal_stats``              ``res_valid_i``, ``res_i`` (the stream of   ``status_o`` (``zq_stats_status_t``), read answer
+                              ``zq_feedback``), ``ctrl_i``                ``rd_rsp_o`` (``zq_stat_rd_rsp_t``) one or more
+                              (``zq_stats_ctrl_t``), firmware read        cycles after the request, counter increments
+                              ``rd_req_i`` (``zq_stat_rd_req_t``)
 ``zq_regfile``                AXI4-Lite request, status, counter          AXI4-Lite response, control and static
                               increments (``zq_counter_inc_t``),          configuration, ``restart_o``, ``swap_req_o``,
-                              parameter read data                         firmware parameter port
+                              parameter read data, statistics status      firmware parameter port, statistics settings
+                              and read answer                             and read request
 ============================  ==========================================  =================================================
 
 A closed round is handed over in the cycle its ``close_o`` is valid, with its
@@ -1108,6 +1113,12 @@ arrival mask. The assembler delays the handover by the lane latency plus one
 cycle, so every record of the round has reached its slot before the round
 waits. Counter increments are one ``zq_inc_t`` per counter, summed by the
 register file; each counter has exactly one source.
+
+The register file changes the statistics settings at the edge that raises the
+write response. ``zq_cal_stats`` applies them to the records it sees from that
+cycle on, which are exactly the records whose feedback cycle is later, because
+``zq_feedback`` adds one register. A clear or an arm is a one-cycle pulse of
+``ctrl_i`` in that first response cycle.
 
 Memory and FIFO wrappers
 ~~~~~~~~~~~~~~~~~~~~~~~~

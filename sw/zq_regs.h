@@ -42,9 +42,11 @@
 #define ZQ_REG_CNT_DISCARDED      0x0074u
 #define ZQ_REG_CNT_REFUSED        0x0078u
 #define ZQ_REG_CNT_SWAPS          0x007Cu
+#define ZQ_REG_CNT_STAT_OVERFLOW  0x0080u
+#define ZQ_REG_CNT_STAT_SKIPPED   0x0084u
 
 #define ZQ_REG_CNT_BASE 0x0040u
-#define ZQ_CNT_COUNT    16u
+#define ZQ_CNT_COUNT    18u
 #define ZQ_REG_CNT(i)   (ZQ_REG_CNT_BASE + 4u * (uint32_t)(i))
 
 #define ZQ_REG_CHANNEL_MAP_BASE 0x0400u
@@ -53,6 +55,24 @@
 #define ZQ_REG_PARAM_BASE 0x4000u
 #define ZQ_REG_PARAM(c, s, w) \
   (ZQ_REG_PARAM_BASE + 64u * (uint32_t)(c) + 16u * (uint32_t)(s) + 4u * (uint32_t)(w))
+
+#define ZQ_REG_STATS_CTRL     0x0100u
+#define ZQ_REG_STATS_STATUS   0x0104u
+#define ZQ_REG_HIST_SELECT    0x0108u
+#define ZQ_REG_HIST_OFFSET    0x010Cu
+#define ZQ_REG_HIST_SHIFT     0x0110u
+#define ZQ_REG_CAPTURE_CTRL   0x0114u
+#define ZQ_REG_CAPTURE_STATUS 0x0118u
+#define ZQ_REG_MOMENT_SELECT  0x0120u
+
+#define ZQ_REG_MOMENT_BASE 0x0140u
+#define ZQ_REG_MOMENT(i)   (ZQ_REG_MOMENT_BASE + 4u * (uint32_t)(i))
+
+#define ZQ_REG_HIST_BASE 0x8000u
+#define ZQ_REG_HIST(bin) (ZQ_REG_HIST_BASE + 4u * (uint32_t)(bin))
+
+#define ZQ_REG_CAPTURE_BASE 0xC000u
+#define ZQ_REG_CAPTURE(n, w) (ZQ_REG_CAPTURE_BASE + 16u * (uint32_t)(n) + 4u * (uint32_t)(w))
 
 /* Channels of the IQ build and of the ADC build */
 #define ZQ_IQ_CHANNELS  256u
@@ -187,6 +207,105 @@
 #define ZQ_PARAM_B_LEAK_THRESHOLD_SHIFT 0
 #define ZQ_PARAM_B_LEAK_THRESHOLD_MASK  0xFFFu
 
+/* STATS_CTRL */
+#define ZQ_STATS_CTRL_FREEZE_SHIFT        0
+#define ZQ_STATS_CTRL_FREEZE_MASK         0x00000001u
+#define ZQ_STATS_CTRL_CLEAR_MOMENTS_SHIFT 1
+#define ZQ_STATS_CTRL_CLEAR_MOMENTS_MASK  0x00000002u
+#define ZQ_STATS_CTRL_CLEAR_HIST_SHIFT    2
+#define ZQ_STATS_CTRL_CLEAR_HIST_MASK     0x00000004u
+
+/* STATS_STATUS */
+#define ZQ_STATS_STATUS_CLEARING_MOMENTS_SHIFT 0
+#define ZQ_STATS_STATUS_CLEARING_MOMENTS_MASK  0x00000001u
+#define ZQ_STATS_STATUS_CLEARING_HIST_SHIFT    1
+#define ZQ_STATS_STATUS_CLEARING_HIST_MASK     0x00000002u
+#define ZQ_STATS_STATUS_FROZEN_SHIFT           2
+#define ZQ_STATS_STATUS_FROZEN_MASK            0x00000004u
+
+/* HIST_SELECT, state 3 takes every label */
+#define ZQ_HIST_SELECT_CHANNEL_SHIFT 0
+#define ZQ_HIST_SELECT_CHANNEL_MASK  0x000000FFu
+#define ZQ_HIST_SELECT_STATE_SHIFT   8
+#define ZQ_HIST_SELECT_STATE_MASK    0x00000300u
+#define ZQ_HIST_STATE_ANY            3u
+
+/* HIST_OFFSET, s16 each */
+#define ZQ_HIST_OFFSET_I_SHIFT 0
+#define ZQ_HIST_OFFSET_I_MASK  0x0000FFFFu
+#define ZQ_HIST_OFFSET_Q_SHIFT 16
+#define ZQ_HIST_OFFSET_Q_MASK  0xFFFF0000u
+
+/* HIST_SHIFT */
+#define ZQ_HIST_SHIFT_I_SHIFT 0
+#define ZQ_HIST_SHIFT_I_MASK  0x0000000Fu
+#define ZQ_HIST_SHIFT_Q_SHIFT 8
+#define ZQ_HIST_SHIFT_Q_MASK  0x00000F00u
+
+/* Histogram of 64 x 64 bins, bin 64 * y + x */
+#define ZQ_HIST_AXIS_BINS 64u
+#define ZQ_HIST_BINS      4096u
+#define ZQ_HIST_BIN(x, y) (ZQ_HIST_AXIS_BINS * (uint32_t)(y) + (uint32_t)(x))
+
+/* CAPTURE_CTRL */
+#define ZQ_CAPTURE_CTRL_ARM_SHIFT     0
+#define ZQ_CAPTURE_CTRL_ARM_MASK      0x00000001u
+#define ZQ_CAPTURE_CTRL_FILTER_SHIFT  1
+#define ZQ_CAPTURE_CTRL_FILTER_MASK   0x00000002u
+#define ZQ_CAPTURE_CTRL_CHANNEL_SHIFT 8
+#define ZQ_CAPTURE_CTRL_CHANNEL_MASK  0x0000FF00u
+
+/* CAPTURE_STATUS */
+#define ZQ_CAPTURE_STATUS_STORED_SHIFT  0
+#define ZQ_CAPTURE_STATUS_STORED_MASK   0x000007FFu
+#define ZQ_CAPTURE_STATUS_RUNNING_SHIFT 16
+#define ZQ_CAPTURE_STATUS_RUNNING_MASK  0x00010000u
+
+/* Capture record, words 0 to 3 */
+#define ZQ_CAPTURE_RECORDS 1024u
+#define ZQ_CAPTURE_WORDS   4u
+
+#define ZQ_CAPTURE_I_SHIFT 0
+#define ZQ_CAPTURE_I_MASK  0x0000FFFFu
+#define ZQ_CAPTURE_Q_SHIFT 16
+#define ZQ_CAPTURE_Q_MASK  0xFFFF0000u
+
+#define ZQ_CAPTURE_CHANNEL_SHIFT  0
+#define ZQ_CAPTURE_CHANNEL_MASK   0x000000FFu
+#define ZQ_CAPTURE_ROUND_SHIFT    8
+#define ZQ_CAPTURE_ROUND_MASK     0x00FFFF00u
+#define ZQ_CAPTURE_PREPARED_SHIFT 24
+#define ZQ_CAPTURE_PREPARED_MASK  0x03000000u
+#define ZQ_CAPTURE_STATUS_SHIFT   26
+#define ZQ_CAPTURE_STATUS_MASK    0x1C000000u
+#define ZQ_CAPTURE_HARD_SHIFT     29
+#define ZQ_CAPTURE_HARD_MASK      0x20000000u
+#define ZQ_CAPTURE_LEAK_SHIFT     30
+#define ZQ_CAPTURE_LEAK_MASK      0x40000000u
+#define ZQ_CAPTURE_ERASURE_SHIFT  31
+#define ZQ_CAPTURE_ERASURE_MASK   0x80000000u
+
+#define ZQ_CAPTURE_LLR_SHIFT  0
+#define ZQ_CAPTURE_LLR_MASK   0x000000FFu
+#define ZQ_CAPTURE_BANK_SHIFT 8
+#define ZQ_CAPTURE_BANK_MASK  0x00000100u
+
+/* MOMENT_SELECT, state 3 refused */
+#define ZQ_MOMENT_SELECT_CHANNEL_SHIFT 0
+#define ZQ_MOMENT_SELECT_CHANNEL_MASK  0x000000FFu
+#define ZQ_MOMENT_SELECT_STATE_SHIFT   8
+#define ZQ_MOMENT_SELECT_STATE_MASK    0x00000300u
+
+/* MOMENT snapshot: field f in words 2f (bits [31:0]) and 2f + 1 (bits [47:32], extended) */
+#define ZQ_MOMENT_WORDS  12u
+#define ZQ_MOMENT_FIELDS 6u
+#define ZQ_MOMENT_COUNT  0u
+#define ZQ_MOMENT_SUM_I  1u
+#define ZQ_MOMENT_SUM_Q  2u
+#define ZQ_MOMENT_SUM_II 3u
+#define ZQ_MOMENT_SUM_QQ 4u
+#define ZQ_MOMENT_SUM_IQ 5u
+
 /* FRAME HEADER, bits [31:0] of beat 0 */
 #define ZQ_HEADER_KIND_SHIFT  0
 #define ZQ_HEADER_KIND_MASK   0x00000003u
@@ -223,6 +342,12 @@
 #define ZQ_RECORD_OVERRUN      6u
 
 /* ACCESSORS */
+/* A moment field from its two snapshot words, sign-extended for SUM_I, SUM_Q and SUM_IQ */
+static inline int64_t zq_moment_field(uint32_t low, uint32_t high)
+{
+  return (int64_t)(((uint64_t)high << 32) | (uint64_t)low);
+}
+
 static inline uint32_t zq_frame_beats(uint32_t entries)
 {
   return (entries + ZQ_FRAME_ENTRIES_BEAT0 + ZQ_FRAME_ENTRIES_PER_BEAT - 1u) /
