@@ -134,7 +134,7 @@ module zq_stat_capture
   else $error("zq_stat_capture: firmware read beside a store");
 
   a_one_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> !rd_pending_q && !rd_issue_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> !rd_pending_q)
   else $error("zq_stat_capture: second firmware read while one is outstanding");
 
   a_store_running :

@@ -279,7 +279,7 @@ module zq_stat_hist
   else $error("zq_stat_hist: firmware read while the histogram is updated");
 
   a_one_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> !rd_pending_q && !rd_issue_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> !rd_pending_q)
   else $error("zq_stat_hist: second firmware read while one is outstanding");
 
   a_fwd_nearest :

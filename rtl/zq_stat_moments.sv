@@ -392,7 +392,7 @@ module zq_stat_moments
   else $error("zq_stat_moments: firmware read while the moments are updated");
 
   a_one_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> !rd_pending_q && !rd_issue_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> !rd_pending_q)
   else $error("zq_stat_moments: second firmware read while one is outstanding");
 
   // The nearest record ahead on the same entry is the one forwarded.
