@@ -35,6 +35,8 @@ module zq_stat_hist
   localparam int unsigned DiffW = ZqSampleW + 1;
   localparam int unsigned CountW = ZqHistCountW;
 
+  localparam int unsigned WalkLag = 2;  // cycles from the clear to its first write
+
   typedef logic [CountW-1:0] count_t;
 
   // (value - offset) >>> shift, clamped to one axis
@@ -76,6 +78,7 @@ module zq_stat_hist
 
   // Clear and firmware read
   logic clearing_q;
+  logic waiting_q;
   logic walking_q;
   logic [BinW-1:0] walk_bin_q;
   logic rd_pending_q;
@@ -186,26 +189,35 @@ module zq_stat_hist
   assign overflow_o = s3_valid_q && s3_overflow_q;
 
   // CLEAR
+  // The clear skips the records of exactly its own length in cycles, from its first cycle on. The
+  // walk starts two cycles late, so the last reads of the records taken before the clear still
+  // see the old entries, and ends two cycles after the skipped records. The writes of those
+  // records are dropped, since the walk clears their entries anyway.
   assign pipe_empty = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clearing_q <= 1'b1;
+      waiting_q  <= 1'b1;
       walking_q  <= 1'b0;
       walk_bin_q <= '0;
     end else begin
       if (clear_i) begin
         clearing_q <= 1'b1;
+        waiting_q  <= 1'b1;
         walking_q  <= 1'b0;
         walk_bin_q <= '0;
+      end else if (waiting_q) begin
+        waiting_q <= 1'b0;
+        walking_q <= 1'b1;
       end else if (walking_q) begin
         walk_bin_q <= walk_bin_q + BinW'(1);
-        if (&walk_bin_q) begin
+        if (32'(walk_bin_q) == ZqHistBins - WalkLag - 1) begin
           clearing_q <= 1'b0;
-          walking_q  <= 1'b0;
         end
-      end else if (clearing_q && pipe_empty) begin
-        walking_q <= 1'b1;
+        if (32'(walk_bin_q) == ZqHistBins - 1) begin
+          walking_q <= 1'b0;
+        end
       end
     end
   end
@@ -237,7 +249,7 @@ module zq_stat_hist
   // RAM
   assign ram_re = s1_valid_q || rd_issue;
   assign ram_raddr = s1_valid_q ? s1_bin_q : rd_bin_q;
-  assign ram_we = s3_valid_q || walking_q;
+  assign ram_we = (s3_valid_q && !clear_i && !clearing_q && !walking_q) || walking_q;
   assign ram_waddr = walking_q ? walk_bin_q : s3_bin_q;
   assign ram_wdata = walking_q ? '0 : s3_count_q;
 
@@ -259,7 +271,7 @@ module zq_stat_hist
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_walk_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walking_q |-> !s3_valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walking_q && !clearing_q |-> !s3_valid_q)
   else $error("zq_stat_hist: clear walk and a record write in one cycle");
 
   a_no_take_while_clearing :
@@ -267,7 +279,7 @@ module zq_stat_hist
   else $error("zq_stat_hist: record taken while a clear runs");
 
   a_clear_not_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !clearing_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !clearing_q && !walking_q)
   else $error("zq_stat_hist: clear started while one runs");
 
   a_read_alone :

@@ -29,7 +29,17 @@ module zq_stat_moments
   localparam int unsigned ProductW = 2 * ZqSampleW;
   localparam logic [Fields-1:0] SignedField = 6'b100110;  // SUM_IQ, SUM_Q, SUM_I
 
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned WalkLag = 2;  // cycles from the clear to its first write
+
   typedef logic [HalfW-1:0] half_t;
+
+  // partial products of a sample and the low (unsigned) and high (signed) byte of another
+  typedef struct packed {
+    logic signed [ZqSampleW+ByteW:0]   low;
+    logic signed [ZqSampleW+ByteW-1:0] high;
+  } partial_t;
+
   typedef logic [ZqMomentW-1:0] field_t;
 
   // saturation limits of each field, split in halves
@@ -52,6 +62,16 @@ module zq_stat_moments
   logic [EntryAw-1:0] s1_addr_q;
   zq_sample_t s1_i_q;
   zq_sample_t s1_q_q;
+  logic signed [ByteW:0] i_low;
+  logic signed [ByteW-1:0] i_high;
+  logic signed [ByteW:0] q_low;
+  logic signed [ByteW-1:0] q_high;
+  partial_t partial_ii;
+  partial_t partial_qq;
+  partial_t partial_iq;
+  partial_t s1_ii_q;
+  partial_t s1_qq_q;
+  partial_t s1_iq_q;
 
   logic s2_valid_q;
   logic [EntryAw-1:0] s2_addr_q;
@@ -81,6 +101,7 @@ module zq_stat_moments
 
   // Clear and firmware read
   logic clearing_q;
+  logic waiting_q;
   logic walking_q;
   logic [EntryAw-1:0] walk_addr_q;
   logic rd_pending_q;
@@ -137,10 +158,27 @@ module zq_stat_moments
     end
   end
 
+  assign i_low = $signed({1'b0, s0_i_q[ByteW-1:0]});
+  assign i_high = s0_i_q[ZqSampleW-1:ByteW];
+  assign q_low = $signed({1'b0, s0_q_q[ByteW-1:0]});
+  assign q_high = s0_q_q[ZqSampleW-1:ByteW];
+
+  assign partial_ii.low = s0_i_q * i_low;
+  assign partial_ii.high = s0_i_q * i_high;
+  assign partial_qq.low = s0_q_q * q_low;
+  assign partial_qq.high = s0_q_q * q_high;
+  assign partial_iq.low = s0_i_q * q_low;
+  assign partial_iq.high = s0_i_q * q_high;
+
+  // The products are split at the byte of their second factor, one half a stage, and summed in
+  // the next stage, because a whole 16 x 16 product misses the clock at the slow corner.
   always_ff @(posedge clk_i) begin
     s1_addr_q <= EntryAw'({s0_channel_q, 1'b0}) + EntryAw'(s0_channel_q) + EntryAw'(s0_state_q);
     s1_i_q    <= s0_i_q;
     s1_q_q    <= s0_q_q;
+    s1_ii_q   <= partial_ii;
+    s1_qq_q   <= partial_qq;
+    s1_iq_q   <= partial_iq;
   end
 
   // PRODUCTS AND HAZARDS
@@ -160,9 +198,9 @@ module zq_stat_moments
     end
   end
 
-  assign product_ii = s1_i_q * s1_i_q;
-  assign product_qq = s1_q_q * s1_q_q;
-  assign product_iq = s1_i_q * s1_q_q;
+  assign product_ii = ProductW'(s1_ii_q.low) + (ProductW'(s1_ii_q.high) <<< ByteW);
+  assign product_qq = ProductW'(s1_qq_q.low) + (ProductW'(s1_qq_q.high) <<< ByteW);
+  assign product_iq = ProductW'(s1_iq_q.low) + (ProductW'(s1_iq_q.high) <<< ByteW);
 
   // Squares are at most 2^30, so their sign extension adds only zeros.
   always_ff @(posedge clk_i) begin
@@ -296,27 +334,35 @@ module zq_stat_moments
   assign overflow_o = s4_valid_q && s4_overflow_q;
 
   // CLEAR
-  // The walk waits until the records taken before the clear have written their entries.
+  // The clear skips the records of exactly its own length in cycles, from its first cycle on. The
+  // walk starts two cycles late, so the last reads of the records taken before the clear still
+  // see the old entries, and ends two cycles after the skipped records. The writes of those
+  // records are dropped, since the walk clears their entries anyway.
   assign pipe_empty = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clearing_q  <= 1'b1;
+      waiting_q   <= 1'b1;
       walking_q   <= 1'b0;
       walk_addr_q <= '0;
     end else begin
       if (clear_i) begin
         clearing_q  <= 1'b1;
+        waiting_q   <= 1'b1;
         walking_q   <= 1'b0;
         walk_addr_q <= '0;
+      end else if (waiting_q) begin
+        waiting_q <= 1'b0;
+        walking_q <= 1'b1;
       end else if (walking_q) begin
         walk_addr_q <= walk_addr_q + EntryAw'(1);
-        if (32'(walk_addr_q) == Entries - 1) begin
+        if (32'(walk_addr_q) == Entries - WalkLag - 1) begin
           clearing_q <= 1'b0;
-          walking_q  <= 1'b0;
         end
-      end else if (clearing_q && pipe_empty) begin
-        walking_q <= 1'b1;
+        if (32'(walk_addr_q) == Entries - 1) begin
+          walking_q <= 1'b0;
+        end
       end
     end
   end
@@ -350,7 +396,7 @@ module zq_stat_moments
   // RAM
   assign ram_re = s1_valid_q || rd_issue;
   assign ram_raddr = s1_valid_q ? s1_addr_q : rd_entry_q;
-  assign ram_we = s4_valid_q || walking_q;
+  assign ram_we = (s4_valid_q && !clear_i && !clearing_q && !walking_q) || walking_q;
   assign ram_waddr = walking_q ? walk_addr_q : s4_addr_q;
   assign ram_wdata = walking_q ? '0 : s4_value_q;
 
@@ -372,7 +418,7 @@ module zq_stat_moments
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_walk_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walking_q |-> !s4_valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walking_q && !clearing_q |-> !s4_valid_q)
   else $error("zq_stat_moments: clear walk and a record write in one cycle");
 
   a_no_take_while_clearing :
@@ -380,7 +426,7 @@ module zq_stat_moments
   else $error("zq_stat_moments: record taken while a clear runs");
 
   a_clear_not_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !clearing_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !clearing_q && !walking_q)
   else $error("zq_stat_moments: clear started while one runs");
 
   a_read_alone :

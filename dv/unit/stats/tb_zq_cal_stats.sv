@@ -60,6 +60,20 @@ module tb_zq_cal_stats;
   longint seen_overflow = 0;
   longint seen_skipped = 0;
   int saturations[6];
+  longint cycle = 0;
+  // A clear skips the records of exactly its length in cycles from its own cycle on. The clears
+  // that reset starts are followed through the status instead.
+  longint moments_clear_end = -1;
+  longint hist_clear_end = -1;
+  bit after_reset_clears = 1'b0;
+
+  function automatic bit clearing_moments();
+    return after_reset_clears ? cycle < moments_clear_end : status.clearing_moments;
+  endfunction
+
+  function automatic bit clearing_hist();
+    return after_reset_clears ? cycle < hist_clear_end : status.clearing_hist;
+  endfunction
 
   function automatic longint clamp(input longint value, input longint lo, input longint hi,
                                    inout bit hit);
@@ -104,7 +118,7 @@ module tb_zq_cal_stats;
 
     // moments
     any = 1'b0;
-    if (ctrl.freeze || ctrl.clear_moments || status.clearing_moments) begin
+    if (ctrl.freeze || clearing_moments()) begin
       m_skipped++;
     end else begin
       e = 3 * int'(r.rec.channel) + int'(r.rec.prepared);
@@ -120,7 +134,7 @@ module tb_zq_cal_stats;
     end
 
     // histogram
-    if (!ctrl.freeze && !ctrl.clear_hist && !status.clearing_hist &&
+    if (!ctrl.freeze && !clearing_hist() &&
         r.rec.channel == ctrl.hist_channel &&
         (ctrl.hist_state == 2'd3 || r.rec.prepared == ctrl.hist_state)) begin
       bin = 64 * axis(int'(r.rec.q), int'(ctrl.offset_q), int'(ctrl.shift_q)) +
@@ -133,8 +147,22 @@ module tb_zq_cal_stats;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (ctrl.clear_moments) foreach (m_moment[e, f]) m_moment[e][f] = 0;
-      if (ctrl.clear_hist) foreach (m_bin[b]) m_bin[b] = 0;
+      if (!status.clearing_moments && !status.clearing_hist) after_reset_clears = 1'b1;
+      if (ctrl.clear_moments) begin
+        foreach (m_moment[e, f]) m_moment[e][f] = 0;
+        moments_clear_end = cycle + Entries;
+      end
+      if (ctrl.clear_hist) begin
+        foreach (m_bin[b]) m_bin[b] = 0;
+        hist_clear_end = cycle + ZqHistBins;
+      end
+      if (after_reset_clears)
+        check(
+            status.clearing_moments == (cycle < moments_clear_end && !ctrl.clear_moments) &&
+                  status.clearing_hist == (cycle < hist_clear_end && !ctrl.clear_hist),
+            $sformatf(
+            "cycle %0d: clear status %0b %0b", cycle, status.clearing_moments, status.clearing_hist
+            ));
       if (ctrl.capture_arm) begin
         m_capture.delete();
         m_running = 1'b1;
@@ -146,6 +174,7 @@ module tb_zq_cal_stats;
       if (!(k inside {ZqCntStatOverflow, ZqCntStatSkipped}))
         check(inc[k] == 0, $sformatf("increment of counter %0d", k));
     end
+    cycle++;
   end
 
   // STIMULUS
@@ -253,7 +282,8 @@ module tb_zq_cal_stats;
           5, 0
       ));
       if ($urandom_range(3, 0) == 0) idle($urandom_range(3, 1));
-      send(channel, state, $urandom_range(65535, 0) - 32768, $urandom_range(40, 0) - 20, st);
+      send(channel, state, $urandom_range(65535, 0) - 32768, $urandom_range(1, 0) ? $urandom_range(
+           65535, 0) - 32768 : $urandom_range(40, 0) - 20, st);
     end
   endtask
 
