@@ -392,7 +392,12 @@
     for (int index = 0; index < ZqCounters; index++) begin
       reg_read(ZqRegCounterBase + 16'(4 * index), value);
       counter[index] = value;
-      if (zqm_counter_check(index, value) != 0)
+      if (index >= StatsFirstCounter) begin
+        if (zqs_counter_check(index - StatsFirstCounter, value) != 0)
+          fail($sformatf("counter %s is %0d, model %0d to %0d", counter_name(index), value,
+                         zqs_counter_lo(index - StatsFirstCounter),
+                         zqs_counter_hi(index - StatsFirstCounter)));
+      end else if (zqm_counter_check(index, value) != 0)
         fail($sformatf("counter %s is %0d, model expects %0d", counter_name(index), value,
                        zqm_expected_counter(index)));
       case (index)
@@ -424,11 +429,11 @@
   endtask
 
   function automatic string counter_name(input int index);
-    string names[ZqCounters] = '{"DUPLICATE", "LATE", "OUT_OF_RANGE", "UNMAPPED", "EXTRA",
-                                 "OVERRUN", "TIMEOUT", "LEAK", "RESYNC", "SKIPPED_ROUNDS",
-                                 "FRAMES", "GAP_FRAMES", "DROPPED_ROUNDS", "DISCARDED",
-                                 "REFUSED", "SWAPS"};
-    return names[index];
+    string names[$] = '{"DUPLICATE", "LATE", "OUT_OF_RANGE", "UNMAPPED", "EXTRA", "OVERRUN",
+                        "TIMEOUT", "LEAK", "RESYNC", "SKIPPED_ROUNDS", "FRAMES", "GAP_FRAMES",
+                        "DROPPED_ROUNDS", "DISCARDED", "REFUSED", "SWAPS", "STAT_OVERFLOW",
+                        "STAT_SKIPPED"};
+    return (index < names.size()) ? names[index] : $sformatf("%0d", index);
   endfunction
 
   // Registers the spec fixes once the block has drained.

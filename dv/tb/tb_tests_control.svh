@@ -279,8 +279,8 @@
     logic [31:0] data;
     logic [31:0] original;
     logic [1:0] resp;
-    logic [15:0] unlisted[$] = '{16'h0030, 16'h003c, 16'h0080, 16'h0100, 16'h03fc, 16'h0800,
-                                 16'h0ffc, 16'h3ffc, 16'h8000, 16'hfffc};
+    logic [15:0] unlisted[$] = '{16'h0030, 16'h003c, 16'h0088, 16'h00fc, 16'h011c, 16'h013c,
+                                 16'h0170, 16'h03fc, 16'h0800, 16'h0ffc, 16'h3ffc};
     logic [15:0] read_only[$] = '{ZqRegId, ZqRegBuild, ZqRegStatus, ZqRegRSwap, ZqRegMapCounts,
                                   ZqRegWindow, ZqRegFbLatency, ZqRegCounterBase,
                                   ZqRegCounterBase + 16'h3c};

@@ -2,6 +2,7 @@
 module tb;
   import zq_pkg::*;
   import tb_pkg::*;
+  import tb_stats_pkg::*;
 
   localparam int Channels = ZqCfgIq.channels;
 
@@ -209,6 +210,7 @@ module tb;
     if (record.leak) leak_tally++;
     if (accuracy_on && !record.erasure) check_accuracy(record, point);
     if (keep_fb_log) fb_log.push_back('{record: record, accepted: accepted, point: point});
+    stats_on_record(record, point);
   endfunction
 
   function automatic void check_accuracy(input zq_feedback_t record, input zq_point_t point);
@@ -430,6 +432,7 @@ module tb;
   `include "tb_tests_meet.svh"
   `include "tb_tests_depth.svh"
   `include "tb_tests_handover.svh"
+  `include "tb_tests_stats.svh"
 
   initial begin
     longint unsigned limit;
@@ -443,6 +446,7 @@ module tb;
     zqm_set_verbose(1);
     $display("test %s", test_name);
     run_test(test_name);
+    stats_end_check();
     report();
     $finish;
   end
