@@ -10,12 +10,14 @@ models=(dv/model/*.c)
 gcc "${cflags[@]}" dv/model/test/test_model.c "${models[@]}" -lm -o "$out/test_model"
 gcc "${cflags[@]}" dv/model/test/accuracy_model.c "${models[@]}" -lm -o "$out/accuracy_model"
 gcc "${cflags[@]}" dv/model/test/test_model_fe.c "${models[@]}" -lm -o "$out/test_model_fe"
+gcc "${cflags[@]}" dv/model/test/test_stats.c "${models[@]}" -lm -o "$out/test_stats"
 
 pass=0 fail=0
 run() {
   if "$@"; then pass=$((pass + 1)); else fail=$((fail + 1)); echo "FAIL: $*"; fi
 }
 run "$out/test_model"
+run "$out/test_stats"
 run "$out/accuracy_model" 100000 "$out/shots.dump"
 run "$python" dv/tests/check_llr_scipy.py "$out/shots.dump"
 run "$out/test_model_fe" "$out/nco_series.txt"
