@@ -529,7 +529,8 @@
   endtask
 
   // Capture armed in mid-traffic, with and without the channel filter,
-  // re-armed while it runs, and read while it runs
+  // re-armed while it runs, its filter changed without an arm, and read
+  // while it runs
   task automatic test_stats_capture();
     logic [15:0] round;
     logic [31:0] data;
@@ -566,6 +567,12 @@
         capture_arm(1, channel);
         wait_cycles($urandom_range(2000, 100));
         capture_arm(1, channel);
+
+        // filter and channel changed without an arm
+        wait_cycles($urandom_range(600, 100));
+        stats_write(StatsCaptureCtrl, {16'd0, 8'(check_channel[0]), 6'd0, 1'b1, 1'b0});
+        wait_cycles($urandom_range(600, 100));
+        stats_write(StatsCaptureCtrl, {16'd0, 8'(channel), 6'd0, 1'b0, 1'b0});
         capture_wait_full();
       end
     join
@@ -579,6 +586,54 @@
     stats_traffic(round, 10);
     capture_wait_full();
     capture_read_all();
+    finish_run();
+  endtask
+
+  // One labelled record per clock, each with its own I, across freeze and
+  // unfreeze writes, clears of the moments, of the histogram and of both,
+  // so that SUM_I tells exactly which records a write reached
+  task automatic test_stats_clear_edge();
+    int channel;
+    logic [15:0] round;
+    logic [63:0] points[$];
+    stats_one_channel(channel, round);
+    stats_freeze();
+    stats_set_hist(channel, 3, -1600, -1600, 6, 6);
+    stats_ctrl(0);
+    for (int step = 0; step < 6; step++) begin
+      for (int n = 0; n < 3000; n++)
+        points.push_back(fixed_point(channel, round, n - 1500, 1500 - n, (n / 700) % 3));
+      fork
+        push_points(points);
+        begin
+          wait_cycles($urandom_range(900, 300));
+          case (step)
+            0: begin
+              stats_ctrl(1);
+              wait_cycles($urandom_range(400, 1));
+              stats_ctrl(0);
+            end
+            1: stats_ctrl(0, 1, 0);
+            2: stats_ctrl(0, 0, 1);
+            3: stats_ctrl(0, 1, 1);
+            4: begin
+              stats_ctrl(1, 1, 0);
+              wait_cycles($urandom_range(1200, 1));
+              stats_ctrl(0);
+            end
+            default: begin
+              stats_ctrl(1, 0, 1);
+              wait_cycles($urandom_range(1200, 1));
+              stats_ctrl(0);
+            end
+          endcase
+        end
+      join
+      stats_traffic_idle();
+      stats_compare();
+      stats_check_counters();
+      stats_ctrl(0);
+    end
     finish_run();
   endtask
 
@@ -775,6 +830,7 @@
       "stats_unlabelled": test_stats_unlabelled();
       "stats_access": test_stats_access();
       "stats_reset": test_stats_reset();
+      "stats_clear_edge": test_stats_clear_edge();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
