@@ -196,6 +196,60 @@ static void test_capture(void)
     CHECK_EQ(zqs_capture_word(1023, 0), 1021u | 1021u << 16);
 }
 
+/* Snapshot words of channel 1, state 0, for I = first .. last and Q = 0 */
+static void entry_words(unsigned int words[ZQS_MOMENT_WORDS], int first, int last)
+{
+    long long count = last - first + 1, sum = 0, squares = 0;
+    for (int i = first; i <= last; i++) {
+        sum += i;
+        squares += (long long)i * i;
+    }
+    for (int k = 0; k < ZQS_MOMENT_WORDS; k++)
+        words[k] = 0;
+    words[3 * 12 + 0] = (unsigned)count;
+    words[3 * 12 + 2] = (unsigned)sum;
+    words[3 * 12 + 6] = (unsigned)squares;
+}
+
+/* The reset clear ends somewhere in its allowance: the records near its end
+ * are settled from the COUNT total, and must be a suffix. */
+static void test_reset_clear(void)
+{
+    static unsigned int words[ZQS_MOMENT_WORDS];
+    int errors;
+
+    zqs_reset();
+    for (int t = 700; t < 800; t++)
+        record((unsigned)t, 1, t, 0, 0);
+    CHECK_EQ(zqs_ambiguous(), 21);
+    CHECK_EQ(zqs_counter_lo(1), 64);
+    CHECK_EQ(zqs_counter_hi(1), 85);
+    errors = zqs_errors();
+    entry_words(words, 770, 799);
+    CHECK_EQ(zqs_check_moments(words), 0);
+    CHECK_EQ(zqs_ambiguous(), 0);
+    CHECK_EQ(zqs_counter_lo(1), 70);
+    CHECK_EQ(zqs_counter_hi(1), 70);
+    CHECK_EQ(field(1, 0, 1), (770 + 799) * 30 / 2);
+    CHECK_EQ(zqs_errors(), errors);
+
+    zqs_reset();
+    for (int t = 700; t < 800; t++)
+        record((unsigned)t, 1, t, 0, 0);
+    entry_words(words, 764, 793);
+    CHECK_EQ(zqs_check_moments(words) > 0, 1);
+
+    /* a STATUS read showing the clear done takes the later records */
+    zqs_reset();
+    for (int t = 700; t < 780; t++)
+        record((unsigned)t, 1, t, 0, 0);
+    CHECK_EQ(zqs_read(776, 778, ZQS_REG_STATS_STATUS, 2, OKAY, &errors), 0);
+    CHECK_EQ(zqs_ambiguous(), 15);
+    for (int t = 780; t < 800; t++)
+        record((unsigned)t, 1, t, 0, 0);
+    CHECK_EQ(zqs_ambiguous(), 15);
+}
+
 int main(void)
 {
     test_take_effect();
@@ -203,6 +257,7 @@ int main(void)
     test_histogram();
     test_saturation();
     test_capture();
+    test_reset_clear();
     printf("statistics model self-test: %d passed, %d failed\n", passed, failed);
     return failed != 0;
 }
