@@ -818,6 +818,36 @@
     finish_run();
   endtask
 
+  // Labelled records at one per clock from a few hundred cycles after reset,
+  // across the ends of both clears that reset starts
+  task automatic test_stats_reset_traffic();
+    int channel;
+    logic [15:0] round;
+    logic [63:0] points[$];
+    for (int pass = 0; pass < 2; pass++) begin
+      reset_block();
+      round = 16'($urandom);
+      bring_up(1, 0, 1000, 16, round, 64'($urandom), 0, 0.0);
+      channel = check_channel[0];
+      u_source.gap_percent = 0;
+      u_sink.set_mode(SinkAlways);
+      stats_ctrl(1);
+      stats_set_hist(channel, 3, -32768, -32768, 10, 10);
+      stats_ctrl(0);
+      if (cycle > 700) fail($sformatf("traffic starts at cycle %0d, after the moments clear", cycle));
+      for (int n = 0; n < 5000; n++) begin
+        points.push_back(fixed_point(channel, round, $urandom_range(65535, 0) - 32768,
+                                     $urandom_range(65535, 0) - 32768, n % 3));
+        if (points.size() >= 256) push_points(points);
+      end
+      push_points(points);
+      stats_traffic_idle();
+      stats_compare();
+      stats_check_counters();
+      finish_run();
+    end
+  endtask
+
   // DISPATCH
   task automatic run_stats_test(input string name);
     case (name)
@@ -831,6 +861,7 @@
       "stats_access": test_stats_access();
       "stats_reset": test_stats_reset();
       "stats_clear_edge": test_stats_clear_edge();
+      "stats_reset_traffic": test_stats_reset_traffic();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
