@@ -256,6 +256,23 @@
     stats_sync();
   endtask
 
+  // An unfiltered capture that still runs is refused, then filled with
+  // points of a disabled channel, then read.
+  task automatic capture_finish(input logic [15:0] round);
+    logic [31:0] status;
+    logic [31:0] data;
+    int channel;
+    stats_read(StatsCaptureStatus, status);
+    if (status[16]) begin
+      stats_read(StatsCaptureBase + 16'h30, data, ZqRespSlverr);
+      channel = unmapped_channel();
+      for (int n = int'(status[10:0]); n < StatsCaptureDepth + 8; n++)
+        u_source.push(make_point(channel, round, 1'b0, n, -n, n % 4));
+      capture_wait_full();
+    end
+    capture_read_all();
+  endtask
+
   // END OF TEST
   // Every test ends with the moments, the histogram and the two counters
   // compared, and with no capture read or ambiguous record left unchecked.
@@ -340,7 +357,8 @@
 
   // TESTS
   // Random traffic over many channels with swaps, input gaps and a random
-  // sink, compared in four phases with new histogram settings each time.
+  // sink, compared in four phases with new histogram settings and a new
+  // capture each time.
   task automatic test_stats_moments();
     logic [15:0] round;
     logic [15:0] r_swap;
@@ -356,13 +374,16 @@
       stats_ctrl(0);
       u_source.gap_percent = $urandom_range(40, 0);
       set_random_sink();
-      stats_traffic(round, 40);
+      stats_traffic(round, 10);
+      capture_arm();
+      stats_traffic(round, 30);
       load_shadow(loaded);
       if (loaded) swap_after_load(taken, r_swap);
       stats_traffic(round, 40);
       stats_traffic_idle();
       stats_compare();
       stats_check_counters();
+      capture_finish(round);
     end
     stats_ctrl(0);
     stats_traffic(round, 20);
