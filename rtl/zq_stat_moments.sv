@@ -42,7 +42,7 @@ module zq_stat_moments
 
   typedef logic [ZqMomentW-1:0] field_t;
 
-  // saturation limits of each field, split in halves
+  // saturation limits of a field
   function automatic field_t limit_max(input logic [2:0] field);
     return SignedField[field] ? {1'b0, {(ZqMomentW - 1) {1'b1}}} : '1;
   endfunction
