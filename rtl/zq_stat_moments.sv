@@ -34,11 +34,20 @@ module zq_stat_moments
 
   typedef logic [HalfW-1:0] half_t;
 
-  // partial products of a sample and the low (unsigned) and high (signed) byte of another
+  localparam int unsigned Products = 3;  // I * I, Q * Q, I * Q
+
+  // byte products of two samples, the low bytes unsigned and the high bytes signed
   typedef struct packed {
-    logic signed [ZqSampleW+ByteW:0]   low;
-    logic signed [ZqSampleW+ByteW-1:0] high;
-  } partial_t;
+    logic signed [2*ByteW-1:0] high;      // high byte by high byte
+    logic [2*ByteW-1:0]        low;       // low byte by low byte
+    logic signed [2*ByteW:0]   middle_a;  // high byte of the first by low byte of the second
+    logic signed [2*ByteW:0]   middle_b;  // low byte of the first by high byte of the second
+  } byte_products_t;
+
+  typedef struct packed {
+    logic signed [ProductW-1:0] outer;   // high and low byte products side by side
+    logic signed [2*ByteW+1:0]  middle;  // sum of the two products of a high and a low byte
+  } product_sum_t;
 
   typedef logic [ZqMomentW-1:0] field_t;
 
@@ -57,21 +66,13 @@ module zq_stat_moments
   logic [ZqPrepW-1:0] s0_state_q;
   zq_sample_t s0_i_q;
   zq_sample_t s0_q_q;
+  byte_products_t [Products-1:0] s0_bytes_q;
 
   logic s1_valid_q;
   logic [EntryAw-1:0] s1_addr_q;
   zq_sample_t s1_i_q;
   zq_sample_t s1_q_q;
-  logic signed [ByteW:0] i_low;
-  logic signed [ByteW-1:0] i_high;
-  logic signed [ByteW:0] q_low;
-  logic signed [ByteW-1:0] q_high;
-  partial_t partial_ii;
-  partial_t partial_qq;
-  partial_t partial_iq;
-  partial_t s1_ii_q;
-  partial_t s1_qq_q;
-  partial_t s1_iq_q;
+  product_sum_t [Products-1:0] s1_sum_q;
 
   logic s2_valid_q;
   logic [EntryAw-1:0] s2_addr_q;
@@ -120,9 +121,11 @@ module zq_stat_moments
   zq_moment_entry_t ram_rdata;
 
   // Stage results
-  logic signed [ProductW-1:0] product_ii;
-  logic signed [ProductW-1:0] product_qq;
-  logic signed [ProductW-1:0] product_iq;
+  zq_sample_t [Products-1:0] factor_a;
+  zq_sample_t [Products-1:0] factor_b;
+  byte_products_t [Products-1:0] byte_products;
+  product_sum_t [Products-1:0] product_sum;
+  logic [Products-1:0][ProductW-1:0] product;
   half_t [Fields-1:0] s3_lo_sel;
   zq_moment_entry_t s3_value;
   logic [Fields-1:0] s3_sat_max;
@@ -142,11 +145,41 @@ module zq_stat_moments
     end
   end
 
+  // PRODUCTS
+  // Each 16 x 16 product takes three stages: the four byte products, the sum of the two middle
+  // products, and the final sum. A whole product in one stage misses the clock at the slow corner
+  // once the factors fan out to three multipliers.
+  assign factor_a = {i_i, q_i, i_i};
+  assign factor_b = {q_i, q_i, i_i};
+
+  for (genvar p = 0; p < Products; p++) begin : g_product
+    logic signed [  ByteW:0] a_low;
+    logic signed [  ByteW:0] b_low;
+    logic signed [ByteW-1:0] a_high;
+    logic signed [ByteW-1:0] b_high;
+
+    assign a_low = $signed({1'b0, factor_a[p][ByteW-1:0]});
+    assign b_low = $signed({1'b0, factor_b[p][ByteW-1:0]});
+    assign a_high = factor_a[p][ZqSampleW-1:ByteW];
+    assign b_high = factor_b[p][ZqSampleW-1:ByteW];
+
+    assign byte_products[p].high = a_high * b_high;
+    assign byte_products[p].low = factor_a[p][ByteW-1:0] * factor_b[p][ByteW-1:0];
+    assign byte_products[p].middle_a = a_high * b_low;
+    assign byte_products[p].middle_b = a_low * b_high;
+
+    assign product_sum[p].outer = $signed({s0_bytes_q[p].high, s0_bytes_q[p].low});
+    assign product_sum[p].middle = s0_bytes_q[p].middle_a + s0_bytes_q[p].middle_b;
+
+    assign product[p] = s1_sum_q[p].outer + (ProductW'(s1_sum_q[p].middle) <<< ByteW);
+  end
+
   always_ff @(posedge clk_i) begin
     s0_channel_q <= channel_i;
     s0_state_q   <= state_i;
     s0_i_q       <= i_i;
     s0_q_q       <= q_i;
+    s0_bytes_q   <= byte_products;
   end
 
   // ENTRY ADDRESS
@@ -158,27 +191,11 @@ module zq_stat_moments
     end
   end
 
-  assign i_low = $signed({1'b0, s0_i_q[ByteW-1:0]});
-  assign i_high = s0_i_q[ZqSampleW-1:ByteW];
-  assign q_low = $signed({1'b0, s0_q_q[ByteW-1:0]});
-  assign q_high = s0_q_q[ZqSampleW-1:ByteW];
-
-  assign partial_ii.low = s0_i_q * i_low;
-  assign partial_ii.high = s0_i_q * i_high;
-  assign partial_qq.low = s0_q_q * q_low;
-  assign partial_qq.high = s0_q_q * q_high;
-  assign partial_iq.low = s0_i_q * q_low;
-  assign partial_iq.high = s0_i_q * q_high;
-
-  // The products are split at the byte of their second factor, one half a stage, and summed in
-  // the next stage, because a whole 16 x 16 product misses the clock at the slow corner.
   always_ff @(posedge clk_i) begin
     s1_addr_q <= EntryAw'({s0_channel_q, 1'b0}) + EntryAw'(s0_channel_q) + EntryAw'(s0_state_q);
     s1_i_q    <= s0_i_q;
     s1_q_q    <= s0_q_q;
-    s1_ii_q   <= partial_ii;
-    s1_qq_q   <= partial_qq;
-    s1_iq_q   <= partial_iq;
+    s1_sum_q  <= product_sum;
   end
 
   // PRODUCTS AND HAZARDS
@@ -198,19 +215,15 @@ module zq_stat_moments
     end
   end
 
-  assign product_ii = ProductW'(s1_ii_q.low) + (ProductW'(s1_ii_q.high) <<< ByteW);
-  assign product_qq = ProductW'(s1_qq_q.low) + (ProductW'(s1_qq_q.high) <<< ByteW);
-  assign product_iq = ProductW'(s1_iq_q.low) + (ProductW'(s1_iq_q.high) <<< ByteW);
-
-  // Squares are at most 2^30, so their sign extension adds only zeros.
+  // The squares are never negative, so only the product I * Q is sign-extended.
   always_ff @(posedge clk_i) begin
     s2_addr_q <= s1_addr_q;
     s2_delta_q[ZqMomCount] <= field_t'(1);
     s2_delta_q[ZqMomSumI] <= field_t'(s1_i_q);
     s2_delta_q[ZqMomSumQ] <= field_t'(s1_q_q);
-    s2_delta_q[ZqMomSumII] <= field_t'(product_ii);
-    s2_delta_q[ZqMomSumQQ] <= field_t'(product_qq);
-    s2_delta_q[ZqMomSumIQ] <= field_t'(product_iq);
+    s2_delta_q[ZqMomSumII] <= field_t'(product[0]);
+    s2_delta_q[ZqMomSumQQ] <= field_t'(product[1]);
+    s2_delta_q[ZqMomSumIQ] <= field_t'($signed(product[2]));
   end
 
   // LOW HALF
