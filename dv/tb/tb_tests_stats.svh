@@ -696,8 +696,9 @@
   endtask
 
   // Accesses that meet updates: reads and settings while not frozen, clear
-  // requests while that clear runs, capture reads while it runs, values the
-  // block must refuse without counting, with points flowing throughout
+  // requests while that clear runs (refused whole), capture reads while it
+  // runs, values the block must refuse without counting, with points flowing
+  // throughout
   task automatic test_stats_access();
     logic [15:0] round;
     logic [31:0] data;
@@ -766,6 +767,13 @@
         stats_ctrl(1, 1, 1, ZqRespSlverr);
         stats_ctrl(0, 0, 1, ZqRespSlverr);
         stats_read(StatsStatus, data);
+
+        // a write asking for the running clear is refused whole, even when the
+        // other clear alone would be allowed
+        do stats_read(StatsStatus, data); while (data[0]);
+        if (!data[1]) fail("histogram clear ended before the moments clear");
+        stats_ctrl(1, 1, 1, ZqRespSlverr);
+        stats_write(StatsMomentSelect, 32'h0001);
         stats_wait_clears();
         stats_read(StatsHistBase + 16'h100, data);
         stats_write(StatsMomentSelect, 32'h0);
