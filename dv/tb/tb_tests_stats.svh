@@ -653,6 +653,10 @@
       stats_traffic_idle();
       stats_compare();
       stats_check_counters();
+      if (step == 2) begin
+        clear_counters();
+        stats_check_counters();
+      end
       stats_ctrl(0);
     end
     finish_run();
