@@ -38,16 +38,10 @@ module zq_stat_moments
 
   // byte products of two samples, the low bytes unsigned and the high bytes signed
   typedef struct packed {
-    logic signed [2*ByteW-1:0] high;      // high byte by high byte
-    logic [2*ByteW-1:0]        low;       // low byte by low byte
-    logic signed [2*ByteW:0]   middle_a;  // high byte of the first by low byte of the second
-    logic signed [2*ByteW:0]   middle_b;  // low byte of the first by high byte of the second
+    logic signed [2*ByteW-1:0] high;    // high byte by high byte
+    logic [2*ByteW-1:0]        low;     // low byte by low byte
+    logic signed [2*ByteW+1:0] middle;  // both products of a high and a low byte, summed
   } byte_products_t;
-
-  typedef struct packed {
-    logic signed [ProductW-1:0] outer;   // high and low byte products side by side
-    logic signed [2*ByteW+1:0]  middle;  // sum of the two products of a high and a low byte
-  } product_sum_t;
 
   typedef logic [ZqMomentW-1:0] field_t;
 
@@ -66,13 +60,12 @@ module zq_stat_moments
   logic [ZqPrepW-1:0] s0_state_q;
   zq_sample_t s0_i_q;
   zq_sample_t s0_q_q;
-  byte_products_t [Products-1:0] s0_bytes_q;
 
   logic s1_valid_q;
   logic [EntryAw-1:0] s1_addr_q;
   zq_sample_t s1_i_q;
   zq_sample_t s1_q_q;
-  product_sum_t [Products-1:0] s1_sum_q;
+  byte_products_t [Products-1:0] s1_bytes_q;
 
   logic s2_valid_q;
   logic [EntryAw-1:0] s2_addr_q;
@@ -95,7 +88,6 @@ module zq_stat_moments
   zq_moment_entry_t s4_value_q;
   logic [Fields-1:0] s4_sat_max_q;
   logic [Fields-1:0] s4_sat_min_q;
-  logic s4_overflow_q;
 
   logic s5_valid_q;
   zq_moment_entry_t s5_value_q;
@@ -124,7 +116,6 @@ module zq_stat_moments
   zq_sample_t [Products-1:0] factor_a;
   zq_sample_t [Products-1:0] factor_b;
   byte_products_t [Products-1:0] byte_products;
-  product_sum_t [Products-1:0] product_sum;
   logic [Products-1:0][ProductW-1:0] product;
   half_t [Fields-1:0] s3_lo_sel;
   zq_moment_entry_t s3_value;
@@ -145,12 +136,18 @@ module zq_stat_moments
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    s0_channel_q <= channel_i;
+    s0_state_q   <= state_i;
+    s0_i_q       <= i_i;
+    s0_q_q       <= q_i;
+  end
+
   // PRODUCTS
-  // Each 16 x 16 product takes three stages: the four byte products, the sum of the two middle
-  // products, and the final sum. A whole product in one stage misses the clock at the slow corner
-  // once the factors fan out to three multipliers.
-  assign factor_a = {i_i, q_i, i_i};
-  assign factor_b = {q_i, q_i, i_i};
+  // A whole 16 x 16 product in one stage misses the clock at the slow corner once its factors fan
+  // out to three multipliers, so the byte products take one stage and their sum the next.
+  assign factor_a = {s0_i_q, s0_q_q, s0_i_q};
+  assign factor_b = {s0_q_q, s0_q_q, s0_i_q};
 
   for (genvar p = 0; p < Products; p++) begin : g_product
     logic signed [  ByteW:0] a_low;
@@ -165,21 +162,11 @@ module zq_stat_moments
 
     assign byte_products[p].high = a_high * b_high;
     assign byte_products[p].low = factor_a[p][ByteW-1:0] * factor_b[p][ByteW-1:0];
-    assign byte_products[p].middle_a = a_high * b_low;
-    assign byte_products[p].middle_b = a_low * b_high;
+    assign byte_products[p].middle = a_high * b_low + a_low * b_high;
 
-    assign product_sum[p].outer = $signed({s0_bytes_q[p].high, s0_bytes_q[p].low});
-    assign product_sum[p].middle = s0_bytes_q[p].middle_a + s0_bytes_q[p].middle_b;
-
-    assign product[p] = s1_sum_q[p].outer + (ProductW'(s1_sum_q[p].middle) <<< ByteW);
-  end
-
-  always_ff @(posedge clk_i) begin
-    s0_channel_q <= channel_i;
-    s0_state_q   <= state_i;
-    s0_i_q       <= i_i;
-    s0_q_q       <= q_i;
-    s0_bytes_q   <= byte_products;
+    assign product[p] = $signed(
+        {s1_bytes_q[p].high, s1_bytes_q[p].low}
+    ) + (ProductW'(s1_bytes_q[p].middle) <<< ByteW);
   end
 
   // ENTRY ADDRESS
@@ -195,7 +182,7 @@ module zq_stat_moments
     s1_addr_q <= EntryAw'({s0_channel_q, 1'b0}) + EntryAw'(s0_channel_q) + EntryAw'(s0_state_q);
     s1_i_q    <= s0_i_q;
     s1_q_q    <= s0_q_q;
-    s1_sum_q  <= product_sum;
+    s1_bytes_q <= byte_products;
   end
 
   // PRODUCTS AND HAZARDS
@@ -336,15 +323,14 @@ module zq_stat_moments
   end
 
   always_ff @(posedge clk_i) begin
-    s4_addr_q     <= s3_addr_q;
-    s4_value_q    <= s3_value;
-    s4_sat_max_q  <= s3_sat_max;
-    s4_sat_min_q  <= s3_sat_min;
-    s4_overflow_q <= |{s3_sat_max, s3_sat_min};
-    s5_value_q    <= s4_value_q;
+    s4_addr_q    <= s3_addr_q;
+    s4_value_q   <= s3_value;
+    s4_sat_max_q <= s3_sat_max;
+    s4_sat_min_q <= s3_sat_min;
+    s5_value_q   <= s4_value_q;
   end
 
-  assign overflow_o = s4_valid_q && s4_overflow_q;
+  assign overflow_o = s4_valid_q && |{s4_sat_max_q, s4_sat_min_q};
 
   // CLEAR
   // The clear skips the records of exactly its own length in cycles, from its first cycle on. The
