@@ -97,6 +97,7 @@ module zq_stat_hist
   logic [BinW-1:0] ram_raddr;
   count_t ram_rdata;
 
+  count_t forward;
   count_t base;
   logic saturated;
 
@@ -159,13 +160,9 @@ module zq_stat_hist
 
   // INCREMENT
   always_comb begin
-    if (s2_fwd1_q) begin
-      base = s3_count_q;
-    end else if (s2_fwd2_q) begin
-      base = s4_count_q;
-    end else begin
-      base = ram_rdata;
-    end
+    // The read data comes late, so it meets the forwarded counts at the last multiplexer.
+    forward = s2_fwd1_q ? s3_count_q : s4_count_q;
+    base = (s2_fwd1_q || s2_fwd2_q) ? forward : ram_rdata;
     saturated = &base;
   end
 

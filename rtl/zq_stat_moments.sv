@@ -73,6 +73,7 @@ module zq_stat_moments
   logic s2_fwd1_q;  // the record one ahead updates the same entry
   logic s2_fwd2_q;
   logic s2_fwd3_q;
+  logic s2_forward_q;  // any of the three
 
   logic s3_valid_q;
   logic [EntryAw-1:0] s3_addr_q;
@@ -191,14 +192,17 @@ module zq_stat_moments
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
-      s2_fwd1_q  <= 1'b0;
-      s2_fwd2_q  <= 1'b0;
-      s2_fwd3_q  <= 1'b0;
+      s2_fwd1_q <= 1'b0;
+      s2_fwd2_q <= 1'b0;
+      s2_fwd3_q <= 1'b0;
+      s2_forward_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q;
-      s2_fwd1_q  <= s1_valid_q && s2_valid_q && (s2_addr_q == s1_addr_q);
-      s2_fwd2_q  <= s1_valid_q && s3_valid_q && (s3_addr_q == s1_addr_q);
-      s2_fwd3_q  <= s1_valid_q && s4_valid_q && (s4_addr_q == s1_addr_q);
+      s2_fwd1_q <= s1_valid_q && s2_valid_q && (s2_addr_q == s1_addr_q);
+      s2_fwd2_q <= s1_valid_q && s3_valid_q && (s3_addr_q == s1_addr_q);
+      s2_fwd3_q <= s1_valid_q && s4_valid_q && (s4_addr_q == s1_addr_q);
+      s2_forward_q <= s1_valid_q && ((s2_valid_q && (s2_addr_q == s1_addr_q)) ||
+          (s3_valid_q && (s3_addr_q == s1_addr_q)) || (s4_valid_q && (s4_addr_q == s1_addr_q)));
     end
   end
 
@@ -218,6 +222,8 @@ module zq_stat_moments
   // one ahead is still in the high-half stage, so its low half is taken before its own
   // saturation, and the sums on both limits are kept in case that saturation happens.
   for (genvar f = 0; f < Fields; f++) begin : g_low
+    half_t  forward_lo;
+    half_t  forward_hi;
     half_t  base_lo;
     half_t  base_hi;
     half_t  delta_lo;
@@ -226,24 +232,24 @@ module zq_stat_moments
     assign delta = s2_delta_q[f];
     assign delta_lo = delta[HalfW-1:0];
 
+    // The read data comes late, so it meets the forwarded values at the last multiplexer.
     always_comb begin
       if (s2_fwd1_q) begin
-        base_lo = s3_lo_sel[f];
+        forward_lo = s3_lo_sel[f];
       end else if (s2_fwd2_q) begin
-        base_lo = s4_value_q[f][HalfW-1:0];
-      end else if (s2_fwd3_q) begin
-        base_lo = s5_value_q[f][HalfW-1:0];
+        forward_lo = s4_value_q[f][HalfW-1:0];
       end else begin
-        base_lo = ram_rdata[f][HalfW-1:0];
+        forward_lo = s5_value_q[f][HalfW-1:0];
       end
 
       if (s2_fwd2_q) begin
-        base_hi = s4_value_q[f][ZqMomentW-1:HalfW];
-      end else if (s2_fwd3_q) begin
-        base_hi = s5_value_q[f][ZqMomentW-1:HalfW];
+        forward_hi = s4_value_q[f][ZqMomentW-1:HalfW];
       end else begin
-        base_hi = ram_rdata[f][ZqMomentW-1:HalfW];
+        forward_hi = s5_value_q[f][ZqMomentW-1:HalfW];
       end
+
+      base_lo = s2_forward_q ? forward_lo : ram_rdata[f][HalfW-1:0];
+      base_hi = (s2_fwd2_q || s2_fwd3_q) ? forward_hi : ram_rdata[f][ZqMomentW-1:HalfW];
     end
 
     always_ff @(posedge clk_i) begin
@@ -445,6 +451,11 @@ module zq_stat_moments
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q && s3_valid_q && (s3_addr_q == s2_addr_q) |-> s2_fwd1_q)
   else $error("zq_stat_moments: record one ahead on the same entry not forwarded");
+
+  a_forward_any :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_forward_q == (s2_fwd1_q || s2_fwd2_q || s2_fwd3_q))
+  else $error("zq_stat_moments: forwarding select disagrees with the hazards");
 
   a_fwd_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
