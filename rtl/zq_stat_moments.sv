@@ -30,9 +30,23 @@ module zq_stat_moments
   localparam logic [Fields-1:0] SignedField = 6'b100110;  // SUM_IQ, SUM_Q, SUM_I
 
   localparam int unsigned ByteW = 8;
-  localparam int unsigned WalkLag = 2;  // cycles from the clear to its first write
+  localparam int unsigned WalkLag = 1;  // cycles from the clear to its first write
 
   typedef logic [HalfW-1:0] half_t;
+
+  typedef struct packed {
+    logic chain;
+    logic max;
+    logic min;
+  } lo_pick_t;
+
+  typedef struct packed {
+    logic stage3;
+    logic stage4;
+    logic stage5;
+    logic stage6;
+    logic ram;
+  } base_sel_t;
 
   localparam int unsigned Products = 3;  // I * I, Q * Q, I * Q
 
@@ -56,8 +70,7 @@ module zq_stat_moments
 
   // STAGE REGISTERS
   logic s0_valid_q;
-  logic [ZqChannelW-1:0] s0_channel_q;
-  logic [ZqPrepW-1:0] s0_state_q;
+  logic [EntryAw-1:0] s0_addr_q;
   zq_sample_t s0_i_q;
   zq_sample_t s0_q_q;
 
@@ -67,17 +80,26 @@ module zq_stat_moments
   zq_sample_t s1_q_q;
   byte_products_t [Products-1:0] s1_bytes_q;
 
+  logic hazard1;  // the record one ahead updates the same entry
+  logic hazard2;
+  logic hazard3;
+  logic hazard4;
+
   logic s2_valid_q;
   logic [EntryAw-1:0] s2_addr_q;
   field_t [Fields-1:0] s2_delta_q;
   logic s2_fwd1_q;  // the record one ahead updates the same entry
   logic s2_fwd2_q;
   logic s2_fwd3_q;
-  logic s2_forward_q;  // any of the three
+  logic s2_fwd4_q;
+  zq_moment_entry_t s2_ram_q;  // read data of the entry, registered
+  base_sel_t s2_lo_sel_q;  // base of the low half
+  base_sel_t s2_hi_sel_q;  // base of the high half, when the record one ahead is another entry
 
   logic s3_valid_q;
   logic [EntryAw-1:0] s3_addr_q;
   logic s3_fwd1_q;
+  lo_pick_t [Fields-1:0] s3_lo_pick_q;  // low half on the limit the record one ahead reached
   logic [Fields-1:0][HalfW:0] s3_lo_chain_q;  // carry and low half on the forwarded base
   logic [Fields-1:0][HalfW:0] s3_lo_max_q;  // the same on the upper limit
   logic [Fields-1:0][HalfW:0] s3_lo_min_q;  // the same on the lower limit
@@ -91,11 +113,14 @@ module zq_stat_moments
   logic [Fields-1:0] s4_sat_min_q;
 
   logic s5_valid_q;
+  logic [EntryAw-1:0] s5_addr_q;
   zq_moment_entry_t s5_value_q;
+
+  logic s6_valid_q;
+  zq_moment_entry_t s6_value_q;
 
   // Clear and firmware read
   logic clearing_q;
-  logic waiting_q;
   logic walking_q;
   logic [EntryAw-1:0] walk_addr_q;
   logic rd_pending_q;
@@ -138,10 +163,9 @@ module zq_stat_moments
   end
 
   always_ff @(posedge clk_i) begin
-    s0_channel_q <= channel_i;
-    s0_state_q   <= state_i;
-    s0_i_q       <= i_i;
-    s0_q_q       <= q_i;
+    s0_i_q    <= i_i;
+    s0_q_q    <= q_i;
+    s0_addr_q <= EntryAw'({channel_i, 1'b0}) + EntryAw'(channel_i) + EntryAw'(state_i);
   end
 
   // PRODUCTS
@@ -170,7 +194,7 @@ module zq_stat_moments
     ) + (ProductW'(s1_bytes_q[p].middle) <<< ByteW);
   end
 
-  // ENTRY ADDRESS
+  // READ
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
@@ -180,35 +204,57 @@ module zq_stat_moments
   end
 
   always_ff @(posedge clk_i) begin
-    s1_addr_q <= EntryAw'({s0_channel_q, 1'b0}) + EntryAw'(s0_channel_q) + EntryAw'(s0_state_q);
+    s1_addr_q <= s0_addr_q;
     s1_i_q    <= s0_i_q;
     s1_q_q    <= s0_q_q;
     s1_bytes_q <= byte_products;
   end
 
   // PRODUCTS AND HAZARDS
-  // The RAM read of a record happens here. The three records ahead of it write their entry
-  // after this read, so their results are forwarded in place of the read data.
+  // The RAM read of a record happens a stage earlier and its data is registered, so the adder
+  // starts from a flop. The four records ahead of it write their entry after that read, so their
+  // results are forwarded in place of the read data.
+  assign hazard1 = s1_valid_q && s2_valid_q && (s2_addr_q == s1_addr_q);
+  assign hazard2 = s1_valid_q && s3_valid_q && (s3_addr_q == s1_addr_q);
+  assign hazard3 = s1_valid_q && s4_valid_q && (s4_addr_q == s1_addr_q);
+  assign hazard4 = s1_valid_q && s5_valid_q && (s5_addr_q == s1_addr_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s2_fwd1_q <= 1'b0;
-      s2_fwd2_q <= 1'b0;
-      s2_fwd3_q <= 1'b0;
-      s2_forward_q <= 1'b0;
+      s2_valid_q  <= 1'b0;
+      s2_fwd1_q   <= 1'b0;
+      s2_fwd2_q   <= 1'b0;
+      s2_fwd3_q   <= 1'b0;
+      s2_fwd4_q   <= 1'b0;
+      s2_lo_sel_q <= '{ram: 1'b1, default: 1'b0};
+      s2_hi_sel_q <= '{ram: 1'b1, default: 1'b0};
     end else begin
       s2_valid_q <= s1_valid_q;
-      s2_fwd1_q <= s1_valid_q && s2_valid_q && (s2_addr_q == s1_addr_q);
-      s2_fwd2_q <= s1_valid_q && s3_valid_q && (s3_addr_q == s1_addr_q);
-      s2_fwd3_q <= s1_valid_q && s4_valid_q && (s4_addr_q == s1_addr_q);
-      s2_forward_q <= s1_valid_q && ((s2_valid_q && (s2_addr_q == s1_addr_q)) ||
-          (s3_valid_q && (s3_addr_q == s1_addr_q)) || (s4_valid_q && (s4_addr_q == s1_addr_q)));
+      s2_fwd1_q <= hazard1;
+      s2_fwd2_q <= hazard2;
+      s2_fwd3_q <= hazard3;
+      s2_fwd4_q <= hazard4;
+      s2_lo_sel_q <= '{
+          stage3: hazard1,
+          stage4: !hazard1 && hazard2,
+          stage5: !hazard1 && !hazard2 && hazard3,
+          stage6: !hazard1 && !hazard2 && !hazard3 && hazard4,
+          ram: !hazard1 && !hazard2 && !hazard3 && !hazard4
+      };
+      s2_hi_sel_q <= '{
+          stage3: 1'b0,
+          stage4: hazard2,
+          stage5: !hazard2 && hazard3,
+          stage6: !hazard2 && !hazard3 && hazard4,
+          ram: !hazard2 && !hazard3 && !hazard4
+      };
     end
   end
 
   // The squares are never negative, so only the product I * Q is sign-extended.
   always_ff @(posedge clk_i) begin
     s2_addr_q <= s1_addr_q;
+    s2_ram_q <= ram_rdata;
     s2_delta_q[ZqMomCount] <= field_t'(1);
     s2_delta_q[ZqMomSumI] <= field_t'(s1_i_q);
     s2_delta_q[ZqMomSumQ] <= field_t'(s1_q_q);
@@ -222,8 +268,6 @@ module zq_stat_moments
   // one ahead is still in the high-half stage, so its low half is taken before its own
   // saturation, and the sums on both limits are kept in case that saturation happens.
   for (genvar f = 0; f < Fields; f++) begin : g_low
-    half_t  forward_lo;
-    half_t  forward_hi;
     half_t  base_lo;
     half_t  base_hi;
     half_t  delta_lo;
@@ -232,25 +276,16 @@ module zq_stat_moments
     assign delta = s2_delta_q[f];
     assign delta_lo = delta[HalfW-1:0];
 
-    // The read data comes late, so it meets the forwarded values at the last multiplexer.
-    always_comb begin
-      if (s2_fwd1_q) begin
-        forward_lo = s3_lo_sel[f];
-      end else if (s2_fwd2_q) begin
-        forward_lo = s4_value_q[f][HalfW-1:0];
-      end else begin
-        forward_lo = s5_value_q[f][HalfW-1:0];
-      end
-
-      if (s2_fwd2_q) begin
-        forward_hi = s4_value_q[f][ZqMomentW-1:HalfW];
-      end else begin
-        forward_hi = s5_value_q[f][ZqMomentW-1:HalfW];
-      end
-
-      base_lo = s2_forward_q ? forward_lo : ram_rdata[f][HalfW-1:0];
-      base_hi = (s2_fwd2_q || s2_fwd3_q) ? forward_hi : ram_rdata[f][ZqMomentW-1:HalfW];
-    end
+    // One-hot selects straight from flops, because each drives a whole entry of read data.
+    assign base_lo = ({HalfW{s2_lo_sel_q.stage3}} & s3_lo_sel[f]) |
+        ({HalfW{s2_lo_sel_q.stage4}} & s4_value_q[f][HalfW-1:0]) |
+        ({HalfW{s2_lo_sel_q.stage5}} & s5_value_q[f][HalfW-1:0]) |
+        ({HalfW{s2_lo_sel_q.stage6}} & s6_value_q[f][HalfW-1:0]) |
+        ({HalfW{s2_lo_sel_q.ram}} & s2_ram_q[f][HalfW-1:0]);
+    assign base_hi = ({HalfW{s2_hi_sel_q.stage4}} & s4_value_q[f][ZqMomentW-1:HalfW]) |
+        ({HalfW{s2_hi_sel_q.stage5}} & s5_value_q[f][ZqMomentW-1:HalfW]) |
+        ({HalfW{s2_hi_sel_q.stage6}} & s6_value_q[f][ZqMomentW-1:HalfW]) |
+        ({HalfW{s2_hi_sel_q.ram}} & s2_ram_q[f][ZqMomentW-1:HalfW]);
 
     always_ff @(posedge clk_i) begin
       s3_lo_chain_q[f] <= {1'b0, base_lo} + {1'b0, delta_lo};
@@ -265,9 +300,19 @@ module zq_stat_moments
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
       s3_fwd1_q  <= 1'b0;
+      for (int unsigned f = 0; f < Fields; f++) begin
+        s3_lo_pick_q[f] <= '{chain: 1'b1, default: 1'b0};
+      end
     end else begin
       s3_valid_q <= s2_valid_q;
       s3_fwd1_q  <= s2_fwd1_q;
+      for (int unsigned f = 0; f < Fields; f++) begin
+        s3_lo_pick_q[f] <= '{
+            chain: !(s2_fwd1_q && (s3_sat_max[f] || s3_sat_min[f])),
+            max: s2_fwd1_q && s3_sat_max[f],
+            min: s2_fwd1_q && s3_sat_min[f]
+        };
+      end
     end
   end
 
@@ -284,16 +329,10 @@ module zq_stat_moments
     logic under;
 
     always_comb begin
-      lo = s3_lo_chain_q[f];
-      base_hi = s3_hi_base_q[f];
-      if (s3_fwd1_q) begin
-        base_hi = s4_value_q[f][ZqMomentW-1:HalfW];
-        if (s4_sat_max_q[f]) begin
-          lo = s3_lo_max_q[f];
-        end else if (s4_sat_min_q[f]) begin
-          lo = s3_lo_min_q[f];
-        end
-      end
+      lo = ({(HalfW + 1) {s3_lo_pick_q[f].chain}} & s3_lo_chain_q[f]) |
+          ({(HalfW + 1) {s3_lo_pick_q[f].max}} & s3_lo_max_q[f]) |
+          ({(HalfW + 1) {s3_lo_pick_q[f].min}} & s3_lo_min_q[f]);
+      base_hi = s3_fwd1_q ? s4_value_q[f][ZqMomentW-1:HalfW] : s3_hi_base_q[f];
 
       hi_sum = {1'b0, base_hi} + {1'b0, s3_hi_delta_q[f]} + (HalfW + 1)'(lo[HalfW]);
 
@@ -322,9 +361,11 @@ module zq_stat_moments
     if (!rst_ni) begin
       s4_valid_q <= 1'b0;
       s5_valid_q <= 1'b0;
+      s6_valid_q <= 1'b0;
     end else begin
       s4_valid_q <= s3_valid_q;
       s5_valid_q <= s4_valid_q;
+      s6_valid_q <= s5_valid_q;
     end
   end
 
@@ -333,33 +374,30 @@ module zq_stat_moments
     s4_value_q   <= s3_value;
     s4_sat_max_q <= s3_sat_max;
     s4_sat_min_q <= s3_sat_min;
+    s5_addr_q    <= s4_addr_q;
     s5_value_q   <= s4_value_q;
+    s6_value_q   <= s5_value_q;
   end
 
   assign overflow_o = s4_valid_q && |{s4_sat_max_q, s4_sat_min_q};
 
   // CLEAR
   // The clear skips the records of exactly its own length in cycles, from its first cycle on. The
-  // walk starts two cycles late, so the last reads of the records taken before the clear still
-  // see the old entries, and ends two cycles after the skipped records. The writes of those
-  // records are dropped, since the walk clears their entries anyway.
+  // walk starts a cycle late, so the last read of the records taken before the clear still sees
+  // the old entry, and ends a cycle after the skipped records. The writes of those records are
+  // dropped, since the walk clears their entries anyway.
   assign pipe_empty = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clearing_q  <= 1'b1;
-      waiting_q   <= 1'b1;
-      walking_q   <= 1'b0;
+      walking_q   <= 1'b1;
       walk_addr_q <= '0;
     end else begin
       if (clear_i) begin
         clearing_q  <= 1'b1;
-        waiting_q   <= 1'b1;
-        walking_q   <= 1'b0;
+        walking_q   <= 1'b1;
         walk_addr_q <= '0;
-      end else if (waiting_q) begin
-        waiting_q <= 1'b0;
-        walking_q <= 1'b1;
       end else if (walking_q) begin
         walk_addr_q <= walk_addr_q + EntryAw'(1);
         if (32'(walk_addr_q) == Entries - WalkLag - 1) begin
@@ -399,8 +437,8 @@ module zq_stat_moments
   assign rd_data_o = ram_rdata;
 
   // RAM
-  assign ram_re = s1_valid_q || rd_issue;
-  assign ram_raddr = s1_valid_q ? s1_addr_q : rd_entry_q;
+  assign ram_re = s0_valid_q || rd_issue;
+  assign ram_raddr = s0_valid_q ? s0_addr_q : rd_entry_q;
   assign ram_we = (s4_valid_q && !clear_i && !clearing_q && !walking_q) || walking_q;
   assign ram_waddr = walking_q ? walk_addr_q : s4_addr_q;
   assign ram_wdata = walking_q ? '0 : s4_value_q;
@@ -435,7 +473,7 @@ module zq_stat_moments
   else $error("zq_stat_moments: clear started while one runs");
 
   a_read_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> !s1_valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> !s0_valid_q)
   else $error("zq_stat_moments: firmware read beside a record read");
 
   a_read_frozen :
@@ -452,14 +490,30 @@ module zq_stat_moments
       s2_valid_q && s3_valid_q && (s3_addr_q == s2_addr_q) |-> s2_fwd1_q)
   else $error("zq_stat_moments: record one ahead on the same entry not forwarded");
 
-  a_forward_any :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_forward_q == (s2_fwd1_q || s2_fwd2_q || s2_fwd3_q))
-  else $error("zq_stat_moments: forwarding select disagrees with the hazards");
+  for (genvar f = 0; f < Fields; f++) begin : g_pick_check
+    a_lo_pick :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        s3_valid_q |-> s3_lo_pick_q[f].max == (s3_fwd1_q && s4_sat_max_q[f]) &&
+        s3_lo_pick_q[f].min == (s3_fwd1_q && s4_sat_min_q[f]) &&
+        $onehot(
+        s3_lo_pick_q[f]
+    ))
+    else $error("zq_stat_moments: low half not picked by the saturation of the record ahead");
+  end
+
+  a_base_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(
+      s2_lo_sel_q
+  ) && $onehot(
+      s2_hi_sel_q
+  ) && !s2_hi_sel_q.stage3 && s2_lo_sel_q.stage3 == s2_fwd1_q &&
+      s2_lo_sel_q.ram == !(s2_fwd1_q || s2_fwd2_q || s2_fwd3_q || s2_fwd4_q))
+  else $error("zq_stat_moments: base select not one-hot or not the nearest hazard");
 
   a_fwd_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (s2_fwd1_q -> s3_valid_q) && (s2_fwd2_q -> s4_valid_q) && (s2_fwd3_q -> s5_valid_q))
+      (s2_fwd1_q -> s3_valid_q) && (s2_fwd2_q -> s4_valid_q) && (s2_fwd3_q -> s5_valid_q) &&
+      (s2_fwd4_q -> s6_valid_q))
   else $error("zq_stat_moments: forwarding from an empty stage");
 
   a_sat_one_side :

@@ -271,6 +271,23 @@ module tb_zq_cal_stats;
           ));
   endtask
 
+  // Products of both signs at random distances, so that records leave a limit right behind the
+  // record that reached it
+  task automatic toggle(input int channel, input int n);
+    for (int k = 0; k < n; k++) begin
+      if ($urandom_range(1, 0)) send(channel, 0, -32768, $urandom_range(100, 0) - 32768);
+      else send(channel, 0, -32768, 32767 - $urandom_range(100, 0));
+      if ($urandom_range(3, 0) == 0) idle($urandom_range(3, 1));
+    end
+  endtask
+
+  // A look at the moments in mid-run, with the records in flight written first
+  task automatic check_between(input int first, input int last);
+    ctrl.freeze = 1'b1;
+    check_moments(first, last);
+    ctrl.freeze = 1'b0;
+  endtask
+
   // Records on a few entries and bins, so that every forwarding distance meets itself
   task automatic random_traffic(input int n);
     for (int k = 0; k < n; k++) begin
@@ -367,7 +384,21 @@ module tb_zq_cal_stats;
     idle(1);
     ctrl.freeze = 1'b0;
     saturate(20, -32768, -32768, 140000);
+    check_between(60, 65);
+    toggle(20, 2000);
+    check_between(60, 65);
+    for (int k = 0; k < 4; k++) begin
+      saturate(20, -32768, 32767, 3 + k);
+      check_between(60, 65);
+    end
     saturate(20, -32768, 32767, 300000);
+    check_between(60, 65);
+    toggle(20, 2000);
+    check_between(60, 65);
+    for (int k = 0; k < 4; k++) begin
+      saturate(20, 32767, 32767, 3 + k);
+      check_between(60, 65);
+    end
     saturate(20, 32767, 32767, 20000);
     ctrl.freeze = 1'b1;
     check_moments(60, 65);
