@@ -49,10 +49,17 @@
 
   // Events of a counter that a read accepted in cycle read_at after the clear
   // at clear_at counts, surely (lo) and possibly (hi).
+  // The statistics counters come from the statistics model, which knows their
+  // events only as of now, so they are read at quiet points only.
   function automatic void counter_window(input int index, input longint unsigned read_at,
                                          input longint clear_at, output longint lo,
                                          output longint hi);
-    lo = zqm_counter_events(index, (clear_at < 0) ? 0 : longint'(clear_at) + 5, read_at, hi);
+    if (index >= StatsFirstCounter) begin
+      lo = zqs_counter_lo(index - StatsFirstCounter);
+      hi = zqs_counter_hi(index - StatsFirstCounter);
+    end else begin
+      lo = zqm_counter_events(index, (clear_at < 0) ? 0 : longint'(clear_at) + 5, read_at, hi);
+    end
   endfunction
 
   function automatic void check_counter_reads();

@@ -251,7 +251,7 @@
   task automatic read_counters_mid();
     logic [31:0] value;
     repeat ($urandom_range(4, 1)) begin
-      read_counter_timed($urandom_range(ZqCounters - 1, 0), value);
+      read_counter_timed($urandom_range(StatsFirstCounter - 1, 0), value);
       mid_reads++;
     end
   endtask
@@ -661,6 +661,6 @@
       "bursty_depth": test_bursty_depth();
       "counter_timing": test_counter_timing();
       "handover_edge": test_handover_edge();
-      default: $fatal(1, "unknown test %s", name);
+      default: run_stats_test(name);
     endcase
   endtask
