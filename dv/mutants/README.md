@@ -81,7 +81,16 @@ We prove an equivalent mutant with SymbiYosys and record it in the table as
 the fault with `sed` in its own copy of the RTL, builds a miter of the clean and the faulty unit
 with the reset free, starts it from the reset state and proves it by induction.
 Every register except the one the fault touches is compared along with the ports, which keeps the
-induction short. The file paths in the script are relative to the top of the repository:
+induction short.
+
+A mutant that is equivalent only on a legal input stream, such as m038, gets a harness
+`equiv/ID_harness.sv` beside its script. The harness drives the clean and the faulty unit from one
+stream, assumes the rules of that stream and asserts that the outputs agree. Submodules that the
+fault cannot reach may be black boxes. The script then joins every register and black box that the
+two units share with `opt_merge`, which starts both from one state, and states in a comment why
+the cut is sound.
+
+The file paths in the script are relative to the top of the repository:
 
 ```
 sby -f -d build/equiv/m028 dv/mutants/equiv/m028.sby
