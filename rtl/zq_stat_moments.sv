@@ -194,7 +194,7 @@ module zq_stat_moments
     ) + (ProductW'(s1_bytes_q[p].middle) <<< ByteW);
   end
 
-  // READ
+  // STAGE 1
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
