@@ -54,7 +54,8 @@ Faults found in the plan
        2 or 3, so one split lane puts a gap sample into a window.
      - medium
      - Per-word close lane, start lane and lane-valid mask in the ingress.
-     - not built yet (ADC build)
+     - ``feedline_gaps`` (gaps of 0 to 3 samples at every start lane, D 4 and
+       B 60, and other D) in ``tb_zq_adc_feedline``
    * - ADC build. Feedline 0 takes the old bank for round 40, and a swap
        request before the tagger opens round 40 sets ``R_swap`` to 40, so
        feedline 1's trigger for round 40 takes the new bank.
@@ -74,7 +75,7 @@ Faults found in the plan
        single-port read-modify-write updates only every second cycle.
      - medium
      - 1R1W histogram RAM with forwarding.
-     - not built yet (calibration statistics)
+     - ``stats_hist_rate``, ``stats_clear_edge``; ``tb_zq_cal_stats``
    * - DEPTH 16 allowed 17 rounds in 16 slots, so a record wrote the slot being
        emitted.
      - medium
@@ -125,7 +126,8 @@ Cases from the second reading
      - medium
      - Only classified records with a prepared label update the statistics.
        Timeout erasures are not records.
-     - rule in the specification; statistics not built yet
+     - ``stats_unlabelled`` (label 3 and UNMAPPED records leave the moments,
+       the histogram and the skip count unchanged)
    * - The first round of a run combines its LLRs with the last round of the
        previous run.
      - medium

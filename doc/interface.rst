@@ -562,31 +562,33 @@ with ``A + 5 <= e + D <= R``, where ``e`` is the cycle in which the event is
 seen at a port, ``D`` is the counter's delay below and ``A`` is the
 acceptance cycle of the last clear (no lower limit since reset):
 
-========================  ===========================================================  ===
-counter                   event cycle ``e``                                            D
-========================  ===========================================================  ===
-``CNT_DUPLICATE``         acceptance of the record's point                             4
-``CNT_LATE``              acceptance of the record's point                             4
-``CNT_OUT_OF_RANGE``      acceptance of the record's point                             4
-``CNT_UNMAPPED``          acceptance of the record's point                             4
-``CNT_EXTRA``             acceptance of the record's point                             4
-``CNT_OVERRUN``           none in the IQ build, which never counts it                  \-
-``CNT_TIMEOUT``           the round's handover cycle, for all its timeout erasures     0
-``CNT_LEAK``              acceptance of the record's point (its feedback record        23
+========================  ================================================================  ===
+counter                   event cycle ``e``                                                 D
+========================  ================================================================  ===
+``CNT_DUPLICATE``         acceptance of the record's point                                  4
+``CNT_LATE``              acceptance of the record's point                                  4
+``CNT_OUT_OF_RANGE``      acceptance of the record's point                                  4
+``CNT_UNMAPPED``          acceptance of the record's point                                  4
+``CNT_EXTRA``             acceptance of the record's point                                  4
+``CNT_OVERRUN``           none in the IQ build, which never counts it                       \-
+``CNT_TIMEOUT``           the round's handover cycle, for all its timeout erasures          0
+``CNT_LEAK``              acceptance of the record's point (its feedback record             23
                           follows at ``e + 24``)
-``CNT_RESYNC``            acceptance of the second OUT_OF_RANGE entry                  5
-``CNT_SKIPPED_ROUNDS``    acceptance of the second OUT_OF_RANGE entry                  5
-``CNT_FRAMES``            the cycle in which the frame's last beat enters the          1
+``CNT_RESYNC``            acceptance of the second OUT_OF_RANGE entry                       5
+``CNT_SKIPPED_ROUNDS``    acceptance of the second OUT_OF_RANGE entry                       5
+``CNT_FRAMES``            the cycle in which the frame's last beat enters the               1
                           128-beat output
-``CNT_GAP_FRAMES``        the cycle in which the gap frame's beat enters the output    1
-``CNT_DROPPED_ROUNDS``    the cycle in which the round is dropped                      1
-``CNT_DISCARDED``         acceptance of the discarded record's point                   25
-``CNT_REFUSED``           acceptance of the refused access's address (``aw`` or        3
+``CNT_GAP_FRAMES``        the cycle in which the gap frame's beat enters the output         1
+``CNT_DROPPED_ROUNDS``    the cycle in which the round is dropped                           1
+``CNT_DISCARDED``         acceptance of the discarded record's point                        25
+``CNT_REFUSED``           acceptance of the refused access's address (``aw`` or             3
                           ``ar`` handshake), so before its response
-``CNT_SWAPS``             the first cycle in which ``STATUS.ACTIVE_BANK`` holds the    0
+``CNT_SWAPS``             the first cycle in which ``STATUS.ACTIVE_BANK`` holds the         0
                           new bank; ``A + 6`` for a swap that completes at once on
                           its ``SWAP`` write, or on a restart, accepted in cycle ``A``
-========================  ===========================================================  ===
+``CNT_STAT_OVERFLOW``     the feedback cycle of the saturating record                       at most 16
+``CNT_STAT_SKIPPED``      the feedback cycle of the skipped record                          at most 16
+========================  ================================================================  ===
 
 A beat that enters the output in cycle ``e`` is transferred on
 ``m_axis_det`` in cycle ``e + 2`` or later, in ``e + 2`` when no beat is

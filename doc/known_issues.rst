@@ -8,23 +8,38 @@ open; a release closes them.
 Features not built
 ------------------
 
-* The ADC build (sample ingress, NCO and mixer bank, decimating integrator and
-  kernel filter, four lanes and their merge) is not built. Its configuration
-  values are defined in the package, and the trace generator of the C model
-  already produces raw samples for it.
-* Calibration statistics (moments, histogram, capture buffer) are not built.
-  The specification gives the rule for which records they take.
+* The ADC build's top is not built: the trigger expander, the record join,
+  the four lanes with their parameter banks in flops, the lane merge, the
+  resynchronisation generation carried by records, the drain rules of the ADC
+  build, its registers and its 48-cycle feedback bound. The front end of one
+  feedline (``zq_adc_feedline``) is built and tested as a unit of its own, and
+  no top instantiates it yet.
+* The calibration statistics are built and wired in the IQ build only. The
+  ADC build's merged record stream does not exist yet, so the test of a
+  calibration run with 1% OVERRUN records is not written.
 * ``make coverage`` reports line and branch coverage of the top-level tests
-  in Verilator. The test plan's cover points are not written yet.
+  in Verilator. The test plan's cover points are not written yet, and the
+  feedline and statistics unit testbenches are not part of that run.
 * ``make equiv`` of the whole block has not been run, and CI runs neither
-  ``make coverage`` nor ``make pnr``. No SymbiYosys proof of the round buffer
-  or the swap has been written yet. The properties are written as concurrent
-  assertions in the RTL and run in every simulation.
+  ``make coverage`` nor ``make pnr``. ``make pnr`` does not take the feedline
+  as a unit yet. No SymbiYosys proof of the round buffer or the swap has been
+  written yet. The properties are written as concurrent assertions in the RTL
+  and run in every simulation.
 
 Missed targets
 --------------
 
-None at present.
+* ``make synth`` of the IQ build meets 600 MHz by its layout estimate (+27 ps)
+  but not with an ideal clock and fan-out wires (-31.0 ps, on the low half of
+  the statistics moments' saturating add, which synthesis built as a ripple
+  chain). Runs on nearly the same RTL while the statistics were pipelined
+  ranged from -245 ps to +21 ps.
+* ``make synth-fe`` of one feedline meets 600 MHz by its layout estimate
+  (+28 ps) but not with an ideal clock and fan-out wires (-89.5 ps, from the
+  mixer's control register to the integrator's sums; the interpolation
+  products come next). Two restructurings of the mixer products were tried
+  and came out at -81 ps and -115 ps, and a two-stage integrator at -152 ps,
+  so neither was kept.
 
 Failing tests
 -------------
@@ -43,16 +58,24 @@ Mutants
   can see it, and eqy cannot prove it because its partitions drop the reset
   state and the register file's state machine, so it is proved equivalent by
   k-induction in SymbiYosys (``make mutants-equiv``) instead of eqy or mcy.
+* Ten rows were drawn for the feedline front end (m032 to m041) and four for
+  the statistics (m042 to m045). m038 (the kernel filter's result bank loaded
+  in the wrong cycle) survived its test. It is equivalent for every legal
+  setting, because every window has at least four boxcars of one bank, and it
+  is proved so by k-induction in SymbiYosys under those input rules, with the
+  tap store and the tone accumulators as black boxes (``m038.sby``).
 
 Weaknesses
 ----------
 
-* ``make synth`` meets 600 MHz at the slow corner with small margins (about
-  +25 ps on the layout estimate and +29 ps with an ideal clock and fan-out
-  wires). Between runs with no change to the paths concerned, the ideal-clock
-  figure has been seen to move from -96 ps to +36 ps, because synthesis sizes
-  cells against its layout estimate only. The feedback latency is 24 cycles,
-  the limit, so no stage can be added on the feedback path.
+* Between synthesis runs with no change to the paths concerned, the
+  ideal-clock figure has been seen to move by more than 100 ps, because
+  synthesis sizes cells against its layout estimate only and builds adders
+  for area where that estimate shows room. The feedback latency of the IQ
+  build is 24 cycles, the limit, so no stage can be added on the feedback
+  path.
+* The tagger's timer assertion allows expiry up to ``TIMEOUT + 25`` cycles,
+  one more than the specification's interval.
 * The tagger checks only the oldest open round against its timer each cycle,
   so rounds opened together close on consecutive cycles. This stays inside
   the specified interval of ``TIMEOUT`` to ``TIMEOUT + 24`` cycles.
@@ -94,6 +117,29 @@ Weaknesses
   a count may read one of several values near a clear or a read. The delays of
   ``CNT_REFUSED`` and ``CNT_SWAPS`` are not met at their edge, because the
   testbench makes one register access at a time.
-* The read-valid and bank-select flops inside the RAM wrappers have no reset,
-  because the wrappers have no reset port. They steer only read data, which
-  no unit uses before its own read.
+* The feedline tests exercise only the low 22 bits or so of the 64-bit
+  timestamp, so a narrow sample counter would pass them.
+* The feedline's random tests often pick large output shifts, which hide
+  low-order errors. Exact low bits rest on the small-amplitude phases and the
+  ``nco_phase``, ``fresh`` and ``limits`` tests.
+* The spur check runs on ten FREQ values through the design (76 through the
+  model) and is too slow for the coverage run in Verilator.
+* A firmware access to a kernel bank in use is caught only by an assertion in
+  the feedline. No test drives it, because a test cannot expect a failure.
+* The mixer bank is about half of the feedline's area, and its window start
+  fans out to about 1,800 loads.
+* Near the end of a statistics clear the model accepts either outcome, within
+  16 cycles, for a clear request, a ``MOMENT_SELECT`` write, a bin read, the
+  clearing bits of ``STATS_STATUS``, capture reads and ``CAPTURE_STATUS``.
+  Records that arrive while the clears started by reset end are settled from
+  the totals the block reports, checked only for oldest-first order.
+* Saturation of ``COUNT``, ``SUM_I``, ``SUM_Q`` and of a histogram bin cannot
+  be reached in simulation time and is not tested. ``SUM_II``, ``SUM_QQ`` and
+  ``SUM_IQ`` saturate in ``stats_saturation``.
+* The statistics clear's RAM walk runs one cycle (moments) or two cycles
+  (histogram) past the window that ``STATS_STATUS`` shows. Firmware reads
+  wait for it, so it is not visible at the ports.
+* ``CNT_STAT_OVERFLOW`` and ``CNT_STAT_SKIPPED`` are read by the testbench
+  only at quiet points, so their delay bound of 16 cycles is not checked.
+* The statistics add about 24,800 um2, mostly 62 register-file macros.
+  Packing two bins per 64-bit word would halve the histogram's macros.
