@@ -139,6 +139,9 @@ Weaknesses
 * The statistics clear's RAM walk runs one cycle (moments) or two cycles
   (histogram) past the window that ``STATS_STATUS`` shows. Firmware reads
   wait for it, so it is not visible at the ports.
+* The clear walk, the firmware read port and the RAM hook-up of the moments
+  and of the histogram are written out twice, once in each module. One shared
+  store module would serve both.
 * ``CNT_STAT_OVERFLOW`` and ``CNT_STAT_SKIPPED`` are read by the testbench
   only at quiet points, so their delay bound of 16 cycles is not checked.
 * The statistics add about 24,800 um2, mostly 62 register-file macros.
