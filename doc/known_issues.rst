@@ -22,7 +22,8 @@ Features not built
   feedline and statistics unit testbenches are not part of that run.
 * ``make equiv`` of the whole block has not been run, and CI runs neither
   ``make coverage`` nor ``make pnr``. ``make pnr`` does not take the feedline
-  as a unit yet. No SymbiYosys proof of the round buffer or the swap has been
+  as a unit yet. At 182,835 cells it must be taken at reduced sizes or unit
+  by unit, and the mixer bank alone is about 113,000 cells. No SymbiYosys proof of the round buffer or the swap has been
   written yet. The properties are written as concurrent assertions in the RTL
   and run in every simulation.
 
@@ -124,6 +125,9 @@ Weaknesses
   ``nco_phase``, ``fresh`` and ``limits`` tests.
 * The spur check runs on ten FREQ values through the design (76 through the
   model) and is too slow for the coverage run in Verilator.
+* The kernel filter's firmware write relies on the tap SRAM holding its read
+  data for a cycle, which holds because the datapath never reads a bank that
+  firmware reaches.
 * A firmware access to a kernel bank in use is caught only by an assertion in
   the feedline. No test drives it, because a test cannot expect a failure.
 * The mixer bank is about half of the feedline's area, and its window start
