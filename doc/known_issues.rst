@@ -130,6 +130,13 @@ Weaknesses
   firmware reaches.
 * A firmware access to a kernel bank in use is caught only by an assertion in
   the feedline. No test drives it, because a test cannot expect a failure.
+* The integrator's one-cycle masked sum is near-critical in the feedline,
+  because each lane mask fans out to about 512 loads. Its slack has moved
+  between -33 ps and +22 ps across runs.
+* The carry into the upper half of the ingress's high word count is tested
+  only by forcing the counter in the ingress unit testbench, because a natural
+  wrap takes 2^39 cycles. That testbench runs in the simulator only, as
+  Verilator refuses its force and release.
 * The mixer bank is about half of the feedline's area, and its window start
   fans out to about 1,800 loads.
 * Near the end of a statistics clear the model accepts either outcome, within
