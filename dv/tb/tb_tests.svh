@@ -271,7 +271,7 @@
       hit = (index == ZqCntLeak) ? fb_log[k].record.leak :
             fb_log[k].record.status != ZqStNormal && int'(fb_log[k].record.status) - 1 == index;
       if (hit && longint'(fb_log[k].accepted) + delay >= from &&
-          fb_log[k].accepted + longint unsigned'(delay) <= read_at)
+          fb_log[k].accepted + 64'(delay) <= read_at)
         n++;
     end
     return n;
