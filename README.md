@@ -99,13 +99,11 @@ and their versions, are listed in `tools/README.rst`.
 | feedline setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +28 ps | `make synth-fe` |
 | feedline setup slack, ideal clock and fan-out wires | no negative slack | -89.5 ps, missed (see known issues) | `make synth-fe` |
 | feedline cells, registers, area | none set | 182,835 cells, 21,395 registers, 30,882.5 um2 | `make synth-fe` |
-| classifier lane after detailed route: setup and hold at the slow (WC) and fast (BC) corners | no negative slack, no router violation, routed netlist equal to RTL | setup +190.0 ps WC, +515.4 ps BC; hold +48.5 ps WC, +18.0 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| detector assembler after detailed route, the same checks | the same | setup +165.7 ps WC, +504.1 ps BC; hold +39.5 ps WC, +13.9 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| classifier lane after detailed route: setup and hold at the slow (WC) and fast (BC) corners | no negative slack, no router violation, routed netlist equal to RTL | setup +217.0 ps WC, +575.0 ps BC; hold +46.2 ps WC, +20.9 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| detector assembler after detailed route, the same checks | the same | setup +277.6 ps WC, +483.9 ps BC; hold +40.0 ps WC, +10.1 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
 
-The place-and-route figures were measured before the RAM wrappers gained
-their reset and the LLR unit's split adds moved into one module, and have not
-been rerun since. The block is over 40,000 cells, so `make pnr` takes the classifier lane
-(39,211 cells after routing) and the detector assembler (35,997 cells and 70
+The block is over 40,000 cells, so `make pnr` takes the classifier lane
+(40,019 cells after routing) and the detector assembler (36,176 cells and 70
 register-file macros) as units of their own, from one configuration and one
 constraints file. The register-file macros are placed so that their M4 pins
 sit halfway between M5 tracks (`syn/pnr_macro_pins.tcl`).
