@@ -278,16 +278,16 @@ module zq_ram_1p #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The checks hold in reset too. The range check is
-  // constant-true when Depth is a power of two.
+  // Checked out of reset only, because a requester in reset may show its random start state.
+  // The range check is constant-true when Depth is a power of two.
   /* verilator lint_off CMPCONST */
   /* verilator lint_off UNSIGNED */
   a_request_known :
-  assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> !$isunknown({we_i, addr_i}))
   else $error("zq_ram_1p: request with an unknown address or write enable");
 
   a_addr_range :
-  assert property (@(posedge clk_i) req_i |-> 32'(addr_i) < Depth)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> 32'(addr_i) < Depth)
   else $error("zq_ram_1p: address %0d past Depth %0d", $sampled(addr_i), Depth);
   /* verilator lint_on UNSIGNED */
   /* verilator lint_on CMPCONST */

@@ -200,24 +200,24 @@ module zq_ram_1r1w #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The checks hold in reset too. The range checks are
-  // constant-true when Depth is a power of two.
+  // Checked out of reset only, because a requester in reset may show its random start state.
+  // The range checks are constant-true when Depth is a power of two.
   /* verilator lint_off CMPCONST */
   /* verilator lint_off UNSIGNED */
   a_write_known :
-  assert property (@(posedge clk_i) we_i |-> !$isunknown({waddr_i, wmask_i}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) we_i |-> !$isunknown({waddr_i, wmask_i}))
   else $error("zq_ram_1r1w: write with an unknown address or mask");
 
   a_read_known :
-  assert property (@(posedge clk_i) re_i |-> !$isunknown(raddr_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> !$isunknown(raddr_i))
   else $error("zq_ram_1r1w: read with an unknown address");
 
   a_write_range :
-  assert property (@(posedge clk_i) we_i |-> 32'(waddr_i) < Depth)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) we_i |-> 32'(waddr_i) < Depth)
   else $error("zq_ram_1r1w: write address %0d past Depth %0d", $sampled(waddr_i), Depth);
 
   a_read_range :
-  assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Depth)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> 32'(raddr_i) < Depth)
   else $error("zq_ram_1r1w: read address %0d past Depth %0d", $sampled(raddr_i), Depth);
   /* verilator lint_on UNSIGNED */
   /* verilator lint_on CMPCONST */
