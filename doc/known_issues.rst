@@ -45,7 +45,19 @@ Missed targets
 Failing tests
 -------------
 
-None at present.
+``make test`` has no failing test. The coverage run in Verilator (``make
+coverage``), whose random streams differ from the simulator's and so give
+other scenarios for the same seeds, found these:
+
+* ``top_random_4`` and ``top_random_32`` fail in Verilator. A record takes
+  bank 0 where the reference model allows only bank 1, during a swap. Both
+  pass in the simulator. We have not yet found whether the design, the
+  model's newer exact handover and swap figures, or a testbench race in
+  Verilator is at fault.
+* ``top_random_init`` failed in Verilator on a RAM wrapper's address check in
+  the first cycle of reset, where the requester still showed its random start
+  state. The wrapper checks now apply out of reset only. The coverage run has
+  not been repeated since.
 
 Mutants
 -------
