@@ -45,9 +45,17 @@ Missed targets
 Failing tests
 -------------
 
-``make test`` has no failing test. The coverage run in Verilator (``make
-coverage``), whose random streams differ from the simulator's and so give
-other scenarios for the same seeds, found these:
+* ``top_random_6`` (the random test with seed 6, found by a sweep of other
+  seeds) fails: three frames leave on the port one or two cycles before the
+  earliest cycle at which the model lets their round wait, by the
+  specification's handover figures (handover at ``max(c + 5, p + 1)``,
+  waiting from the handover plus 21). We have not yet found whether the design
+  or the stated figures are wrong. It is listed in
+  ``dv/tests/known_failing.list`` and does not fail ``make test``.
+
+The coverage run in Verilator (``make coverage``), whose random streams
+differ from the simulator's and so give other scenarios for the same seeds,
+found these:
 
 * ``top_random_4`` and ``top_random_32`` fail in Verilator. A record takes
   bank 0 where the reference model allows only bank 1, during a swap. Both

@@ -88,7 +88,7 @@ and their versions, are listed in `tools/README.rst`.
 | LLR error against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB | worst 0.56 LSB, no miss, in 4 runs of 100,032 shots (2 and 3 states, condition numbers 1 to 100) | `make test` |
 | the same LLRs checked independently with SciPy | at most 1 LSB | worst 0.56 LSB, no miss | `make test` |
 | hard decision against LLR sign | always agrees | agrees on every record | `make test` |
-| unit and top-level tests | all pass | 72 passed, 0 failed (unit, feedline and top-level tests), and the model self-tests | `make test` |
+| unit and top-level tests | all pass | 72 passed and 1 known failing (`top_random_6`, see known issues) of the unit, feedline and top-level tests, and the model self-tests | `make test` |
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
 | mutants, one-line faults across the units | every one killed or proved equivalent, at most two waived | 44 rows: 40 killed, 2 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
