@@ -56,6 +56,7 @@ package zq_pkg;
   localparam int unsigned ZqTimeoutW = 24;
   localparam int unsigned ZqDepthW = 5;
   localparam int unsigned ZqSlotW = 7;
+  localparam int unsigned ZqGenW = 12;
 
   localparam logic signed [ZqLlrW-1:0] ZqLlrMax = 8'sd127;
   localparam logic signed [ZqLlrW-1:0] ZqLlrMin = -8'sd127;
@@ -63,6 +64,7 @@ package zq_pkg;
   typedef logic [ZqRoundW-1:0] zq_round_t;
   typedef logic signed [ZqSampleW-1:0] zq_sample_t;
   typedef logic signed [ZqLlrW-1:0] zq_llr_t;
+  typedef logic [ZqGenW-1:0] zq_gen_t;
 
   // RECORD STATUS
   typedef enum logic [2:0] {
@@ -212,6 +214,8 @@ package zq_pkg;
     logic [ZqTimeW-1:0]    timestamp;
     zq_status_e            status;
     logic                  bank;
+    logic                  overrun;      // entry of an OVERRUN trigger, ADC build
+    zq_gen_t               generation;
     logic [ZqSlotW-1:0]    slot;
   } zq_record_t;
 
@@ -253,6 +257,7 @@ package zq_pkg;
     zq_round_t           last;         // last skipped round
     logic                final_round;
     logic [ZqCountW-1:0] arrived;      // records counted into the frame
+    zq_gen_t             generation;   // generation of the round's records
   } zq_close_t;
 
   // FRAME ENTRY AND HEADER
@@ -460,9 +465,10 @@ package zq_pkg;
   // accepted trigger, front end to trigger expander
   typedef struct packed {
     zq_trigger_t        trig;
-    logic [ZqTimeW-1:0] timestamp;  // first sample of the window, after alignment
+    logic [ZqTimeW-1:0] timestamp;     // first sample of the window, after alignment
     logic               overrun;
     logic               bank;
+    logic               out_of_range;  // out of range at acceptance
   } zq_trig_entry_t;
 
   // window control of one sample word
@@ -524,11 +530,88 @@ package zq_pkg;
   // window's last sample at adc_i to its result out of the feedline, at most 16
   localparam int unsigned ZqFeLatency = 14;
 
+  // ADC BUILD: TRIGGER PATH, RECORD JOIN AND MERGE
+  localparam int unsigned ZqToneCountW = $clog2(ZqTones + 1);
+  localparam int unsigned ZqExpWindowDepth = 2;  // window triggers per feedline in the expander
+  localparam int unsigned ZqExpOverrunDepth = 8;  // OVERRUN triggers per feedline in the expander
+  localparam int unsigned ZqJoinRecordDepth = 16;  // tagged window records per feedline
+  localparam int unsigned ZqJoinOverrunDepth = 16;  // tagged OVERRUN records per feedline
+  localparam int unsigned ZqJoinWindowDepth = 4;  // windows per feedline awaiting their result
+  localparam int unsigned ZqMergeDepth = 32;  // records per lane ahead of the merge
+  localparam int unsigned ZqInflightW = 10;
+  localparam int unsigned ZqAdcTimeoutMargin = 64;  // cycles beyond the longest window
+
+  // information that comes with each tagger entry in the ADC build
+  typedef struct packed {
+    logic [ZqTimeW-1:0] timestamp;
+    logic               bank;
+    logic               overrun;
+    logic               out_of_range;  // verdict at trigger acceptance
+  } zq_entry_info_t;
+
+  // one accepted window trigger, expander to record join
+  typedef struct packed {
+    logic [ZqToneCountW-1:0] records;  // tones in the mask
+    logic                    bank;
+  } zq_window_desc_t;
+
+  // static settings of one feedline
+  typedef struct packed {
+    logic [ZqDecimW-1:0]   decim;
+    logic [ZqBoxcarsW-1:0] boxcars;
+    logic [ZqAlignW-1:0]   align;
+  } zq_feedline_cfg_t;
+
+  localparam int unsigned ZqAdcChannels = ZqFeedlines * ZqTones;
+
+  // ADC settings from the register file; kernel lengths and output shifts are per bank
+  typedef struct packed {
+    zq_feedline_cfg_t [ZqFeedlines-1:0]             feedline;
+    logic [ZqAdcChannels-1:0][ZqPhaseW-1:0]         freq;
+    logic [ZqAdcChannels-1:0][ZqPhaseW-1:0]         phase;
+    logic [1:0][ZqFeedlines-1:0][ZqKernelLenW-1:0]  kernel_len;
+    logic [1:0][ZqAdcChannels-1:0][ZqOutShiftW-1:0] out_shift;
+  } zq_adc_cfg_t;
+
+  // kernel firmware access from the register file, always to the shadow bank
+  typedef struct packed {
+    logic                  req;
+    logic                  we;
+    logic [1:0]            feedline;
+    logic [ZqTapAddrW-1:0] tap;
+    logic [ZqToneW-1:0]    tone;
+    zq_tap_t               wdata;
+  } zq_kernel_fw_req_t;
+
+  typedef struct packed {
+    logic    done;
+    zq_tap_t rdata;
+  } zq_kernel_fw_rsp_t;
+
+  localparam logic [ZqAxilAddrW-1:0] ZqRegFeedlineBase = 16'h0200;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegKernelLenBase = 16'h0210;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegKernelSelect = 16'h0220;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegKernelData = 16'h0224;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegOutShiftBase = 16'h0280;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegFreqBase = 16'h0300;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegPhaseBase = 16'h0380;
+  localparam logic [ZqDecimW-1:0] ZqDecimReset = 7'd4;
+  localparam logic [ZqBoxcarsW-1:0] ZqBoxcarsReset = 11'd60;
+
   // PIPELINE LATENCIES OF THE IQ BUILD
   localparam int unsigned ZqIngressLatency = 1;
   localparam int unsigned ZqTaggerLatency = 3;
   localparam int unsigned ZqLaneLatency = 19;
   localparam int unsigned ZqFbLatency = ZqIngressLatency + ZqTaggerLatency + ZqLaneLatency + 1;
+
+  // PIPELINE LATENCIES OF THE ADC BUILD
+  // window result to its first record at the lane input
+  localparam int unsigned ZqJoinLatency = 1;
+  // window's last sample at adc_i to the feedback record of its first tone
+  localparam int unsigned ZqAdcFbLatency = ZqFeLatency + ZqJoinLatency + ZqLaneLatency + 1;
+  localparam int unsigned ZqAdcFbLimit = 48;
+  // trigger acceptance to the feedback record of an OVERRUN entry, at most
+  localparam int unsigned ZqOverrunFbBound = 1024;
 
   // SERIAL-NUMBER ROUND ARITHMETIC
   function automatic logic signed [ZqRoundW-1:0] round_diff(zq_round_t a, zq_round_t b);

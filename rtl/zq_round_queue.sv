@@ -105,7 +105,10 @@ module zq_round_queue #(
   logic wait_pop;
   zq_close_t incoming;
   logic head_valid_q;
+  // The generation is used by the completion check of the ADC build only.
+  /* verilator lint_off UNUSEDSIGNAL */
   zq_close_t head_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ZqRoundW-1:0] head_rounds_q;
   logic second_valid_q;
   zq_close_t second_q;

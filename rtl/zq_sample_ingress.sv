@@ -11,6 +11,7 @@ module zq_sample_ingress
     input  logic                            trig_valid_i,
     input  zq_trigger_t                     trig_i,
     input  logic                            trig_bank_i,
+    input  logic                            trig_out_of_range_i,
     output logic                            trig_ready_o,
     input  logic           [  ZqDecimW-1:0] decim_i,
     input  logic           [ZqBoxcarsW-1:0] boxcars_i,
@@ -20,8 +21,8 @@ module zq_sample_ingress
     output logic                            entry_valid_o,
     output zq_trig_entry_t                  entry_o,
     input  logic                            entry_ready_i,
-    output logic                            window_busy_o,      // up to the last close on ctrl_o
-    output logic           [           1:0] window_bank_busy_o  // the same, by bank
+    output logic                            window_busy_o,        // up to the last close on ctrl_o
+    output logic           [           1:0] window_bank_busy_o    // the same, by bank
 );
 
   localparam int unsigned OffsetW = ZqAlignW + 1;  // lane + ALIGN, 0 to 34
@@ -148,6 +149,7 @@ module zq_sample_ingress
     entry_in.timestamp = {stamp_carry ? count_hi_inc_q : count_hi_q, stamp_lo};
     entry_in.overrun = overrun;
     entry_in.bank = trig_bank_i;
+    entry_in.out_of_range = trig_out_of_range_i;
   end
 
   // TRIGGER QUEUE

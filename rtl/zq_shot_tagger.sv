@@ -523,6 +523,8 @@ module zq_shot_tagger
     rec_d.timestamp = entry.timestamp;
     rec_d.status = status;
     rec_d.bank = bank;
+    rec_d.overrun = 1'b0;
+    rec_d.generation = '0;
     rec_d.slot = entry.point.round[ZqSlotW-1:0] - slot_offset_q;
   end
 

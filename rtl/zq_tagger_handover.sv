@@ -64,6 +64,7 @@ module zq_tagger_handover
       skip_last_q  <= decide_round_i;
     end
     close_q.slot <= base_slot;
+    close_q.generation <= '0;
     if (handover_i) begin
       close_q.kind <= ZqCloseRound;
       close_q.round <= base_i;

@@ -86,6 +86,7 @@ module tb_zq_adc_feedline;
   logic trig_valid = 1'b0;
   zq_trigger_t trig = '0;
   logic trig_bank = 1'b0;
+  logic trig_far = 1'b0;
   logic trig_ready;
   logic entry_valid;
   zq_trig_entry_t entry;
@@ -120,6 +121,7 @@ module tb_zq_adc_feedline;
       .trig_valid_i (trig_valid),
       .trig_i       (trig),
       .trig_bank_i  (trig_bank),
+      .trig_out_of_range_i(trig_far),
       .trig_ready_o (trig_ready),
       .entry_valid_o(entry_valid),
       .entry_o      (entry),
@@ -202,6 +204,7 @@ module tb_zq_adc_feedline;
     longint unsigned timestamp;
     bit              overrun;
     bit              bank;
+    bit              out_of_range;
     longint          cycle;
   } entry_exp_t;
 
@@ -334,6 +337,7 @@ module tb_zq_adc_feedline;
     entry_exp_t e;
     e.trig = trig;
     e.bank = trig_bank;
+    e.out_of_range = trig_far;
     e.cycle = cycle;
     last_accept = cycle;
     e.overrun = zqm_fe_trigger(cycle, int'(trig.lane), int'(trig_bank), e.timestamp);
@@ -361,7 +365,8 @@ module tb_zq_adc_feedline;
         entry_exp_t e = entry_q[0];
         if (e.cycle >= cycle) fail("entry in the cycle of its acceptance");
         if (entry.trig !== e.trig || entry.timestamp !== e.timestamp ||
-            entry.overrun !== e.overrun || entry.bank !== e.bank) begin
+            entry.overrun !== e.overrun || entry.bank !== e.bank ||
+            entry.out_of_range !== e.out_of_range) begin
           fail($sformatf(
                "entry trig %h ts %0d overrun %b bank %b, expected trig %h ts %0d overrun %b bank %b",
                entry.trig, entry.timestamp, entry.overrun, entry.bank, e.trig, e.timestamp,
@@ -477,6 +482,7 @@ module tb_zq_adc_feedline;
       if (wobble) begin
         trig_valid = $urandom_range(9) != 0;
         trig_bank = 1'($urandom);
+        trig_far = 1'($urandom);
       end
       step();
     end

@@ -17,6 +17,7 @@ module tb_zq_sample_ingress;
   logic trig_valid = 1'b0;
   zq_trigger_t trig = '0;
   logic trig_bank = 1'b0;
+  logic trig_far = 1'b0;
   logic trig_ready;
   logic [ZqDecimW-1:0] decim = 7'd16;
   logic [ZqBoxcarsW-1:0] boxcars = 11'd20;
@@ -44,6 +45,7 @@ module tb_zq_sample_ingress;
       .trig_valid_i      (trig_valid),
       .trig_i            (trig),
       .trig_bank_i       (trig_bank),
+      .trig_out_of_range_i(trig_far),
       .trig_ready_o      (trig_ready),
       .decim_i           (decim),
       .boxcars_i         (boxcars),
@@ -215,6 +217,7 @@ module tb_zq_sample_ingress;
         exp.timestamp = ZqTimeW'(start);
         exp.overrun = start < end_sample;
         exp.bank = trig_bank;
+        exp.out_of_range = trig_far;
         entries.push_back(exp);
         accepted++;
         if ((4 * (cyc % WrapCycle) + longint'(trig.lane) + longint'(align)) >= 4 * WrapCycle) begin
@@ -381,6 +384,7 @@ module tb_zq_sample_ingress;
     trig.final_round = 1'($urandom);
     trig.prepared = 2'($urandom);
     trig_bank = 1'($urandom);
+    trig_far = 1'($urandom);
     do @(posedge clk); while (!(trig_ready && rst_n));
     @(negedge clk);
     trig_valid = 1'b0;
