@@ -4,8 +4,9 @@ Zapateado-QRD interface specification
 Zapateado-QRD turns readout measurements into calibrated log-likelihood ratios
 (LLRs), fast hard decisions and soft detector frames for a belief-propagation
 decoder. This note specifies what is seen at the ports and registers of the IQ
-build (``zq_iq_top``), fully enough to write a reference model and tests from.
-The ADC build shares the core and is described at the end, where it differs.
+build (``zq_iq_top``) and of the ADC build (``zq_adc_top``), fully enough to
+write a reference model and tests from. The ADC build shares the core's units
+and is described at the end, where it differs.
 
 Every accepted point becomes exactly one record. A record is tagged, classified
 by a fully pipelined lane at one record per clock, leaves a hard decision on the
@@ -814,11 +815,13 @@ data.
 ADC build
 ---------
 
-The ADC build replaces the input stream with four feedlines of four 14-bit
-samples per clock and per-feedline triggers, and runs four classifier lanes.
-Each trigger yields one record for each tone in its mask. The ADC top's ports
-and registers are specified when it is built; the rules above for rounds,
-banks, frames and registers apply to it unchanged.
+The ADC build (``zq_adc_top``) replaces the input stream with four feedlines
+of four 14-bit samples per clock and a trigger port per feedline, and it runs
+four classifier lanes, one per feedline. Each trigger yields one record for
+each tone in its mask, on channel ``8f + t`` for tone ``t`` of feedline ``f``.
+The rules above for rounds, banks, frames, statistics and registers apply to
+the ADC build, except where the sections below say otherwise. The front end of
+one feedline is specified first at its own ports, then the build as a whole.
 
 ADC front end
 ~~~~~~~~~~~~~
@@ -1057,6 +1060,297 @@ ZqIntegratorLatency`` cycles before the matching boxcar sum, so the filter can
 read tap ``min(k, K - 1)`` from its bank's SRAM in time. ``ZqFeLatency`` is
 ``ZqSampleIngressLatency + ZqMixerLatency + ZqIntegratorLatency`` plus the
 kernel filter's own latency from ``box_valid_i`` to ``res_valid_o``.
+
+ADC top level
+~~~~~~~~~~~~~
+
+=======================  =========  =========================  ==========================================
+port                     direction  type                       contents
+=======================  =========  =========================  ==========================================
+``clk_i``                in         logic                      clock
+``rst_ni``               in         logic                      asynchronous reset, active low
+``s_axil_req_i``         in         ``zq_axil_req_t``          AXI4-Lite requests
+``s_axil_rsp_o``         out        ``zq_axil_rsp_t``          AXI4-Lite responses
+``adc_i[4]``             in         ``zq_adc_word_t``          four samples of each feedline, lane 0 first
+``trig_valid_i[4]``      in         logic                      trigger offered on feedline ``f``
+``trig_i[4]``            in         ``zq_trigger_t``           lane, tone mask, round, final, prepared
+``trig_ready_o[4]``      out        logic                      trigger accepted when valid
+``m_axis_det_req_o``     out        ``zq_axis_req_t``          detector frames
+``m_axis_det_rsp_i``     in         ``zq_axis_rsp_t``          ``tready`` from the decoder
+``fb_o[4]``              out        ``zq_feedback_t``          feedback port of lane ``f``, valid only
+=======================  =========  =========================  ==========================================
+
+The struct types are type parameters of ``zq_adc_top``, as in the IQ build.
+Cycle 0 is the first rising edge of ``clk_i`` at which the synchronized reset
+is released, which is the third rising edge at which ``rst_ni`` is high. The
+word at ``adc_i[f]`` in cycle ``c`` holds samples ``4c`` to ``4c + 3`` of
+feedline ``f``. Timestamps of the ADC build are sample counts on this scale,
+and the windows, ``OVERRUN`` and the results of each feedline follow the front
+end's rules with that feedline's ``D``, ``B`` and ``ALIGN``.
+
+Triggers
+~~~~~~~~
+
+``trig_ready_o[f]`` is low in reset and at cycle 0, while ``CTRL.ENABLE`` is 0,
+and while the trigger queues of feedline ``f`` have no room. It never depends
+on ``trig_valid_i``. No accepted trigger is ever lost.
+
+In the cycle ``c`` in which a trigger is accepted, three things are decided
+against the state of that cycle, for each of the four ports independently:
+
+* Its **bank** is ``bank_for_round`` of its round: the new bank when a swap is
+  pending and ``diff(round, R_swap) >= 0``, and the active bank otherwise.
+  Every record of the trigger, its window's kernel taps, ``K`` and output shifts
+  use this bank.
+* Its **range verdict**: the trigger is *far* when ``diff(round, h) >= 32``,
+  with ``h`` the window base as it is in cycle ``c``. Every entry of a far
+  trigger is OUT_OF_RANGE at the tagger (or UNMAPPED, or OVERRUN, see below),
+  whatever the window base when it is tagged.
+* The **highest round**: when ``0 <= diff(round, h) < 32`` and at least one
+  tone of the mask is enabled in the channel map, the highest round becomes
+  the later of itself and the trigger's round. A resynchronisation sets it to
+  its round ``y2``, ``CTRL.RESTART`` and reset clear it. A swap request records
+  ``R_swap`` as one past the highest round, counting every trigger accepted in
+  the cycle the request takes effect, or ``h`` when the highest round is clear.
+  This replaces "newest round opened" of the IQ build.
+
+Trigger expander
+~~~~~~~~~~~~~~~~
+
+Every accepted trigger, OVERRUN or not, leaves the feedline's queue in the
+cycle after its acceptance and is taken by the expander into one of two queues
+of its feedline, the window queue (``ZqExpWindowDepth`` triggers) or the
+OVERRUN queue (``ZqExpOverrunDepth``). A trigger with an empty tone mask is
+queued nowhere. A trigger taken in cycle ``c + 1`` can be granted from cycle
+``c + 2`` on.
+
+In every cycle the expander grants at most one **entry**, one tone of one
+queued trigger, and hands it to the tagger. A window queue's head trigger
+always wins over every OVERRUN queue. Among feedlines of one class the grant
+goes round robin: each class has a pointer to the feedline it granted last
+(feedline 3 after reset and after ``CTRL.RESTART``), and the grant goes to the
+first feedline with a queued trigger of that class in the order pointer + 1,
+pointer + 2, pointer + 3, pointer, modulo 4. The tones of a trigger are granted
+in increasing tone order, and the trigger leaves its queue with its last tone.
+
+The tagger treats an entry granted in cycle ``T`` as an IQ point accepted in
+cycle ``T``: its shot tag is the number of entries granted since reset or
+``CTRL.RESTART``, and every timing rule of `Rounds`_ (window base as in cycle
+``T + 3``, handover, timers, waiting) applies with ``T`` as its acceptance
+cycle. Its timestamp is its trigger's ``S``. Its channel is ``8f + t``, and its
+round, final flag and prepared label are its trigger's.
+
+Tagging in the ADC build
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each entry is checked as in `Rounds`_, with one rule inserted after rule 1:
+an entry of a far trigger is OUT_OF_RANGE. It then counts toward a
+resynchronisation like any OUT_OF_RANGE entry.
+
+Every entry of an OVERRUN trigger whose channel is enabled gets the status
+OVERRUN, whatever status the rules give it. Its effect on the rounds is that of
+the status the rules give: it fills its frame position, as an erasure, only
+where it would otherwise be NORMAL, and it counts toward a resynchronisation
+where it would be OUT_OF_RANGE. A record with status OVERRUN is counted in
+``CNT_OVERRUN`` and not in any other status counter. It is not classified, has
+I and Q of 0 and is an erasure on the feedback port and in the frame. An entry
+of an OVERRUN trigger on a disabled channel is UNMAPPED.
+
+Records carry a 12-bit **generation**, which counts the resynchronisations and
+restarts since reset. A record has the generation in force when its entry is
+tagged, the second OUT_OF_RANGE entry of a resynchronisation still having the
+old one. A closed round carries the generation of its records.
+
+Records of a window
+~~~~~~~~~~~~~~~~~~~
+
+The records of a window trigger wait until its window's result. Let ``L`` be
+the cycle in which the window's last sample is at ``adc_i[f]``, so the result
+leaves the front end in cycle ``R = L + ZqFeLatency``. The window's ``k``
+records enter lane ``f`` in tone order, record ``p`` (from 0) in cycle
+``R + ZqJoinLatency + p``, with the I and Q of its tone from the result. Its
+feedback record is on ``fb_o[f]`` in cycle
+
+    L + ZqAdcFbLatency + p
+
+with ``ZqAdcFbLatency = 35``, so the eighth tone leaves 42 cycles after the
+window's last sample, within the 48-cycle limit of the requirements. This
+holds whatever the traffic on the other feedlines and whatever OVERRUN records
+are passing. A window whose trigger has an empty tone mask gives no record.
+
+The records of an OVERRUN trigger leave the tagger ``ZqTaggerLatency + 1``
+cycles after their grant. Each enters lane ``f`` in the first cycle, from the
+next one on, in which no window record enters that lane and every earlier
+OVERRUN record of the feedline has entered it. Its feedback record follows
+``ZqLaneLatency + 1`` cycles after it enters the lane, and always within
+``ZqOverrunFbBound`` (1,024) cycles of its trigger's acceptance. The bound
+allows for the three triggers of the feedline's own queue and the eight of
+its expander queue ahead of it, each of at most eight tones, served one entry
+in four while every feedline is flooded, and for window entries taking up to
+32 of every 60 grants.
+
+Lanes, feedback and merge
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Lane ``f`` classifies the channels of feedline ``f`` with the rules of
+`Classification`_ and holds both banks of their parameters in flops. Its
+records reach ``fb_o[f]`` one cycle after they leave the lane. ``fb_o[f]``
+carries the fields of the IQ build's feedback port, the timestamp being the
+window's ``S``.
+
+The records of the four lanes pass through four FIFOs of ``ZqMergeDepth`` (32)
+records and a round-robin arbiter, which gives the assembler and the
+statistics one record per clock. The arbiter grants the first non-empty FIFO
+after the one it granted last. The order in which records of different lanes
+reach the assembler is otherwise free, and nothing seen at the ports depends on
+it except the timing of drops behind a stalled decoder. Window records reach
+the lanes in bursts of at most eight per feedline, one burst per window of at
+least 60 cycles, and the tagger gives at most one record per cycle in all. A
+FIFO therefore holds at most the window records of one burst on every
+feedline (32) while the merge drains them at one per cycle, less those
+already drained. Its overflow is asserted against.
+
+Frames in the ADC build
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A round can close at the tagger up to one window plus the pipeline before its
+last records exist. The assembler therefore tracks every round by its records:
+
+* A round handed over enters the assembler's queue 21 cycles after its
+  handover, as in the IQ build. It is **waiting** once, in addition, every
+  record that the tagger counted for it (the ``arrived`` count of its handover)
+  has reached its slot. In the IQ build this always holds already.
+* The emitter takes the head of the queue only once it is waiting. Frames leave
+  in round order, as in the IQ build.
+* While more than ``DEPTH`` rounds are in the queue, not counting the round
+  being emitted, the head is dropped once it is waiting. A round is never
+  dropped behind one that is not, so a gap frame never overtakes a frame.
+* When 31 of the queue's 32 entries are filled, the head is dropped at once,
+  waiting or not. This happens only when many rounds close within one window
+  behind a stalled decoder.
+* A record reaching the assembler is discarded and counted in
+  ``CNT_DISCARDED`` when its round lies outside the kept rounds (as in the IQ
+  build), or when it matches neither a round that has been handed over and
+  has not yet left the queue (same round, slot and generation) nor the
+  generation of the latest handover or skip. Records of rounds abandoned by a
+  resynchronisation are therefore always discarded and counted, and never
+  reach a slot.
+
+The IQ build keeps its rules for records of abandoned rounds, which reach
+their slots before any record of a new round.
+
+The swap in the ADC build
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Mixture parameters, kernel taps, ``K`` and output shifts form one parameter
+set and swap together. A swap completes when ``diff(h, R_swap) >= 0`` and
+nothing of the old bank is in flight: no trigger of the cycle chooses the old
+bank, no record of an old-bank trigger has yet to enter its lane, and no
+old-bank window is pending or running in a front end. While a swap is
+pending, ``PARAM``, ``KERNEL_LEN``, ``OUT_SHIFT`` and ``KERNEL_DATA`` accesses
+are refused with SLVERR and counted in ``CNT_REFUSED``.
+
+Drain in the ADC build
+~~~~~~~~~~~~~~~~~~~~~~
+
+``STATUS.DRAINED`` is 1 when, beyond the conditions of the IQ build, no
+trigger is queued in a front end or the expander, no window is pending or
+running, no record waits for its window or to enter a lane, the merge FIFOs
+are empty, and every round handed over is waiting or gone. Static writes and
+``CTRL.RESTART`` are refused until then.
+
+ADC registers
+~~~~~~~~~~~~~
+
+The ADC build adds these registers. In the IQ build their addresses are not
+listed. ``BUILD`` reads ``0x0020_0401`` and ``FB_LATENCY`` reads
+``ZqAdcFbLatency`` (35). ``CHANNEL_MAP`` and ``PARAM`` cover channels 0 to 31,
+and the addresses of higher channels are not listed.
+
+==============  ==================  ======  ===========================================================
+address         name                access  fields
+==============  ==================  ======  ===========================================================
+0x0200 + 4f     ``FEEDLINE[4]``     static  [6:0] DECIM ``D``, [18:8] BOXCARS ``B``, [28:24] ALIGN;
+                                            reset D 4, B 60, ALIGN 0
+0x0210 + 4f     ``KERNEL_LEN[4]``   shadow  [8:0] ``K`` of feedline ``f``, 1 to 256; reset 1 in both banks
+0x0220          ``KERNEL_SELECT``   RW      [7:0] TAP, [10:8] TONE, [13:12] FEEDLINE; reset 0
+0x0224          ``KERNEL_DATA``     shadow  [15:0] ``wi``, [31:16] ``wq`` of the selected tap
+0x0280 + 4c     ``OUT_SHIFT[32]``   shadow  [5:0] output shift of channel ``c``, 0 to 47; reset 0 in both
+                                            banks
+0x0300 + 4c     ``FREQ[32]``        static  [31:0] ``FREQ`` of channel ``c``; reset 0
+0x0380 + 4c     ``PHASE[32]``       static  [31:0] ``PHASE`` of channel ``c``; reset 0
+==============  ==================  ======  ===========================================================
+
+Range rules, each checked before the state of the block and not counted:
+
+* A ``FEEDLINE`` write is refused unless ``4 <= D <= 64``, ``B >= 1``,
+  ``240 <= B * D <= 4800`` and ``ceil(B * D / 4) + 64 <= TIMEOUT``.
+* A ``TIMEOUT`` write is refused when the value is under
+  ``ceil(W / 4) + ZqAdcTimeoutMargin`` (64), where ``W`` is the largest
+  ``B * D`` of the four feedlines, because a round can close at the tagger one
+  window before its records exist.
+* A ``KERNEL_LEN`` write outside 1 to 256 and an ``OUT_SHIFT`` write above 47
+  are refused.
+
+"Shadow" registers reach the shadow bank. A read returns the shadow bank's
+value, and a write changes only the shadow bank. Both are refused while a
+swap is pending (counted). ``KERNEL_DATA`` reaches the tap selected by
+``KERNEL_SELECT`` in the shadow bank's kernel memory of that feedline, one
+256-bit word per tap with tone ``t`` in bits ``[32t + 31 : 32t]``. Its write
+is a read-modify-write of the word that changes only the selected tone, and the
+response follows once the memory access is complete. The kernel memories are
+not reset.
+
+Counters in the ADC build count as in the IQ build. For the tagger's counters
+the event cycle ``e`` is the entry's grant cycle. ``CNT_LEAK`` and
+``CNT_DISCARDED`` have no stated delay in the ADC build, and tests read them
+while the block is drained.
+
+Statistics in the ADC build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The statistics unit watches the merged stream. A write to ``STATS_CTRL`` or
+``CAPTURE_CTRL`` applies to the records that leave the merge after the first
+cycle in which its ``b_valid`` is high. Tests therefore change these settings
+only while no record is between the lanes and the statistics.
+
+Reset in the ADC build
+~~~~~~~~~~~~~~~~~~~~~~
+
+Reset discards every queued trigger, pending or running window, queued entry
+and record, and the merge FIFOs, as well as the state of the IQ build. Trigger
+ready and every ``fb_o[f].valid`` are low while the block is in reset. The
+kernel memories keep their contents, which are unknown after power-up.
+
+ADC internal interfaces
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=======================  ==========================================  ==================================================
+unit                     inputs                                      outputs
+=======================  ==========================================  ==================================================
+``zq_trig_select``       trigger ports and each feedline's ready,    ``bank_o[4]`` and ``out_of_range_o[4]`` to the
+                         epoch state, ``base_i``, channel map,       feedlines, ``newest_valid_o``, ``newest_round_o``,
+                         tagger resync (``resync_i``,                ``bank_select_valid_o``, ``bank_select_o`` to the
+                         ``resync_round_i``), ``restart_i``, lane    epoch, ``inflight_o[1:0]`` (records of each bank
+                         entries (valid and bank per lane)           between acceptance and their lane)
+``zq_trig_expander``     feedline ``entry`` streams, ``restart_i``   ``entry_ready_o[4]``, ``room_o[4]`` (a trigger may
+                                                                     be accepted), tagger entry (``point_valid_o``,
+                                                                     ``point_o``, ``info_o``, ``zq_entry_info_t``),
+                                                                     window descriptors (``zq_window_desc_t``) per
+                                                                     feedline, ``busy_o``
+``zq_record_join``       tagger records of its feedline, window      lane input (``rec_valid_o``, ``rec_o``),
+                         descriptors, front-end result               ``busy_o``
+``zq_param_flops``       as ``zq_param_bank``, eight channels        as ``zq_param_bank``
+``zq_lane_merge``        four lanes' results                         ``res_valid_o``, ``res_o``, ``busy_o``
+``zq_adc_lanes``         four joins' inputs, firmware parameter      ``fb_o[4]``, merged records, ``busy_o``, lane
+                         port                                        entries for the in-flight count
+=======================  ==========================================  ==================================================
+
+The shot tagger takes ``info_i`` (``zq_entry_info_t``) with each point in the
+ADC build, from which it takes the timestamp, bank, OVERRUN flag and range
+verdict; in the IQ build it ignores it. It gives ``resync_o`` and
+``resync_round_o`` in the cycle it resynchronises. The detector assembler
+applies the generation rules above only when ``Cfg.build`` is the ADC build.
 
 Internal interfaces
 -------------------
