@@ -1,0 +1,166 @@
+  // SILENT FEEDLINE AND A 15-ROUND JUMP
+  // Every channel is a check. One feedline sends nothing for 16 rounds while
+  // the other three go on, so those rounds close by timeout with eight
+  // erasures each. Then every feedline jumps 15 rounds ahead, which opens 14
+  // rounds that no record reaches. With DEPTH 16 and the decoder ready, every
+  // round of the run leaves as a frame.
+  task automatic test_adc_silent_feedline();
+    zq_adc_setup_t setup;
+    logic [31:0] value;
+    int silent, round, first, timeouts;
+    setup = env_default_setup();
+    all_checks(setup);
+    setup.timeout = 400;
+    begin_run(setup);
+    env_set_tready(SinkAlways);
+    silent = $urandom_range(Feedlines - 1, 0);
+    first = int'(cur.round_start);
+    round = first;
+    timeouts = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      repeat (8) begin
+        send_round(round++, 1'b0, $urandom_range(20, 0));
+        pace();
+      end
+      repeat (16) begin
+        send_round(round++, 1'b0, $urandom_range(20, 0), 4'hf & ~(1 << silent));
+        timeouts += Tones;
+        pace();
+      end
+      repeat (8) begin
+        send_round(round++, 1'b0, $urandom_range(20, 0));
+        pace();
+      end
+      round += 14;
+      timeouts += 14 * Channels;
+      repeat (8) begin
+        send_round(round++, 1'b0, $urandom_range(20, 0),
+                   (pass == 0) ? 4'hf : 4'hf & ~(1 << ((silent + 1) % Feedlines)));
+        if (pass == 1) timeouts += Tones;
+        pace();
+      end
+    end
+    drain_all();
+    expect_placed();
+    expect_equal("feedback records", longint'(all_records()), longint'(planned_records));
+    expect_equal("frames", longint'(env_frames), round - first);
+    expect_equal("gap frames", longint'(env_gap_frames), 0);
+    expect_round_order(16'(first), 16'(round));
+    counter_value(ZqCntTimeout, value);
+    expect_equal("CNT_TIMEOUT", longint'(value), timeouts);
+  endtask
+
+  // STALLED DECODER BEHIND A LONG WINDOW
+  // The test feedline opens a 4,800-sample window for round r; then, while
+  // it runs, OVERRUN triggers of that feedline and short windows on the
+  // others complete rounds r + 1 onwards, so they wait behind round r, whose
+  // records come 1,200 cycles later. The decoder is stalled meanwhile. DEPTH
+  // is 1, then 4. In a last phase only the test feedline's tones are checks,
+  // so OVERRUN triggers complete a round every eight grants and the round
+  // queue fills to its limit behind round r.
+  task automatic stalled_phase(input int test_f, input int extra_rounds, input bit others,
+                               inout int round);
+    int head;
+    head = round;
+    for (int f = 0; f < Feedlines; f++)
+      if (others || f == test_f)
+        window_after(f, $urandom_range(8, 0), tone_mask(f, 1'b0), head, 1'b0,
+                     $urandom_range(3, 0));
+    round++;
+    pace(0);
+    for (int k = 0; k < extra_rounds; k++) begin
+      overrun_into(test_f, 4 * (k + 2) * 8 + $urandom_range(3, 0), 8'hff, round, 1'b0,
+                   $urandom_range(3, 0));
+      if (others)
+        for (int f = 0; f < Feedlines; f++)
+          if (f != test_f)
+            window_after(f, $urandom_range(8, 0), tone_mask(f, 1'b0), round, 1'b0,
+                         $urandom_range(3, 0));
+      round++;
+      pace();
+    end
+  endtask
+
+  task automatic test_adc_stalled_head();
+    zq_adc_setup_t setup;
+    logic [1:0] resp;
+    int test_f, round, first;
+    int depths[2] = '{1, 4};
+    setup = env_default_setup();
+    all_checks(setup);
+    test_f = $urandom_range(Feedlines - 1, 0);
+    for (int f = 0; f < Feedlines; f++) set_window(setup, f, 4, 60, $urandom_range(7, 0));
+    set_window(setup, test_f, 4, 1200, 0);
+    setup.timeout = timeout_for(setup, 500);
+
+    foreach (depths[i]) begin
+      setup.depth = depths[i];
+      begin_run(setup);
+      first = int'(cur.round_start);
+      round = first;
+      for (int rep = 0; rep < 3; rep++) begin
+        env_set_tready(SinkNever);
+        stalled_phase(test_f, 12, 1'b1, round);
+        env_wait_accepted(-1);
+        wait_cycles(1400);
+        env_set_tready(SinkAlways);
+        wait_cycles(400);
+      end
+      drain_all();
+      expect_placed();
+      expect_round_order(16'(first), 16'(round));
+      expect_equal("feedback records", longint'(all_records()), longint'(planned_records));
+      env_check_counters();
+    end
+
+    // the round queue filled by OVERRUN rounds of one feedline
+    checks_on(setup, test_f);
+    setup.depth = 4;
+    begin_run(setup);
+    first = int'(cur.round_start);
+    round = first;
+    env_set_tready(SinkNever);
+    stalled_phase(test_f, 40, 1'b0, round);
+    env_wait_accepted(-1);
+    wait_cycles(1400);
+    env_set_tready(SinkAlways);
+    drain_all();
+    expect_round_order(16'(first), 16'(round));
+    expect_at_least("dropped rounds in gap frames", longint'(env_gap_rounds), 1);
+  endtask
+
+  // STUCK TRIGGER
+  // trig_valid of one feedline stays high for 1,000 cycles, so it offers a
+  // trigger whenever ready allows, most of them OVERRUN. The other three
+  // feedlines run zero-gap windows of 240 samples meanwhile. Every window
+  // record keeps its exact feedback cycle, every OVERRUN record comes within
+  // the bound, and every accepted trigger gives one record per tone.
+  task automatic test_adc_stuck_trigger();
+    zq_adc_setup_t setup;
+    int stuck, round, first;
+    setup = env_default_setup();
+    all_checks(setup);
+    for (int f = 0; f < Feedlines; f++) set_window(setup, f, 4, 60, $urandom_range(31, 0));
+    setup.timeout = 300;
+    begin_run(setup);
+    stuck = $urandom_range(Feedlines - 1, 0);
+    first = int'(cur.round_start);
+    round = first;
+    env_flood(stuck, 1000, $urandom_range(3, 0), 8'hff, first, 1'b0, $urandom_range(3, 0));
+    for (int k = 0; k < 20; k++) begin
+      for (int f = 0; f < Feedlines; f++)
+        if (f != stuck) window_after(f, 0, 8'hff, round, 1'b0, $urandom_range(3, 0));
+      round++;
+      pace();
+    end
+    drain_all();
+    expect_equal("window feedback latency", env_max_window_latency, ZqAdcFbLatency);
+    expect_at_most("OVERRUN feedback latency", env_max_overrun_latency, ZqOverrunFbBound);
+    for (int f = 0; f < Feedlines; f++)
+      expect_equal($sformatf("records of feedline %0d", f), longint'(env_fb_records[f]),
+                   8 * longint'(env_accepted[f]));
+    expect_at_least("OVERRUN triggers of the stuck feedline", longint'(env_overruns[stuck]), 50);
+    expect_equal("OVERRUN records", longint'(env_status_count[ZqStOverrun]),
+                 8 * longint'(env_overruns[stuck]));
+    expect_round_order(16'(first), 16'(round));
+  endtask

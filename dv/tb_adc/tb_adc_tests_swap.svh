@@ -1,0 +1,269 @@
+  // BANK CHECKS FROM THE FEEDBACK LOG
+  // Every record of one round carries one bank.
+  function automatic void expect_one_bank_per_round();
+    int bank_of[int];
+    int round;
+    foreach (env_fb_log[k]) begin
+      round = int'(env_fb_log[k].rec.round);
+      if (!bank_of.exists(round)) bank_of[round] = int'(env_fb_log[k].rec.bank);
+      else if (bank_of[round] != int'(env_fb_log[k].rec.bank))
+        env_fail($sformatf("test: round %0d has records of both banks (channel %0d at cycle %0d)",
+                           round, env_fb_log[k].rec.channel, env_fb_log[k].cycle));
+    end
+  endfunction
+
+  // Records of rounds from first_round on, logged from index from on, carry
+  // the bank given; earlier rounds carry the other.
+  function automatic void expect_bank_split(input int from, input logic [15:0] first_round,
+                                            input bit bank);
+    for (int k = from; k < env_fb_log.size(); k++) begin
+      if (env_fb_log[k].rec.status == ZqStUnmapped || env_fb_log[k].rec.status == ZqStOverrun)
+        continue;
+      if ((round_diff(env_fb_log[k].rec.round, first_round) >= 0) != (env_fb_log[k].rec.bank == bank))
+        env_fail($sformatf("test: round %0d record on bank %0d, R_swap %0d gives bank %0d to rounds from it",
+                           env_fb_log[k].rec.round, env_fb_log[k].rec.bank, first_round, bank));
+    end
+  endfunction
+
+  task automatic active_bank(output int bank);
+    logic [31:0] status;
+    read_status(status);
+    bank = int'(status[3]);
+  endtask
+
+  task automatic wait_until(input longint unsigned target);
+    while (cycle < target) @(posedge clk);
+  endtask
+
+  // SWAP IN THE MIDDLE OF A ROUND
+  // The two banks hold different mixtures, kernels, K and shifts. Each round
+  // has its four triggers eight cycles apart, feedline by feedline in a
+  // rotating order, and a swap is requested so that it meets the round near
+  // one of them, from four cycles before to four after, while the previous
+  // round's windows still run. R_SWAP must then be this round or the next,
+  // and every record of a round uses one bank.
+  task automatic test_adc_swap_mid();
+    zq_adc_setup_t setup;
+    longint unsigned s;
+    logic [31:0] value;
+    bit ok;
+    int round, first, rounds, order_f, offset, aim, old_bank, from;
+    setup = env_default_setup();
+    all_checks(setup);
+    setup.same_banks = 0;
+    for (int f = 0; f < Feedlines; f++) set_window(setup, f, 4 + f, 60 + 10 * f, 4 * f);
+    setup.timeout = timeout_for(setup, 400);
+    begin_run(setup);
+    rounds = plusarg_or("rounds", 36);
+    first = int'(cur.round_start);
+    round = first;
+    for (int r = 0; r < rounds; r++) begin
+      // triggers eight cycles apart, each window after the feedline's last
+      for (int k = 0; k < Feedlines; k++) begin
+        order_f = (k + r) % Feedlines;
+        s = 4 * (cycle + 40 + 8 * k) + cur.align[order_f] + $urandom_range(3, 0);
+        if (s < plan_end[order_f]) s = plan_end[order_f] + 4 * (8 * k) + $urandom_range(3, 0);
+        place(order_f, s, 8'hff, round, 1'b0, $urandom_range(3, 0), s);
+      end
+
+      // a swap meeting the round near the trigger of feedline aim
+      if (r % 2 == 0) begin
+        env_load_shadow(64'($urandom));
+        aim = $urandom_range(Feedlines - 1, 0);
+        offset = int'($urandom_range(8, 0)) - 4;
+        active_bank(old_bank);
+        from = env_fb_log.size();
+        fork
+          begin
+            wait_until(longint'(planned[aim][planned[aim].size()-1]) + offset - 2);
+            env_swap(ok);
+            if (!ok) env_fail("test: swap refused with none pending");
+          end
+          pace(0);
+        join
+        reg_read(ZqRegRSwap, value);
+        if (value[15:0] != 16'(round) && value[15:0] != 16'(round + 1))
+          env_fail($sformatf("test: R_SWAP %0d for a swap met by round %0d", value[15:0], round));
+        env_wait_swap_done(20_000);
+        expect_bank_split(from, value[15:0], !old_bank);
+      end
+      round++;
+      pace(0);
+    end
+    drain_all();
+    expect_one_bank_per_round();
+    expect_equal("frames", longint'(env_frames), rounds);
+  endtask
+
+  // FAR AND UNMAPPED TRIGGERS BEFORE A SWAP
+  // Neither a far trigger with one mapped tone nor a trigger whose tones are
+  // all disabled raises the highest round, so a swap requested after them
+  // takes R_swap one past the last round sent and completes. A far trigger
+  // with two mapped tones resynchronises to its round, which then gives
+  // R_swap.
+  task automatic test_adc_far_trigger();
+    zq_adc_setup_t setup;
+    logic [31:0] value;
+    bit ok;
+    int round, first, far, old_bank, from, unmapped_f;
+    setup = env_default_setup();
+    all_checks(setup);
+    unmapped_f = $urandom_range(Feedlines - 1, 0);
+    setup.map[8*unmapped_f+6] = '0;
+    setup.map[8*unmapped_f+7] = '0;
+    for (int c = 0; c < Channels; c++)
+      if (setup.map[c][31])
+        setup.map[c] = map_word(ZqRoleCheck, (c < 8 * unmapped_f + 6) ? c : c - 2, c);
+    setup.timeout = 1000;
+    begin_run(setup);
+    first = int'(cur.round_start);
+    round = first;
+
+    for (int pass = 0; pass < 4; pass++) begin
+      repeat (5) begin
+        send_round(round++, 1'b0, $urandom_range(30, 0));
+        pace();
+      end
+      env_wait_accepted(-1);
+      wait_cycles(100);
+
+      // far (pass 0, 2) or all-unmapped (pass 1, 3) triggers, one tone each
+      far = round + 32 + $urandom_range(20000, 0);
+      case (pass)
+        0: window_after(0, 8, 8'h01, far, 1'b0, 0);
+        1: window_after(unmapped_f, 8, 8'hc0, round + 2, 1'b0, 0);
+        2: begin
+          window_after(1, 8, 8'h10, far, 1'b1, 3);
+          window_after(unmapped_f, 8, 8'hc0, far + 1, 1'b0, 1);
+        end
+        default: window_after(unmapped_f, 8, 8'hc0, far, 1'b0, 2);
+      endcase
+      env_wait_accepted(-1);
+      wait_cycles(20);
+
+      env_load_shadow(64'($urandom));
+      active_bank(old_bank);
+      from = env_fb_log.size();
+      env_swap(ok);
+      if (!ok) env_fail("test: swap refused with none pending");
+      reg_read(ZqRegRSwap, value);
+      expect_equal("R_SWAP after a far or unmapped trigger", longint'(value[15:0]),
+                   longint'(16'(round)));
+      repeat (3) begin
+        send_round(round++, 1'b0, $urandom_range(30, 0));
+        pace();
+      end
+      env_wait_swap_done(5_000);
+      expect_bank_split(from, value[15:0], !old_bank);
+    end
+
+    // a far trigger with two mapped tones resynchronises the tagger
+    env_wait_accepted(-1);
+    wait_cycles(100);
+    far = round + 40 + $urandom_range(1000, 0);
+    window_after(0, 8, 8'h03, far, 1'b0, 0);
+    env_wait_accepted(-1);
+    wait_cycles(20);
+    env_load_shadow(64'($urandom));
+    active_bank(old_bank);
+    from = env_fb_log.size();
+    env_swap(ok);
+    if (!ok) env_fail("test: swap refused with none pending");
+    reg_read(ZqRegRSwap, value);
+    expect_equal("R_SWAP after a resynchronisation", longint'(value[15:0]), longint'(16'(far + 1)));
+    round = far + 1;
+    repeat (4) begin
+      send_round(round++, 1'b0, $urandom_range(30, 0));
+      pace();
+    end
+    env_wait_swap_done(5_000);
+    expect_bank_split(from, value[15:0], !old_bank);
+    drain_all();
+    expect_round_order(16'(first), 16'(round));
+    expect_one_bank_per_round();
+  endtask
+
+  // DISABLE AND RESTART WITH WINDOWS IN FLIGHT
+  // Long windows run on every feedline when a swap is requested and ENABLE
+  // is cleared. RESTART is then tried every 50 to 150 cycles: it is refused
+  // while STATUS shows the block not drained, and taken once drained, when it
+  // completes the swap. The former active bank is then rewritten and a new
+  // run starts; the model's banks give every record's window and LLR, so a
+  // record that used a rewritten bank shows. The last pass has no swap.
+  task automatic test_adc_drain_restart();
+    zq_adc_setup_t setup;
+    logic [31:0] status, status_after;
+    bit ok;
+    int round, refusals, attempts, new_bank;
+    setup = env_default_setup();
+    all_checks(setup);
+    for (int f = 0; f < Feedlines; f++)
+      set_window(setup, f, 4 + 4 * f, 4800 / (4 + 4 * f) - $urandom_range(20, 0),
+                 $urandom_range(31, 0));
+    setup.timeout = timeout_for(setup, 300);
+    begin_run(setup);
+
+    for (int pass = 0; pass < 3; pass++) begin
+      round = int'(cur.round_start);
+      for (int r = 0; r < 2; r++) begin
+        send_round(round++, 1'b0, $urandom_range(200, 0));
+        pace();
+      end
+      env_load_shadow(64'($urandom));
+      active_bank(new_bank);
+      new_bank = 1 - new_bank;
+
+      // the last round's windows under way, a swap, then ENABLE cleared
+      send_round(round++, 1'b0, $urandom_range(40, 0));
+      env_wait_accepted(-1);
+      wait_cycles($urandom_range(200, 10));
+      if (pass != 2) begin
+        env_swap(ok);
+        if (!ok) env_fail("test: swap refused with none pending");
+      end
+      wait_cycles($urandom_range(100, 4));
+      env_enable(0);
+      read_status(status);
+      if (status[1]) env_fail("test: drained with windows in flight");
+      if (pass != 2 && !status[2]) env_fail("test: swap complete with old-bank windows in flight");
+
+      // RESTART refused until drained
+      refusals = 0;
+      attempts = 0;
+      do begin
+        read_status(status);
+        try_restart(ok);
+        attempts++;
+        if (ok) begin
+          if (!status[1]) begin
+            read_status(status_after);
+            if (!status_after[1]) env_fail("test: RESTART taken while not drained");
+          end
+        end else begin
+          refusals++;
+          if (status[1]) env_fail("test: RESTART refused while drained");
+          wait_cycles($urandom_range(150, 50));
+        end
+      end while (!ok && attempts < 200);
+      if (refusals == 0) env_fail("test: RESTART never refused with windows in flight");
+      read_status(status);
+      if (status[2]) env_fail("test: swap still pending after RESTART");
+      if (pass != 2 && int'(status[3]) != new_bank)
+        env_fail($sformatf("test: bank %0d active after RESTART, expected %0d", status[3],
+                           new_bank));
+
+      // the former active bank rewritten, then a new run from ROUND_START
+      env_load_shadow(64'($urandom));
+      env_enable(1);
+      round = int'(cur.round_start);
+      for (int r = 0; r < 3; r++) begin
+        send_round(round++, 1'b0, $urandom_range(200, 0));
+        pace();
+      end
+      drain_all(50_000);
+      try_restart(ok);
+      if (!ok) env_fail("test: RESTART refused after the drain");
+      env_enable(1);
+    end
+    drain_all(50_000);
+  endtask
