@@ -193,6 +193,12 @@ int zqm_gen_shot(int channel, int *i, int *q, int *prepared_state);
 int zqm_gen_trace(int channel, int trace_i[256], int trace_q[256], int *i, int *q,
                   int *prepared_state);
 
+/* Same as zqm_gen_trace with the prepared state given (want_state 0 to 2,
+ * above the used states taken as the highest one); a negative want_state
+ * draws it as zqm_gen_trace does. */
+int zqm_gen_trace_state(int channel, int want_state, int trace_i[256], int trace_q[256], int *i,
+                        int *q, int *prepared_state);
+
 /* A point spread widely around the channel's states (up to 80 standard
  * deviations along the major axis), for stressing the classifier. */
 int zqm_gen_wide_point(int channel, int *i, int *q);

@@ -220,11 +220,21 @@ int zqm_gen_channel(unsigned long long seed, int channel, int nstates, double co
 int zqm_gen_trace(int channel, int trace_i[256], int trace_q[256], int *i, int *q,
                   int *prepared_state)
 {
+    return zqm_gen_trace_state(channel, -1, trace_i, trace_q, i, q, prepared_state);
+}
+
+int zqm_gen_trace_state(int channel, int want_state, int trace_i[256], int trace_q[256], int *i,
+                        int *q, int *prepared_state)
+{
     if (channel < 0 || channel >= ZQM_CHANNELS || !gen[channel].ready)
         return -1;
     gen_channel_t *g = &gen[channel];
     zqm_rng_t *r = &g->rng;
-    int state = (int)(zqm_rng_next(r) % (uint64_t)g->nstates);
+    int state;
+    if (want_state < 0)
+        state = (int)(zqm_rng_next(r) % (uint64_t)g->nstates);
+    else
+        state = want_state < g->nstates ? want_state : g->nstates - 1;
 
     /* T1 decay to the next lower state at an exponential time */
     int decay_at = ZQM_TRACE_LEN;

@@ -6,7 +6,7 @@
 #include "zq_model_stats.h"
 
 /* ALLOWANCES */
-#define MOMENT_CLEAR_CYCLES (ZQS_CHANNELS * ZQS_STATES)
+#define MOMENT_CLEAR_CYCLES (moment_channels * ZQS_STATES)
 #define HIST_CLEAR_CYCLES   ZQS_BINS
 #define RESET_EARLY         4    /* reset clears: end before E cycles after release */
 #define RESET_LATE          17   /* and after it, behind the reset synchronizer */
@@ -17,6 +17,15 @@
 #define CHECK_MAX           4096
 #define RING_MAX            1024
 #define REPORT_MAX          12
+
+/* channels of the moment memory, which sets the length of its clear */
+static int moment_channels = ZQS_CHANNELS;
+
+void zqs_set_channels(int channels)
+{
+    if (channels >= 1 && channels <= ZQS_CHANNELS)
+        moment_channels = channels;
+}
 
 #define ST_UNMAPPED 4
 #define ST_OVERRUN  6

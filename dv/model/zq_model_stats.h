@@ -48,6 +48,11 @@ extern "C" {
 #define ZQS_REG_HIST_BASE      0x8000
 #define ZQS_REG_CAPTURE_BASE   0xC000
 
+/* Channels of the build (256 in the IQ build, the default; 32 in the ADC
+ * build), which set the length of a moment clear. Moments of higher channels
+ * stay 0. */
+void zqs_set_channels(int channels);
+
 /* Reset release: both clears start, settings and counters return to 0. */
 void zqs_reset(void);
 

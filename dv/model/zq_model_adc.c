@@ -1,0 +1,1498 @@
+#include <math.h>
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "zq_model.h"
+#include "zq_model_adc.h"
+#include "zq_model_fe.h"
+#include "zq_model_int.h"
+
+#define FL        ZQMA_FEEDLINES
+#define TONES     ZQMA_TONES
+#define CH        ZQMA_CHANNELS
+#define TAPS      256
+#define RING      16384 /* samples kept per feedline */
+#define TRIGS     4096  /* trigger ring */
+#define RECS      65536 /* record ring */
+#define ITEMS     4096  /* handovers and skips ring */
+#define PENDING   512   /* feedback records awaited per feedline */
+#define QUEUE     64    /* model-side expander queue per feedline and class */
+#define BUSY_RING 8192
+#define HIST      256
+
+#define TAGGER_LATENCY 3
+#define LANE_LATENCY   19
+#define JOIN_LATENCY   1
+#define HAND_DELAY     5
+#define SWAP_SLACK     64
+#define DISCARD_SLACK  48
+
+#define EXP_WINDOW_DEPTH  2
+#define EXP_OVERRUN_DEPTH 8
+
+enum { R_NONE, R_OPEN, R_CLOSED, R_HANDED, R_ABANDONED };
+enum { ITEM_ROUND, ITEM_SKIP };
+enum { CLS_WINDOW, CLS_OVERRUN };
+
+typedef struct {
+    int used;
+    int f, lane, mask, round, final_bit, prepared;
+    uint64_t acc, start, last_cycle;
+    int overrun, far, bank_mask, bank;
+    int wi[2][TONES], wq[2][TONES];
+    int cls, next_tone, records;
+} trig_t;
+
+typedef struct {
+    int valid;
+    int f, trig, tone, channel, qubit, round, prepared, final_bit;
+    uint32_t shot;
+    uint64_t ts, grant, fb;
+    int status, erasure, in_frame, round_gen;
+    int i[2], q[2], llr[2], leak[2];
+    int bank_mask;
+    int position; /* record p of its window */
+    int seen;
+} rec_t;
+
+typedef struct {
+    int state;
+    int kind_known, final_bit;
+    uint32_t arrived;
+    int count;
+    uint64_t opened, expiry, closed_at, handover;
+    int hand_known;
+    int rec[CH]; /* record id at each frame position, -1 for none */
+} round_t;
+
+typedef struct {
+    int type;
+    uint16_t first, last;
+    int final_bit;
+    int rec[CH];
+    int positions;
+} item_t;
+
+static struct {
+    /* firmware view */
+    uint32_t map[CH];
+    int decim[FL], boxcars[FL], align[FL];
+    uint32_t freq[CH], phase[CH];
+    int kernel_len[2][FL];
+    int out_shift[2][CH];
+    int taps_i[2][FL][TONES][TAPS];
+    int taps_q[2][FL][TONES][TAPS];
+    unsigned int params[2][CH][12];
+    uint32_t param_known[2][CH];
+    unsigned int staging[3];
+    uint32_t timeout, depth;
+    uint16_t round_start;
+    int enabled;
+    int check_count, data_count;
+
+    /* epoch */
+    int active, pending;
+    uint16_t r_swap;
+    int swap_window; /* a SWAP write accepted, its response not yet known */
+    uint64_t swap_a;
+    int highest_valid;
+    uint16_t highest;
+    uint64_t hh_cycle[HIST];
+    int hh_value[HIST];
+    int hh_n;
+
+    /* generator */
+    int gen_ready;
+    double gain, noise;
+    zqm_rng_t rng[FL];
+    uint64_t seed;
+
+    /* front end */
+    uint64_t end[FL];
+    int ring[FL][RING];
+    uint64_t win_lo[FL][8], win_hi[FL][8];
+    int win_n[FL];
+
+    /* triggers and expander */
+    trig_t trig[TRIGS];
+    int trig_next;
+    int queue[FL][2][QUEUE];
+    int q_head[FL][2], q_len[FL][2];
+    int pointer[2];
+
+    /* tagger */
+    uint64_t now;
+    int stepped;
+    uint32_t shots;
+    int gen;
+    uint16_t h, next_open;
+    uint64_t hist_cycle[HIST];
+    uint16_t hist_value[HIST];
+    int hist_n;
+    uint16_t h_base; /* value before the oldest change kept */
+    uint64_t p_sched;
+    int oor_armed;
+    uint16_t oor_y1;
+    int timer_delay;
+    round_t *rounds;
+
+    /* records */
+    rec_t *recs;
+    int rec_next;
+    int pend[FL][PENDING];
+    int pend_n[FL];
+    int ovr[FL][PENDING];
+    int ovr_head[FL], ovr_n[FL];
+    uint64_t busy_tag[FL][BUSY_RING];
+    int last_rec;
+
+    /* frames */
+    item_t *items;
+    int item_head, item_n;
+    uint64_t beat_data[80];
+    int beat_n;
+    int prev_value[CH], prev_erased[CH];
+    uint64_t skip_cycle;
+
+    /* counters */
+    long long cnt[ZQMA_COUNTERS];
+    long long discard_hi;
+
+    /* tallies */
+    long long fb_seen, frames_seen, gaps_seen, status_tally[8];
+    long long accuracy_checked, accuracy_miss;
+
+    int errors;
+    int verbose;
+    char last_error[512];
+} m;
+
+static int ensure_alloc(void)
+{
+    if (!m.rounds)
+        m.rounds = (round_t *)calloc(65536, sizeof(round_t));
+    if (!m.recs)
+        m.recs = (rec_t *)calloc(RECS, sizeof(rec_t));
+    if (!m.items)
+        m.items = (item_t *)calloc(ITEMS, sizeof(item_t));
+    return m.rounds && m.recs && m.items;
+}
+
+/* ERRORS */
+static int error(const char *fmt, ...)
+{
+    va_list ap;
+    va_start(ap, fmt);
+    vsnprintf(m.last_error, sizeof(m.last_error), fmt, ap);
+    va_end(ap);
+    m.errors++;
+    if (m.verbose)
+        fprintf(stderr, "zqma [%llu]: %s\n", (unsigned long long)m.now, m.last_error);
+    return 1;
+}
+
+int zqma_errors(void)
+{
+    return m.errors;
+}
+
+const char *zqma_last_error(void)
+{
+    return m.last_error;
+}
+
+void zqma_set_verbose(int verbose)
+{
+    m.verbose = verbose;
+}
+
+void zqma_set_timer_delay(int delay)
+{
+    m.timer_delay = delay;
+}
+
+static int diff16(uint16_t a, uint16_t b)
+{
+    return (int)(int16_t)(uint16_t)(a - b);
+}
+
+static uint64_t umax(uint64_t a, uint64_t b)
+{
+    return a > b ? a : b;
+}
+
+/* MAP */
+static int map_enabled(int ch)
+{
+    return (m.map[ch] >> 31) & 1;
+}
+
+static int map_role(int ch)
+{
+    return (m.map[ch] >> 16) & 1;
+}
+
+static int map_index(int ch)
+{
+    return (m.map[ch] >> 8) & 0xff;
+}
+
+static void map_counts(void)
+{
+    m.check_count = 0;
+    m.data_count = 0;
+    for (int c = 0; c < CH; c++)
+        if (map_enabled(c)) {
+            if (map_role(c))
+                m.data_count++;
+            else
+                m.check_count++;
+        }
+}
+
+static int position_of(int ch)
+{
+    return map_role(ch) ? m.check_count + map_index(ch) : map_index(ch);
+}
+
+static int expected_size(int final_bit)
+{
+    return final_bit ? m.check_count + m.data_count : m.check_count;
+}
+
+static void highest_note(uint64_t c);
+
+/* RESET */
+void zqma_reset(void)
+{
+    ensure_alloc();
+    memset(m.map, 0, sizeof(m.map));
+    for (int f = 0; f < FL; f++) {
+        m.decim[f] = 4;
+        m.boxcars[f] = 60;
+        m.align[f] = 0;
+        m.kernel_len[0][f] = 1;
+        m.kernel_len[1][f] = 1;
+        m.end[f] = 0;
+        m.win_n[f] = 0;
+        m.q_len[f][0] = m.q_len[f][1] = 0;
+        m.q_head[f][0] = m.q_head[f][1] = 0;
+        m.pend_n[f] = 0;
+        m.ovr_n[f] = 0;
+        m.ovr_head[f] = 0;
+        for (int k = 0; k < BUSY_RING; k++)
+            m.busy_tag[f][k] = UINT64_MAX;
+    }
+    memset(m.freq, 0, sizeof(m.freq));
+    memset(m.phase, 0, sizeof(m.phase));
+    memset(m.out_shift, 0, sizeof(m.out_shift));
+    memset(m.param_known, 0, sizeof(m.param_known));
+    memset(m.staging, 0, sizeof(m.staging));
+    m.timeout = 0x10000;
+    m.depth = 16;
+    m.round_start = 0;
+    m.enabled = 0;
+    m.check_count = m.data_count = 0;
+    m.active = 0;
+    m.pending = 0;
+    m.swap_window = 0;
+    m.highest_valid = 0;
+    m.hh_n = 0;
+    m.pointer[0] = m.pointer[1] = 3;
+    m.now = 0;
+    m.stepped = 0;
+    m.shots = 0;
+    m.gen = 0;
+    m.h = 0;
+    m.h_base = 0;
+    m.next_open = 0;
+    m.hist_n = 0;
+    m.p_sched = 0;
+    m.oor_armed = 0;
+    memset(m.rounds, 0, 65536 * sizeof(round_t));
+    m.item_head = m.item_n = 0;
+    m.beat_n = 0;
+    for (int c = 0; c < CH; c++) {
+        m.prev_value[c] = 0;
+        m.prev_erased[c] = 1;
+    }
+    memset(m.cnt, 0, sizeof(m.cnt));
+    m.discard_hi = 0;
+    m.last_rec = -1;
+}
+
+void zqma_gen_noise(unsigned long long seed, double gain, double noise)
+{
+    m.seed = seed;
+    m.gain = gain;
+    m.noise = noise;
+    for (int f = 0; f < FL; f++) {
+        m.rng[f].s = (seed + 1) * 0x9E3779B97F4A7C15ULL + (uint64_t)f * 0x632BE59BD9B4E019ULL;
+        if (!m.rng[f].s)
+            m.rng[f].s = 1;
+    }
+    m.gen_ready = 1;
+}
+
+/* FIRMWARE */
+int zqma_write_map(int channel, unsigned int word)
+{
+    if (channel < 0 || channel >= CH)
+        return 1;
+    word &= 0x8001ffffu;
+    if (word >> 31) {
+        for (int c = 0; c < CH; c++)
+            if (c != channel && map_enabled(c) && map_role(c) == (int)((word >> 16) & 1) &&
+                map_index(c) == (int)((word >> 8) & 0xff))
+                return 1;
+    }
+    m.map[channel] = word;
+    map_counts();
+    return 0;
+}
+
+int zqma_enable_allowed(void)
+{
+    /* indices are unique per role, so below the count means exactly 0 to count - 1 */
+    if (m.check_count < 1)
+        return 0;
+    for (int c = 0; c < CH; c++) {
+        if (!map_enabled(c))
+            continue;
+        int idx = map_index(c);
+        if (idx >= (map_role(c) ? m.data_count : m.check_count))
+            return 0;
+    }
+    return 1;
+}
+
+static int widest_window(void)
+{
+    int w = 0;
+    for (int f = 0; f < FL; f++)
+        if (m.decim[f] * m.boxcars[f] > w)
+            w = m.decim[f] * m.boxcars[f];
+    return w;
+}
+
+int zqma_write_feedline(int f, unsigned int word)
+{
+    int d = word & 0x7f, b = (word >> 8) & 0x7ff, a = (word >> 24) & 0x1f;
+    if (f < 0 || f >= FL || d < 4 || d > 64 || b < 1 || d * b < 240 || d * b > 4800 ||
+        (uint32_t)((d * b + 3) / 4 + 64) > m.timeout)
+        return 1;
+    m.decim[f] = d;
+    m.boxcars[f] = b;
+    m.align[f] = a;
+    return 0;
+}
+
+int zqma_write_timeout(unsigned int value)
+{
+    value &= 0xffffff;
+    if (value == 0 || value < (unsigned int)((widest_window() + 3) / 4 + 64))
+        return 1;
+    m.timeout = value;
+    return 0;
+}
+
+int zqma_write_depth(unsigned int value)
+{
+    value &= 0x1f;
+    if (value < 1 || value > 16)
+        return 1;
+    m.depth = value;
+    return 0;
+}
+
+void zqma_write_round_start(unsigned int value)
+{
+    m.round_start = (uint16_t)value;
+}
+
+void zqma_write_freq(int channel, unsigned int value)
+{
+    if (channel >= 0 && channel < CH)
+        m.freq[channel] = value;
+}
+
+void zqma_write_phase(int channel, unsigned int value)
+{
+    if (channel >= 0 && channel < CH)
+        m.phase[channel] = value;
+}
+
+static int shadow(void)
+{
+    return !m.active;
+}
+
+int zqma_write_kernel_len(int f, unsigned int value)
+{
+    value &= 0x1ff;
+    if (f < 0 || f >= FL || value < 1 || value > 256)
+        return 1;
+    m.kernel_len[shadow()][f] = (int)value;
+    return 0;
+}
+
+int zqma_write_out_shift(int channel, unsigned int value)
+{
+    value &= 0x3f;
+    if (channel < 0 || channel >= CH || value > 47)
+        return 1;
+    m.out_shift[shadow()][channel] = (int)value;
+    return 0;
+}
+
+void zqma_write_tap(int f, int tap, int tone, unsigned int wdata)
+{
+    if (f < 0 || f >= FL || tap < 0 || tap >= TAPS || tone < 0 || tone >= TONES)
+        return;
+    m.taps_i[shadow()][f][tone][tap] = (int)(int16_t)(wdata & 0xffff);
+    m.taps_q[shadow()][f][tone][tap] = (int)(int16_t)(wdata >> 16);
+}
+
+void zqma_write_param(int channel, int state, int word, unsigned int value)
+{
+    if (channel < 0 || channel >= CH || state < 0 || state > 2 || word < 0 || word > 3)
+        return;
+    if (word < 3) {
+        m.staging[word] = value;
+        return;
+    }
+    int b = shadow();
+    for (int w = 0; w < 3; w++)
+        m.params[b][channel][4 * state + w] = m.staging[w];
+    m.params[b][channel][4 * state + 3] = value;
+    m.param_known[b][channel] |= 1u << state;
+}
+
+int zqma_param_words(int bank, int channel, unsigned int words[12])
+{
+    if (bank < 0 || bank > 1 || channel < 0 || channel >= CH)
+        return -1;
+    memcpy(words, m.params[bank][channel], sizeof(m.params[bank][channel]));
+    return m.param_known[bank][channel] == 7 ? 0 : -1;
+}
+
+unsigned int zqma_read_reg(int addr, int *known)
+{
+    *known = 1;
+    if (addr >= 0x0200 && addr < 0x0210) {
+        int f = (addr - 0x0200) / 4;
+        return (unsigned int)m.decim[f] | ((unsigned int)m.boxcars[f] << 8) |
+               ((unsigned int)m.align[f] << 24);
+    }
+    if (addr >= 0x0210 && addr < 0x0220)
+        return (unsigned int)m.kernel_len[shadow()][(addr - 0x0210) / 4];
+    if (addr >= 0x0280 && addr < 0x0300)
+        return (unsigned int)m.out_shift[shadow()][(addr - 0x0280) / 4];
+    if (addr >= 0x0300 && addr < 0x0380)
+        return m.freq[(addr - 0x0300) / 4];
+    if (addr >= 0x0380 && addr < 0x0400)
+        return m.phase[(addr - 0x0380) / 4];
+    if (addr >= 0x0400 && addr < 0x0480)
+        return m.map[(addr - 0x0400) / 4];
+    switch (addr) {
+    case 0x0000:
+        return 0x5A515244u;
+    case 0x0004:
+        return 0x00200401u;
+    case 0x0018:
+        return m.round_start;
+    case 0x001C:
+        return m.timeout;
+    case 0x0020:
+        return m.depth;
+    case 0x0024:
+        return (unsigned int)m.check_count | ((unsigned int)m.data_count << 16);
+    case 0x002C:
+        return ZQMA_FB_LATENCY;
+    default:
+        break;
+    }
+    *known = 0;
+    return 0;
+}
+
+static void erase_prev(void)
+{
+    for (int c = 0; c < CH; c++) {
+        m.prev_value[c] = 0;
+        m.prev_erased[c] = 1;
+    }
+}
+
+void zqma_restart(void)
+{
+    m.h = m.round_start;
+    m.h_base = m.round_start;
+    m.next_open = m.round_start;
+    m.hist_n = 0;
+    m.shots = 0;
+    m.gen = (m.gen + 1) & 0xfff;
+    m.highest_valid = 0;
+    highest_note(m.now);
+    m.oor_armed = 0;
+    m.pointer[0] = m.pointer[1] = 3;
+    m.swap_window = 0;
+    if (m.pending) {
+        m.pending = 0;
+        m.active = !m.active;
+        m.cnt[ZQM_CNT_SWAPS]++;
+    }
+    erase_prev();
+    /* frames left over from before the restart are none: it is only accepted when drained */
+    m.item_head = m.item_n = 0;
+}
+
+void zqma_enable(int on)
+{
+    m.enabled = on;
+}
+
+void zqma_clear_counters(void)
+{
+    memset(m.cnt, 0, sizeof(m.cnt));
+    m.discard_hi = 0;
+}
+
+/* H HISTORY */
+static void h_set(uint64_t cycle, uint16_t value)
+{
+    if (m.hist_n == HIST) {
+        m.h_base = m.hist_value[0];
+        memmove(&m.hist_cycle[0], &m.hist_cycle[1], (HIST - 1) * sizeof(uint64_t));
+        memmove(&m.hist_value[0], &m.hist_value[1], (HIST - 1) * sizeof(uint16_t));
+        m.hist_n--;
+    }
+    m.hist_cycle[m.hist_n] = cycle;
+    m.hist_value[m.hist_n] = value;
+    m.hist_n++;
+    m.h = value;
+}
+
+/* window base as it is in cycle t; before every recorded change it is the oldest value kept */
+static uint16_t h_at(uint64_t t)
+{
+    for (int k = m.hist_n - 1; k >= 0; k--)
+        if (m.hist_cycle[k] <= t)
+            return m.hist_value[k];
+    return m.hist_n ? m.h_base : m.h;
+}
+
+/* SWAP */
+static void highest_note(uint64_t c)
+{
+    if (m.hh_n == HIST) {
+        memmove(&m.hh_cycle[0], &m.hh_cycle[1], (HIST - 1) * sizeof(uint64_t));
+        memmove(&m.hh_value[0], &m.hh_value[1], (HIST - 1) * sizeof(int));
+        m.hh_n--;
+    }
+    m.hh_cycle[m.hh_n] = c;
+    m.hh_value[m.hh_n] = m.highest_valid ? m.highest : -1;
+    m.hh_n++;
+}
+
+/* highest round as it is after the triggers of cycle t, -1 when clear */
+static int highest_at(uint64_t t)
+{
+    for (int k = m.hh_n - 1; k >= 0; k--)
+        if (m.hh_cycle[k] <= t)
+            return m.hh_value[k];
+    return -1;
+}
+
+static uint16_t r_swap_at(uint64_t t)
+{
+    int hi = highest_at(t);
+    return hi < 0 ? h_at(t) : (uint16_t)(hi + 1);
+}
+
+void zqma_swap_write(unsigned long long cycle)
+{
+    if (m.pending || m.swap_window)
+        return;
+    m.swap_window = 1;
+    m.swap_a = cycle;
+}
+
+static void set_trig_mask(trig_t *t, int mask)
+{
+    t->bank_mask = mask;
+    t->bank = mask == 3 ? -1 : (mask == 2);
+}
+
+int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle)
+{
+    int before = m.errors;
+    if (!m.swap_window)
+        return 0;
+    uint16_t lo = r_swap_at(m.swap_a), hi = r_swap_at(response_cycle);
+    uint16_t r = (uint16_t)r_swap;
+    if (diff16(r, lo) < 0 || diff16(hi, r) < 0)
+        error("R_SWAP %u for a request accepted in cycle %llu and answered in %llu: %u to %u "
+              "allowed",
+              r, (unsigned long long)m.swap_a, response_cycle, lo, hi);
+    m.swap_window = 0;
+    m.pending = 1;
+    m.r_swap = r;
+    int old = m.active;
+    for (int k = 1; k <= TRIGS; k++) {
+        trig_t *t = &m.trig[(m.trig_next - k + TRIGS) % TRIGS];
+        if (!t->used || t->acc <= m.swap_a)
+            break;
+        if (t->acc > response_cycle || diff16((uint16_t)t->round, r) < 0)
+            set_trig_mask(t, diff16((uint16_t)t->round, r) >= 0 ? 1 << !old : 1 << old);
+    }
+    return m.errors - before;
+}
+
+void zqma_swap_refused(void)
+{
+    if (!m.swap_window)
+        return;
+    m.swap_window = 0;
+    for (int k = 1; k <= TRIGS; k++) {
+        trig_t *t = &m.trig[(m.trig_next - k + TRIGS) % TRIGS];
+        if (!t->used || t->acc <= m.swap_a)
+            break;
+        set_trig_mask(t, 1 << m.active);
+    }
+}
+
+int zqma_swap_pending(void)
+{
+    return m.pending || m.swap_window;
+}
+
+int zqma_active_bank(void)
+{
+    return m.active;
+}
+
+int zqma_swap_seen(unsigned long long cycle, int pending)
+{
+    int before = m.errors;
+    if (!pending && m.pending) {
+        if (diff16(h_at(cycle), m.r_swap) < 0)
+            error("swap done in cycle %llu with the window base %u short of R_swap %u", cycle,
+                  h_at(cycle), m.r_swap);
+        m.pending = 0;
+        m.active = !m.active;
+        m.cnt[ZQM_CNT_SWAPS]++;
+    }
+    return m.errors - before;
+}
+
+/* SAMPLES */
+static void noise_sample(int f, uint64_t n, int *x)
+{
+    (void)n;
+    double v = m.noise * zqm_rng_normal(&m.rng[f]);
+    double r = floor(v + 0.5);
+    *x = (int)(r < -8192.0 ? -8192.0 : (r > 8191.0 ? 8191.0 : r));
+}
+
+static void draw_window(int f, trig_t *t)
+{
+    int w = m.decim[f] * m.boxcars[f];
+    static int tr_i[TONES][ZQM_TRACE_LEN], tr_q[TONES][ZQM_TRACE_LEN];
+    int states[TONES];
+    for (int k = 0; k < TONES; k++) {
+        states[k] = -1;
+        if (!((t->mask >> k) & 1) || !m.gen_ready)
+            continue;
+        int ii, qq, st;
+        int want = t->prepared < 3 ? t->prepared : -1;
+        if (zqm_gen_trace_state(8 * f + k, want, tr_i[k], tr_q[k], &ii, &qq, &st) == 0)
+            states[k] = st;
+    }
+    for (int n = 0; n < w; n++) {
+        double v = m.noise * zqm_rng_normal(&m.rng[f]);
+        int idx = (int)(((uint64_t)n * ZQM_TRACE_LEN) / (uint64_t)w);
+        for (int k = 0; k < TONES; k++) {
+            if (states[k] < 0)
+                continue;
+            uint32_t p = m.phase[8 * f + k] + (uint32_t)n * m.freq[8 * f + k];
+            double theta = 2.0 * 3.14159265358979323846 * (double)p / 4294967296.0;
+            v += m.gain * (tr_i[k][idx] * cos(theta) - tr_q[k][idx] * sin(theta));
+        }
+        double r = floor(v + 0.5);
+        m.ring[f][(t->start + (uint64_t)n) % RING] =
+            (int)(r < -8192.0 ? -8192.0 : (r > 8191.0 ? 8191.0 : r));
+    }
+    if (m.win_n[f] == 8) {
+        memmove(&m.win_lo[f][0], &m.win_lo[f][1], 7 * sizeof(uint64_t));
+        memmove(&m.win_hi[f][0], &m.win_hi[f][1], 7 * sizeof(uint64_t));
+        m.win_n[f]--;
+    }
+    m.win_lo[f][m.win_n[f]] = t->start;
+    m.win_hi[f][m.win_n[f]] = t->start + (uint64_t)w;
+    m.win_n[f]++;
+}
+
+static void window_result(int f, trig_t *t, int bank)
+{
+    static int x[ZQM_FE_W_MAX];
+    int w = m.decim[f] * m.boxcars[f];
+    for (int n = 0; n < w; n++)
+        x[n] = m.ring[f][(t->start + (uint64_t)n) % RING];
+    for (int k = 0; k < TONES; k++) {
+        int len = m.kernel_len[bank][f];
+        zqm_fe_window_tone(x, m.decim[f], m.boxcars[f], m.freq[8 * f + k], m.phase[8 * f + k],
+                           m.taps_i[bank][f][k], m.taps_q[bank][f][k], len,
+                           m.out_shift[bank][8 * f + k], &t->wi[bank][k], &t->wq[bank][k], 0, 0);
+    }
+}
+
+void zqma_sample_word(int f, unsigned long long cycle, int x[4])
+{
+    for (int l = 0; l < 4; l++) {
+        uint64_t n = 4 * (uint64_t)cycle + (uint64_t)l;
+        int inside = 0;
+        for (int k = 0; k < m.win_n[f]; k++)
+            if (n >= m.win_lo[f][k] && n < m.win_hi[f][k])
+                inside = 1;
+        if (inside)
+            x[l] = m.ring[f][n % RING];
+        else
+            noise_sample(f, n, &x[l]);
+    }
+}
+
+/* TRIGGERS */
+static int bank_of(uint64_t c, uint16_t round)
+{
+    if (m.swap_window)
+        return 3;
+    if (m.pending && diff16(round, m.r_swap) >= 0)
+        return 1 << !m.active;
+    if (m.pending && diff16(h_at(c), m.r_swap) >= 0)
+        return 3; /* the swap may have completed */
+    return 1 << m.active;
+}
+
+int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round, int final_round,
+                 int prepared)
+{
+    if (f < 0 || f >= FL)
+        return -1;
+    int id = m.trig_next;
+    m.trig_next = (m.trig_next + 1) % TRIGS;
+    trig_t *t = &m.trig[id];
+    memset(t, 0, sizeof(*t));
+    t->used = 1;
+    t->f = f;
+    t->lane = lane & 3;
+    t->mask = mask & 0xff;
+    t->round = round & 0xffff;
+    t->final_bit = final_round & 1;
+    t->prepared = prepared & 3;
+    t->acc = cycle;
+    t->start = 4 * (uint64_t)cycle + (uint64_t)t->lane + (uint64_t)m.align[f];
+    t->overrun = t->start < m.end[f];
+    uint16_t h = h_at(cycle);
+    int d = diff16((uint16_t)t->round, h);
+    t->far = d >= 32;
+    t->bank_mask = bank_of(cycle, (uint16_t)t->round);
+    t->bank = t->bank_mask == 3 ? -1 : (t->bank_mask == 2);
+
+    /* highest round: in range and at least one enabled tone */
+    int enabled_tone = 0;
+    for (int k = 0; k < TONES; k++)
+        if (((t->mask >> k) & 1) && map_enabled(8 * f + k))
+            enabled_tone = 1;
+    if (d >= 0 && d < 32 && enabled_tone) {
+        if (!m.highest_valid || diff16((uint16_t)t->round, m.highest) > 0)
+            m.highest = (uint16_t)t->round;
+        m.highest_valid = 1;
+        highest_note(cycle);
+    }
+
+    if (!t->overrun) {
+        uint64_t w = (uint64_t)m.decim[f] * (uint64_t)m.boxcars[f];
+        m.end[f] = t->start + w;
+        t->last_cycle = (t->start + w - 1) / 4;
+        draw_window(f, t);
+        for (int b = 0; b < 2; b++)
+            if ((t->bank_mask >> b) & 1)
+                window_result(f, t, b);
+    }
+
+    /* expander queue, taken in the next cycle */
+    if (t->mask) {
+        t->cls = t->overrun ? CLS_OVERRUN : CLS_WINDOW;
+        int depth = t->cls == CLS_WINDOW ? EXP_WINDOW_DEPTH : EXP_OVERRUN_DEPTH;
+        if (m.q_len[f][t->cls] >= depth)
+            error("feedline %d: trigger accepted at %llu with its expander queue full (%d %s "
+                  "triggers queued)",
+                  f, cycle, m.q_len[f][t->cls], t->cls == CLS_WINDOW ? "window" : "OVERRUN");
+        if (m.q_len[f][t->cls] < QUEUE) {
+            m.queue[f][t->cls][(m.q_head[f][t->cls] + m.q_len[f][t->cls]) % QUEUE] = id;
+            m.q_len[f][t->cls]++;
+        }
+    }
+    return t->overrun;
+}
+
+/* RECORDS */
+static int classifies(int status)
+{
+    return status != ZQM_ST_UNMAPPED && status != ZQM_ST_OVERRUN;
+}
+
+static void busy_mark(int f, uint64_t c)
+{
+    m.busy_tag[f][c % BUSY_RING] = c;
+}
+
+static int busy_at(int f, uint64_t c)
+{
+    return m.busy_tag[f][c % BUSY_RING] == c;
+}
+
+static void pend_push(int f, int id)
+{
+    if (m.pend_n[f] == PENDING) {
+        error("feedline %d: more than %d feedback records awaited", f, PENDING);
+        return;
+    }
+    m.pend[f][m.pend_n[f]++] = id;
+}
+
+static void fill_llr(rec_t *r)
+{
+    for (int b = 0; b < 2; b++) {
+        r->llr[b] = 0;
+        r->leak[b] = 0;
+        if (!((r->bank_mask >> b) & 1) || !classifies(r->status))
+            continue;
+        unsigned int words[12];
+        if (zqma_param_words(b, r->channel, words) != 0)
+            error("channel %d classified with parameters of bank %d not written", r->channel, b);
+        int leak = 0;
+        r->llr[b] = zqm_classify(words, r->i[b], r->q[b], &leak);
+        r->leak[b] = leak;
+    }
+}
+
+/* entry of a record at its frame position */
+static int rec_entry(const rec_t *r, int bank)
+{
+    if (r->status == ZQM_ST_OVERRUN)
+        return zqm_measurement_entry(0, 1, 0);
+    return zqm_measurement_entry(r->llr[bank], r->leak[bank], r->leak[bank]);
+}
+
+/* TAGGER */
+static void item_push(const item_t *it)
+{
+    if (m.item_n == ITEMS) {
+        error("model: more than %d rounds waiting for their frames", ITEMS);
+        return;
+    }
+    m.items[(m.item_head + m.item_n) % ITEMS] = *it;
+    m.item_n++;
+}
+
+static void close_round(round_t *rd, uint64_t at)
+{
+    rd->state = R_CLOSED;
+    rd->closed_at = at;
+}
+
+/* handover cycles of the oldest held rounds that are closed, in order */
+static void schedule(void)
+{
+    int held = diff16(m.next_open, m.h);
+    uint64_t p = m.p_sched;
+    for (int k = 0; k < held; k++) {
+        round_t *rd = &m.rounds[(uint16_t)(m.h + k)];
+        if (rd->hand_known) {
+            p = rd->handover;
+            continue;
+        }
+        if (rd->state != R_CLOSED)
+            break;
+        rd->handover = umax(rd->closed_at + HAND_DELAY, p + 1);
+        rd->hand_known = 1;
+        p = rd->handover;
+    }
+}
+
+static void hand_over(uint16_t number, round_t *rd)
+{
+    item_t it;
+    memset(&it, 0, sizeof(it));
+    it.type = ITEM_ROUND;
+    it.first = it.last = number;
+    it.final_bit = rd->kind_known && rd->final_bit;
+    it.positions = expected_size(it.final_bit);
+    for (int k = 0; k < CH; k++)
+        it.rec[k] = rd->rec[k];
+    item_push(&it);
+    m.cnt[ZQM_CNT_TIMEOUT] += it.positions - rd->count;
+    rd->state = R_HANDED;
+    m.p_sched = rd->handover;
+    h_set(rd->handover, (uint16_t)(number + 1));
+}
+
+static void finalize(uint64_t t)
+{
+    schedule();
+    while (diff16(m.next_open, m.h) > 0) {
+        round_t *rd = &m.rounds[m.h];
+        if (!rd->hand_known || rd->handover > t)
+            break;
+        hand_over(m.h, rd);
+    }
+}
+
+static void timers(uint64_t t)
+{
+    int held = diff16(m.next_open, m.h);
+    for (int k = 0; k < held; k++) {
+        round_t *rd = &m.rounds[(uint16_t)(m.h + k)];
+        if (rd->state == R_OPEN && rd->expiry <= t)
+            close_round(rd, rd->expiry - 1);
+    }
+}
+
+static void resync(uint64_t e, uint16_t y2)
+{
+    uint16_t first = m.h;
+    int held = diff16(m.next_open, m.h);
+    for (int k = 0; k < held; k++) {
+        round_t *rd = &m.rounds[(uint16_t)(m.h + k)];
+        rd->state = R_ABANDONED;
+        for (int p = 0; p < CH; p++) {
+            if (rd->rec[p] < 0)
+                continue;
+            rec_t *r = &m.recs[rd->rec[p]];
+            /* a record that reaches the assembler after the skip report is discarded */
+            if (r->fb > e + HAND_DELAY + DISCARD_SLACK)
+                m.cnt[ZQM_CNT_DISCARDED]++;
+            else if (r->fb + DISCARD_SLACK > e + HAND_DELAY || !r->fb)
+                m.discard_hi++;
+        }
+    }
+    item_t it;
+    memset(&it, 0, sizeof(it));
+    it.type = ITEM_SKIP;
+    it.first = first;
+    it.last = y2;
+    item_push(&it);
+    m.cnt[ZQM_CNT_RESYNC]++;
+    m.cnt[ZQM_CNT_SKIPPED_ROUNDS] += diff16(y2, first) + 1;
+    h_set(e + 4, (uint16_t)(y2 + 1));
+    m.next_open = (uint16_t)(y2 + 1);
+    m.p_sched = e + 5;
+    m.highest = y2;
+    m.highest_valid = 1;
+    highest_note(e);
+    m.oor_armed = 0;
+    m.gen = (m.gen + 1) & 0xfff;
+}
+
+static void open_to(uint64_t t, uint16_t round)
+{
+    while (diff16(round, m.next_open) >= 0) {
+        round_t *rd = &m.rounds[m.next_open];
+        memset(rd, 0, sizeof(*rd));
+        for (int p = 0; p < CH; p++)
+            rd->rec[p] = -1;
+        rd->state = R_OPEN;
+        rd->opened = t;
+        rd->expiry = t + m.timeout + (uint64_t)m.timer_delay;
+        m.next_open++;
+    }
+}
+
+static void tag_entry(uint64_t t, trig_t *tr, int tone)
+{
+    int ch = 8 * tr->f + tone;
+    int id = m.rec_next;
+    m.rec_next = (m.rec_next + 1) % RECS;
+    rec_t *r = &m.recs[id];
+    memset(r, 0, sizeof(*r));
+    r->valid = 1;
+    r->f = tr->f;
+    r->trig = (int)(tr - m.trig);
+    r->tone = tone;
+    r->channel = ch;
+    r->qubit = m.map[ch] & 0xff;
+    r->round = tr->round;
+    r->prepared = tr->prepared;
+    r->final_bit = tr->final_bit;
+    r->shot = m.shots++;
+    r->ts = tr->start;
+    r->grant = t;
+    r->bank_mask = tr->bank_mask;
+    r->round_gen = m.gen;
+    for (int b = 0; b < 2; b++) {
+        r->i[b] = tr->overrun ? 0 : tr->wi[b][tone];
+        r->q[b] = tr->overrun ? 0 : tr->wq[b][tone];
+    }
+
+    uint16_t round = (uint16_t)tr->round;
+    int status;
+    int mapped = map_enabled(ch);
+    if (!mapped) {
+        status = ZQM_ST_UNMAPPED;
+    } else {
+        uint16_t h = h_at(t + 3);
+        int d = diff16(round, h);
+        if (tr->far || d >= 32) {
+            status = ZQM_ST_OUT_OF_RANGE;
+            if (m.oor_armed && (diff16(round, m.oor_y1) == 0 || diff16(round, m.oor_y1) == 1) &&
+                d >= 0)
+                resync(t, round);
+            else {
+                m.oor_armed = 1;
+                m.oor_y1 = round;
+            }
+        } else if (d < 0) {
+            status = ZQM_ST_LATE;
+            m.oor_armed = 0;
+        } else {
+            m.oor_armed = 0;
+            open_to(t, round);
+            int held = diff16(m.next_open, m.h);
+            for (int k = 0; k < held; k++) {
+                uint16_t number = (uint16_t)(m.h + k);
+                round_t *o = &m.rounds[number];
+                if (o->state == R_OPEN && diff16(round, number) >= 16)
+                    close_round(o, t);
+            }
+            round_t *rd = &m.rounds[round];
+            int bit_arrived = (rd->arrived >> ch) & 1;
+            if (rd->state != R_OPEN) {
+                status = bit_arrived ? ZQM_ST_DUPLICATE : ZQM_ST_LATE;
+            } else {
+                if (!rd->kind_known) {
+                    rd->kind_known = 1;
+                    rd->final_bit = tr->final_bit;
+                }
+                if (!rd->final_bit && map_role(ch))
+                    status = ZQM_ST_EXTRA;
+                else if (bit_arrived)
+                    status = ZQM_ST_DUPLICATE;
+                else {
+                    status = ZQM_ST_NORMAL;
+                    rd->arrived |= 1u << ch;
+                    rd->count++;
+                    rd->rec[position_of(ch)] = id;
+                    r->in_frame = 1;
+                    if (rd->count == expected_size(rd->final_bit))
+                        close_round(rd, t);
+                }
+            }
+        }
+        if (tr->overrun)
+            status = ZQM_ST_OVERRUN;
+    }
+    r->status = status;
+    r->erasure = !classifies(status);
+    fill_llr(r);
+
+    r->position = tr->records;
+    if (tr->cls == CLS_WINDOW) {
+        r->fb = tr->last_cycle + ZQMA_FB_LATENCY + (uint64_t)tr->records;
+        busy_mark(tr->f, r->fb - LANE_LATENCY - 1);
+        pend_push(tr->f, id);
+    } else {
+        int f = tr->f;
+        if (m.ovr_n[f] < PENDING) {
+            m.ovr[f][(m.ovr_head[f] + m.ovr_n[f]) % PENDING] = id;
+            m.ovr_n[f]++;
+        }
+    }
+    tr->records++;
+}
+
+/* EXPANDER */
+static int eligible(int f, int cls, uint64_t c)
+{
+    if (!m.q_len[f][cls])
+        return 0;
+    const trig_t *t = &m.trig[m.queue[f][cls][m.q_head[f][cls]]];
+    return t->acc + 2 <= c;
+}
+
+static void grant(uint64_t c)
+{
+    for (int cls = 0; cls < 2; cls++) {
+        for (int k = 1; k <= FL; k++) {
+            int f = (m.pointer[cls] + k) % FL;
+            if (!eligible(f, cls, c))
+                continue;
+            m.pointer[cls] = f;
+            trig_t *t = &m.trig[m.queue[f][cls][m.q_head[f][cls]]];
+            int tone = t->next_tone;
+            while (tone < TONES && !((t->mask >> tone) & 1))
+                tone++;
+            tag_entry(c, t, tone);
+            tone++;
+            while (tone < TONES && !((t->mask >> tone) & 1))
+                tone++;
+            t->next_tone = tone;
+            if (tone >= TONES) {
+                m.q_head[f][cls] = (m.q_head[f][cls] + 1) % QUEUE;
+                m.q_len[f][cls]--;
+            }
+            return;
+        }
+    }
+}
+
+/* OVERRUN RECORDS INTO THEIR LANES */
+static void place_overruns(uint64_t c)
+{
+    for (int f = 0; f < FL; f++) {
+        if (!m.ovr_n[f] || busy_at(f, c))
+            continue;
+        rec_t *r = &m.recs[m.ovr[f][m.ovr_head[f]]];
+        if (r->grant + TAGGER_LATENCY + 2 > c)
+            continue;
+        r->fb = c + LANE_LATENCY + 1;
+        pend_push(f, m.ovr[f][m.ovr_head[f]]);
+        m.ovr_head[f] = (m.ovr_head[f] + 1) % PENDING;
+        m.ovr_n[f]--;
+    }
+}
+
+void zqma_step(unsigned long long cycle)
+{
+    if (!ensure_alloc())
+        return;
+    if (m.stepped && cycle != m.now + 1)
+        error("model stepped from cycle %llu to %llu", (unsigned long long)m.now, cycle);
+    m.now = cycle;
+    m.stepped = 1;
+    timers(cycle);
+    finalize(cycle + 4);
+    grant(cycle);
+    place_overruns(cycle);
+}
+
+/* FEEDBACK */
+static int check_field(const char *where, const char *name, long long dut, long long model)
+{
+    if (dut == model)
+        return 0;
+    return error("%s: %s %lld, model %lld", where, name, dut, model);
+}
+
+int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int qubit, int round,
+                  unsigned int shot, unsigned long long timestamp, int status, int llr, int hard,
+                  int leak, int erasure, int bank)
+{
+    int before = m.errors;
+    int found = -1;
+    for (int k = 0; k < m.pend_n[f]; k++) {
+        rec_t *r = &m.recs[m.pend[f][k]];
+        if (r->fb < cycle) {
+            error("fb_o[%d]: no record in cycle %llu for channel %d round %d shot %u status %d "
+                  "(trigger accepted in cycle %llu)",
+                  f, (unsigned long long)r->fb, r->channel, r->round, r->shot, r->status,
+                  (unsigned long long)m.trig[r->trig].acc);
+            m.pend[f][k] = m.pend[f][--m.pend_n[f]];
+            k--;
+        } else if (r->fb == cycle) {
+            found = k;
+        }
+    }
+    if (!valid) {
+        return m.errors - before;
+    }
+    if (found < 0) {
+        error("fb_o[%d]: unexpected record in cycle %llu, channel %d round %d shot %u status %d",
+              f, cycle, channel, round, shot, status);
+        return m.errors - before;
+    }
+    int id = m.pend[f][found];
+    m.pend[f][found] = m.pend[f][--m.pend_n[f]];
+    rec_t *r = &m.recs[id];
+    trig_t *t = &m.trig[r->trig];
+    char where[160];
+    snprintf(where, sizeof(where), "fb_o[%d] cycle %llu channel %d round %d shot %u", f, cycle,
+             r->channel, r->round, r->shot);
+
+    int b;
+    if (t->bank >= 0)
+        b = t->bank;
+    else
+        b = t->bank = bank & 1; /* either bank is allowed: the DUT's choice holds from now on */
+    check_field(where, "channel", channel, r->channel);
+    check_field(where, "qubit", qubit, r->qubit);
+    check_field(where, "round", round, r->round);
+    check_field(where, "shot", shot, r->shot);
+    check_field(where, "timestamp", (long long)timestamp, (long long)r->ts);
+    check_field(where, "status", status, r->status);
+    check_field(where, "bank", bank, b);
+    check_field(where, "erasure", erasure, r->erasure);
+    check_field(where, "llr", llr, r->llr[b]);
+    check_field(where, "hard", hard, r->llr[b] < 0);
+    check_field(where, "leak", leak, r->leak[b]);
+    if (r->status == ZQM_ST_OVERRUN && cycle > t->acc + ZQMA_OVERRUN_FB_BOUND)
+        error("%s: OVERRUN record %llu cycles after its trigger", where, cycle - t->acc);
+
+    if (classifies(r->status)) {
+        unsigned int words[12];
+        zqma_param_words(b, r->channel, words);
+        m.accuracy_checked++;
+        if (zqm_accuracy_check(words, r->i[b], r->q[b], llr) != 0) {
+            m.accuracy_miss++;
+            error("%s: LLR %d outside one LSB of the double model (I %d Q %d)", where, llr,
+                  r->i[b], r->q[b]);
+        }
+        if (r->leak[b])
+            m.cnt[ZQM_CNT_LEAK]++;
+    }
+    switch (r->status) {
+    case ZQM_ST_DUPLICATE:
+        m.cnt[ZQM_CNT_DUPLICATE]++;
+        break;
+    case ZQM_ST_LATE:
+        m.cnt[ZQM_CNT_LATE]++;
+        break;
+    case ZQM_ST_OUT_OF_RANGE:
+        m.cnt[ZQM_CNT_OUT_OF_RANGE]++;
+        break;
+    case ZQM_ST_UNMAPPED:
+        m.cnt[ZQM_CNT_UNMAPPED]++;
+        break;
+    case ZQM_ST_EXTRA:
+        m.cnt[ZQM_CNT_EXTRA]++;
+        break;
+    case ZQM_ST_OVERRUN:
+        m.cnt[ZQM_CNT_OVERRUN]++;
+        break;
+    default:
+        break;
+    }
+    m.status_tally[r->status & 7]++;
+    m.fb_seen++;
+    r->seen = 1;
+    m.last_rec = id;
+    return m.errors - before;
+}
+
+int zqma_last_record(int *channel, int *i, int *q, int *prepared, int *bank)
+{
+    if (m.last_rec < 0)
+        return -1;
+    const rec_t *r = &m.recs[m.last_rec];
+    int b = m.trig[r->trig].bank < 0 ? 0 : m.trig[r->trig].bank;
+    *channel = r->channel;
+    *i = r->i[b];
+    *q = r->q[b];
+    *prepared = r->prepared;
+    *bank = b;
+    return 0;
+}
+
+int zqma_last_timing(int *overrun, unsigned long long *accepted, unsigned long long *last_cycle,
+                     int *position)
+{
+    if (m.last_rec < 0)
+        return -1;
+    const rec_t *r = &m.recs[m.last_rec];
+    const trig_t *t = &m.trig[r->trig];
+    *overrun = t->overrun;
+    *accepted = t->acc;
+    *last_cycle = t->last_cycle;
+    *position = r->position;
+    return 0;
+}
+
+/* FRAMES */
+static int rec_bank(const rec_t *r)
+{
+    int b = m.trig[r->trig].bank;
+    return b < 0 ? 0 : b;
+}
+
+static void check_frame(uint64_t cycle)
+{
+    uint64_t beat0 = m.beat_data[0];
+    int kind = (int)(beat0 & 3);
+    int count = (int)((beat0 >> 2) & 0x1ff);
+    int reserved = (int)((beat0 >> 11) & 0x1f);
+    uint16_t round = (uint16_t)(beat0 >> 16);
+    if (reserved)
+        error("frame header 0x%08llx: reserved bits set", (unsigned long long)(beat0 & 0xffffffffu));
+    if (!m.item_n) {
+        error("frame kind %d round %d in cycle %llu: no round handed over", kind, round, cycle);
+        return;
+    }
+    item_t *head = &m.items[m.item_head];
+    if (kind == 2) {
+        uint16_t last = (uint16_t)(beat0 >> 32);
+        int rounds = (int)((beat0 >> 48) & 0xffff);
+        if (count != 0 || m.beat_n != 1)
+            error("gap frame %d: count %d, %d beats", round, count, m.beat_n);
+        if (round != head->first)
+            error("gap frame names rounds %d to %d, next round to leave is %d", round, last,
+                  head->first);
+        long long total = 0;
+        int dropped = 0;
+        while (m.item_n) {
+            item_t *it = &m.items[m.item_head];
+            if (diff16(it->last, last) > 0 || diff16(it->first, round) < 0)
+                break;
+            total += it->type == ITEM_SKIP ? diff16(it->last, it->first) + 1 : 1;
+            if (it->type == ITEM_ROUND) {
+                dropped++;
+                for (int p = 0; p < CH; p++)
+                    if (it->rec[p] >= 0 && !m.recs[it->rec[p]].seen)
+                        error("round %d dropped before its record at position %d was seen on "
+                              "the feedback port", it->first, p);
+            }
+            int was_last = it->last == last;
+            m.item_head = (m.item_head + 1) % ITEMS;
+            m.item_n--;
+            if (was_last)
+                break;
+        }
+        long long want = total > 65535 ? 65535 : total;
+        if (rounds != want)
+            error("gap frame %d to %d counts %d rounds, model %lld", round, last, rounds, want);
+        m.cnt[ZQM_CNT_DROPPED_ROUNDS] += dropped;
+        m.cnt[ZQM_CNT_GAP_FRAMES]++;
+        m.gaps_seen++;
+        erase_prev();
+        return;
+    }
+    if (head->type != ITEM_ROUND || head->first != round) {
+        error("frame kind %d round %d in cycle %llu: next to leave is %s %d", kind, round, cycle,
+              head->type == ITEM_SKIP ? "the skipped range from" : "round", head->first);
+        m.item_head = (m.item_head + 1) % ITEMS;
+        m.item_n--;
+        return;
+    }
+    int want_kind = head->final_bit ? 1 : 0;
+    if (kind != want_kind || count != head->positions)
+        error("frame round %d: kind %d with %d entries, model kind %d with %d", round, kind,
+              count, want_kind, head->positions);
+    int beats = (count + 2 + 3) / 4;
+    if (m.beat_n != beats)
+        error("frame round %d: %d beats, %d expected", round, m.beat_n, beats);
+    for (int e = 0; e < head->positions && e < count; e++) {
+        int place = e + 2;
+        if (place / 4 >= m.beat_n)
+            break;
+        int got = (int)((m.beat_data[place / 4] >> (16 * (place % 4))) & 0xffff);
+        int meas;
+        if (head->rec[e] >= 0) {
+            const rec_t *r = &m.recs[head->rec[e]];
+            if (!r->seen)
+                error("frame round %d left before its record at position %d was on the feedback "
+                      "port", round, e);
+            meas = rec_entry(r, rec_bank(r));
+        } else {
+            meas = zqm_measurement_entry(0, 1, 0);
+        }
+        int want;
+        if (e < m.check_count) {
+            int v = (int)(int8_t)(meas & 0xff);
+            int er = (meas >> 8) & 1;
+            want = zqm_detector_entry(v, er, (meas >> 9) & 1, m.prev_value[e], m.prev_erased[e]);
+            m.prev_value[e] = er ? 0 : v;
+            m.prev_erased[e] = er;
+        } else {
+            want = meas;
+        }
+        if (got != want)
+            error("frame round %d entry %d: 0x%04x, model 0x%04x", round, e, got, want);
+    }
+    for (int place = count + 2; place < 4 * m.beat_n; place++) {
+        int got = (int)((m.beat_data[place / 4] >> (16 * (place % 4))) & 0xffff);
+        if (got)
+            error("frame round %d: unused place %d is 0x%04x", round, place, got);
+    }
+    if (head->final_bit)
+        erase_prev();
+    m.cnt[ZQM_CNT_FRAMES]++;
+    m.frames_seen++;
+    m.item_head = (m.item_head + 1) % ITEMS;
+    m.item_n--;
+}
+
+int zqma_beat(unsigned long long cycle, unsigned long long tdata, int tlast)
+{
+    int before = m.errors;
+    if (m.beat_n < 80)
+        m.beat_data[m.beat_n++] = tdata;
+    int kind = (int)(m.beat_data[0] & 3);
+    int count = (int)((m.beat_data[0] >> 2) & 0x1ff);
+    int beats = kind == 2 ? 1 : (count + 5) / 4;
+    if (tlast || m.beat_n >= beats || m.beat_n >= 80) {
+        if (!tlast)
+            error("frame round %d: no tlast on beat %d of %d", (int)((m.beat_data[0] >> 16) & 0xffff),
+                  m.beat_n - 1, beats);
+        check_frame(cycle);
+        m.beat_n = 0;
+    }
+    return m.errors - before;
+}
+
+/* END OF TEST */
+int zqma_outstanding(void)
+{
+    int n = 0;
+    for (int f = 0; f < FL; f++)
+        n += m.pend_n[f] + m.ovr_n[f] + m.q_len[f][0] + m.q_len[f][1];
+    return n;
+}
+
+int zqma_frames_left(void)
+{
+    return m.item_n + diff16(m.next_open, m.h);
+}
+
+long long zqma_counter(int index, long long *hi)
+{
+    if (index < 0 || index >= ZQMA_COUNTERS) {
+        *hi = -1;
+        return -1;
+    }
+    *hi = m.cnt[index];
+    if (index == ZQM_CNT_DISCARDED)
+        *hi += m.discard_hi;
+    return m.cnt[index];
+}
+
+int zqma_finish(void)
+{
+    for (int f = 0; f < FL; f++) {
+        for (int k = 0; k < m.pend_n[f]; k++) {
+            const rec_t *r = &m.recs[m.pend[f][k]];
+            error("fb_o[%d]: record of channel %d round %d shot %u (cycle %llu) never seen", f,
+                  r->channel, r->round, r->shot, (unsigned long long)r->fb);
+        }
+        if (m.ovr_n[f] || m.q_len[f][0] || m.q_len[f][1])
+            error("feedline %d: entries still queued in the model at the end", f);
+    }
+    if (m.item_n)
+        error("%d rounds or skipped ranges never left the block, the next one %d", m.item_n,
+              m.items[m.item_head].first);
+    if (diff16(m.next_open, m.h) > 0)
+        error("%d rounds still held at the end, from round %d", diff16(m.next_open, m.h), m.h);
+    return m.errors;
+}
+
+void zqma_summary(void)
+{
+    printf("model: %lld records (normal %lld, duplicate %lld, late %lld, out of range %lld, "
+           "unmapped %lld, extra %lld, overrun %lld), %lld frames, %lld gap frames, "
+           "%lld accuracy checks with %lld misses, %d errors\n",
+           m.fb_seen, m.status_tally[0], m.status_tally[1], m.status_tally[2], m.status_tally[3],
+           m.status_tally[4], m.status_tally[5], m.status_tally[6], m.frames_seen, m.gaps_seen,
+           m.accuracy_checked, m.accuracy_miss, m.errors);
+}

@@ -1,0 +1,107 @@
+#ifndef ZQ_MODEL_ADC_H
+#define ZQ_MODEL_ADC_H
+
+/*
+ * Block model of the ADC build (zq_adc_top), cycle exact on the feedback ports.
+ * Same DPI-C conventions as zq_model.h. Cycle c is the c-th rising edge after
+ * the synchronized reset release (cycle 0 is the third edge with rst_ni high),
+ * as the specification counts it.
+ *
+ * Per cycle c, in this order: zqma_step(c); zqma_trigger for every trigger
+ * accepted at c; zqma_sample_word for every feedline (the word driven at c);
+ * then, at the edge, zqma_feedback for every feedline and zqma_beat for a
+ * transferred beat. The model draws the samples of every window itself, so
+ * it knows each window's I and Q at the trigger's acceptance.
+ *
+ * Firmware writes are given after their OKAY response (write functions return
+ * 1 where the range rules of the specification refuse the value).
+ *
+ * Timer expiry: the specification allows TIMEOUT to TIMEOUT + 24 cycles; the
+ * model takes TIMEOUT + zqma_set_timer_delay(d) (default 0), so an entry that
+ * meets a round inside that interval is not predicted (tests avoid it).
+ */
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define ZQMA_FEEDLINES 4
+#define ZQMA_TONES     8
+#define ZQMA_CHANNELS  32
+#define ZQMA_FB_LATENCY 35
+#define ZQMA_FE_LATENCY 14
+#define ZQMA_OVERRUN_FB_BOUND 1024
+#define ZQMA_COUNTERS  18
+
+void zqma_reset(void);
+void zqma_set_verbose(int verbose);
+void zqma_set_timer_delay(int delay);
+int zqma_errors(void);
+const char *zqma_last_error(void);
+
+/* Samples: the traces of channel 8f + t as zqm_gen_channel last set it up,
+ * tone amplitude gain (trace units to ADC LSB), ADC noise sigma in LSB. */
+void zqma_gen_noise(unsigned long long seed, double gain, double noise);
+
+/* FIRMWARE (after an OKAY response; 1 = the range rules refuse it) */
+int zqma_write_map(int channel, unsigned int word);
+int zqma_enable_allowed(void);
+int zqma_write_feedline(int f, unsigned int word);
+int zqma_write_timeout(unsigned int value);
+int zqma_write_depth(unsigned int value);
+void zqma_write_round_start(unsigned int value);
+void zqma_write_freq(int channel, unsigned int value);
+void zqma_write_phase(int channel, unsigned int value);
+int zqma_write_kernel_len(int f, unsigned int value);
+int zqma_write_out_shift(int channel, unsigned int value);
+void zqma_write_tap(int f, int tap, int tone, unsigned int wdata);
+void zqma_write_param(int channel, int state, int word, unsigned int value);
+unsigned int zqma_read_reg(int addr, int *known);
+int zqma_param_words(int bank, int channel, unsigned int words[12]);
+void zqma_restart(void);
+void zqma_enable(int on);
+void zqma_clear_counters(void);
+
+/* SWAP. zqma_swap_write in the cycle after the write's acceptance (before the
+ * triggers of the next cycle); then zqma_swap_resolve with R_SWAP read after an
+ * OKAY response and the response cycle (checks the R_swap bounds), or
+ * zqma_swap_refused after SLVERR. Triggers accepted between the two may take
+ * either bank until then. zqma_swap_seen tells the model a STATUS read's
+ * SWAP_PENDING (completes the swap when 0). */
+void zqma_swap_write(unsigned long long cycle);
+int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle);
+void zqma_swap_refused(void);
+int zqma_swap_pending(void);
+int zqma_active_bank(void);
+int zqma_swap_seen(unsigned long long cycle, int pending);
+
+/* CYCLES */
+void zqma_step(unsigned long long cycle);
+int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round, int final_round,
+                 int prepared);
+void zqma_sample_word(int f, unsigned long long cycle, int x[4]);
+int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int qubit, int round,
+                  unsigned int shot, unsigned long long timestamp, int status, int llr, int hard,
+                  int leak, int erasure, int bank);
+int zqma_beat(unsigned long long cycle, unsigned long long tdata, int tlast);
+
+/* I, Q, prepared label and bank of the record matched by the last zqma_feedback */
+int zqma_last_record(int *channel, int *i, int *q, int *prepared, int *bank);
+
+/* Of the same record: OVERRUN trigger, its acceptance cycle, the cycle of its
+ * window's last sample and the record's place p in its window */
+int zqma_last_timing(int *overrun, unsigned long long *accepted, unsigned long long *last_cycle,
+                     int *position);
+
+/* END OF TEST */
+int zqma_outstanding(void);
+int zqma_frames_left(void);
+long long zqma_counter(int index, long long *hi);
+int zqma_finish(void);
+void zqma_summary(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
