@@ -607,9 +607,8 @@
       env_read_status(status);
       if (status[1] && zqma_outstanding() == 0 && zqma_frames_left() == 0 && !det_req.tvalid) break;
       if (cycle - start > longint'(max_cycles)) begin
-        env_fail($sformatf({"not drained after %0d cycles: STATUS 0x%08h, %0d records and %0d ",
-                            "rounds awaited"}, max_cycles, status, zqma_outstanding(),
-                           zqma_frames_left()));
+        env_fail($sformatf("not drained after %0d cycles: STATUS 0x%08h, %0d records and %0d rounds awaited",
+                           max_cycles, status, zqma_outstanding(), zqma_frames_left()));
         break;
       end
       repeat (16) @(posedge clk);
@@ -656,11 +655,10 @@
     model_errors(zqma_finish(), "end of test");
     zqma_summary();
     total = int'(errors + u_axil.errors + u_sink.errors);
-    $display({"test %s: %0d records (%0d %0d %0d %0d by feedline), %0d frames, %0d gap frames, ",
-              "%0d cycles, %0d errors"}, test_name, env_fb_records[0] + env_fb_records[1] +
-             env_fb_records[2] + env_fb_records[3], env_fb_records[0], env_fb_records[1],
-             env_fb_records[2], env_fb_records[3], env_frames, env_gap_frames, total_cycles,
-             total);
+    $display("test %s: %0d records (%0d %0d %0d %0d by feedline), %0d frames, %0d gap frames, %0d cycles, %0d errors",
+             test_name, env_fb_records[0] + env_fb_records[1] + env_fb_records[2] +
+             env_fb_records[3], env_fb_records[0], env_fb_records[1], env_fb_records[2],
+             env_fb_records[3], env_frames, env_gap_frames, total_cycles, total);
     $display("window record latency %0d, OVERRUN record latency at most %0d",
              env_max_window_latency, env_max_overrun_latency);
     if (total == 0) $display("PASS %s", test_name);
