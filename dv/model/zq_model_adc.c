@@ -1468,22 +1468,30 @@ long long zqma_counter(int index, long long *hi)
     return m.cnt[index];
 }
 
-int zqma_finish(void)
+int zqma_check_run(void)
 {
+    int before = m.errors;
     for (int f = 0; f < FL; f++) {
         for (int k = 0; k < m.pend_n[f]; k++) {
             const rec_t *r = &m.recs[m.pend[f][k]];
             error("fb_o[%d]: record of channel %d round %d shot %u (cycle %llu) never seen", f,
                   r->channel, r->round, r->shot, (unsigned long long)r->fb);
         }
+        m.pend_n[f] = 0;
         if (m.ovr_n[f] || m.q_len[f][0] || m.q_len[f][1])
-            error("feedline %d: entries still queued in the model at the end", f);
+            error("feedline %d: entries still queued in the model", f);
     }
     if (m.item_n)
         error("%d rounds or skipped ranges never left the block, the next one %d", m.item_n,
               m.items[m.item_head].first);
     if (diff16(m.next_open, m.h) > 0)
-        error("%d rounds still held at the end, from round %d", diff16(m.next_open, m.h), m.h);
+        error("%d rounds still held, from round %d", diff16(m.next_open, m.h), m.h);
+    return m.errors - before;
+}
+
+int zqma_finish(void)
+{
+    zqma_check_run();
     return m.errors;
 }
 

@@ -97,6 +97,8 @@ int zqma_last_timing(int *overrun, unsigned long long *accepted, unsigned long l
 int zqma_outstanding(void);
 int zqma_frames_left(void);
 long long zqma_counter(int index, long long *hi);
+/* Records awaited and rounds not yet left, as errors; returns the new ones */
+int zqma_check_run(void);
 int zqma_finish(void);
 void zqma_summary(void);
 

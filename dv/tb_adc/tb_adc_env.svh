@@ -644,15 +644,20 @@
     end
   endtask
 
-  task automatic env_finish();
+  // End of a run: counters when drained, and every record and round the model awaits.
+  task automatic env_check_run();
     logic [31:0] status;
-    int total;
     if (rst_n) begin
       env_read_status(status);
       if (status[1] && zqma_outstanding() == 0) env_check_counters();
-      else $display("env_finish: block not drained, counters not compared");
+      else $display("env_check_run: block not drained, counters not compared");
     end
-    model_errors(zqma_finish(), "end of test");
+    model_errors(zqma_check_run(), "end of run");
+  endtask
+
+  task automatic env_finish();
+    int total;
+    env_check_run();
     zqma_summary();
     total = int'(errors + u_axil.errors + u_sink.errors);
     $display("test %s: %0d records (%0d %0d %0d %0d by feedline), %0d frames, %0d gap frames, %0d cycles, %0d errors",

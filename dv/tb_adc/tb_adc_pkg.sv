@@ -209,6 +209,7 @@ package tb_adc_pkg;
     input int index,
     output longint hi
   );
+  import "DPI-C" function int zqma_check_run();
   import "DPI-C" function int zqma_finish();
   import "DPI-C" function void zqma_summary();
   import "DPI-C" function int zqma_last_record(
