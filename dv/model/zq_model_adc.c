@@ -29,6 +29,7 @@
 #define HAND_DELAY     5
 #define SWAP_SLACK     64
 #define DISCARD_SLACK  48
+#define QUEUE_ENTRIES  32
 
 #define EXP_WINDOW_DEPTH  2
 #define EXP_OVERRUN_DEPTH 8
@@ -71,6 +72,7 @@ typedef struct {
 typedef struct {
     int type;
     uint16_t first, last;
+    uint64_t cycle; /* handover or skip report */
     int final_bit;
     int rec[CH];
     int positions;
@@ -931,6 +933,7 @@ static void hand_over(uint16_t number, round_t *rd)
     memset(&it, 0, sizeof(it));
     it.type = ITEM_ROUND;
     it.first = it.last = number;
+    it.cycle = rd->handover;
     it.final_bit = rd->kind_known && rd->final_bit;
     it.positions = expected_size(it.final_bit);
     for (int k = 0; k < CH; k++)
@@ -986,6 +989,7 @@ static void resync(uint64_t e, uint16_t y2)
     it.type = ITEM_SKIP;
     it.first = first;
     it.last = y2;
+    it.cycle = e + HAND_DELAY;
     item_push(&it);
     m.cnt[ZQM_CNT_RESYNC]++;
     m.cnt[ZQM_CNT_SKIPPED_ROUNDS] += diff16(y2, first) + 1;
@@ -1349,10 +1353,29 @@ static void check_frame(uint64_t cycle)
             total += it->type == ITEM_SKIP ? diff16(it->last, it->first) + 1 : 1;
             if (it->type == ITEM_ROUND) {
                 dropped++;
-                for (int p = 0; p < CH; p++)
-                    if (it->rec[p] >= 0 && !m.recs[it->rec[p]].seen)
-                        error("round %d dropped before its record at position %d was seen on "
-                              "the feedback port", it->first, p);
+                /* DEPTH rule: more than DEPTH rounds in the queue with the head, so at least
+                 * DEPTH handed over behind it by the time the gap frame leaves */
+                int behind = 0;
+                for (int k = 1; k < m.item_n; k++)
+                    if (m.items[(m.item_head + k) % ITEMS].cycle <= cycle)
+                        behind++;
+                if (behind < (int)m.depth)
+                    error("round %d dropped with %d rounds or ranges handed over behind it by "
+                          "cycle %llu, DEPTH %u",
+                          it->first, behind, cycle, m.depth);
+                /* a full queue drops its head waiting or not, and records that reach the
+                 * assembler after the drop are discarded */
+                int queue_full = behind >= QUEUE_ENTRIES - 2;
+                for (int p = 0; p < CH; p++) {
+                    if (it->rec[p] < 0)
+                        continue;
+                    const rec_t *r = &m.recs[it->rec[p]];
+                    if (!r->seen && !queue_full)
+                        error("round %d dropped before its record at position %d was on the "
+                              "feedback port", it->first, p);
+                    if (!r->seen || r->fb + DISCARD_SLACK > cycle)
+                        m.discard_hi++;
+                }
             }
             int was_last = it->last == last;
             m.item_head = (m.item_head + 1) % ITEMS;

@@ -336,14 +336,19 @@
   task automatic env_swap(output bit ok);
     logic [1:0] resp;
     logic [31:0] value;
+    // the inner fork is isolated, so that disable fork ends the watcher alone
     fork
       begin
-        @(u_axil.write_accepted);
-        zqma_swap_write(u_axil.accept_cycle);
+        fork
+          begin
+            @(u_axil.write_accepted);
+            zqma_swap_write(u_axil.accept_cycle);
+          end
+        join_none
+        u_axil.write(ZqRegSwap, 32'd1, resp);
+        disable fork;
       end
-    join_none
-    u_axil.write(ZqRegSwap, 32'd1, resp);
-    disable fork;
+    join
     ok = resp == ZqRespOkay;
     if (!ok) begin
       zqma_swap_refused();
@@ -359,11 +364,11 @@
     return env_r_swap;
   endfunction
 
+  // The model takes SWAP_PENDING as the state of the cycle the answer arrives,
+  // which is no earlier than the state the register file sampled.
   task automatic env_read_status(output logic [31:0] status);
-    longint unsigned issued;
-    issued = cycle;
     env_read_ok(ZqRegStatus, status);
-    model_errors(zqma_swap_seen(issued, int'(status[2])), "STATUS");
+    model_errors(zqma_swap_seen(cycle, int'(status[2])), "STATUS");
   endtask
 
   task automatic env_wait_swap_done(input int max_cycles);
