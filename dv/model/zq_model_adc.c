@@ -976,12 +976,9 @@ static void resync(uint64_t e, uint16_t y2)
         for (int p = 0; p < CH; p++) {
             if (rd->rec[p] < 0)
                 continue;
-            rec_t *r = &m.recs[rd->rec[p]];
-            /* a record that reaches the assembler after the skip report is discarded */
-            if (r->fb > e + HAND_DELAY + DISCARD_SLACK)
-                m.cnt[ZQM_CNT_DISCARDED]++;
-            else if (r->fb + DISCARD_SLACK > e + HAND_DELAY || !r->fb)
-                m.discard_hi++;
+            /* every record of an abandoned round is discarded once, before or after the
+             * skip report */
+            m.cnt[ZQM_CNT_DISCARDED]++;
         }
     }
     item_t it;
