@@ -1284,6 +1284,27 @@ int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int q
     return m.errors - before;
 }
 
+int zqma_expected(int f, unsigned long long cycle, int *channel, int *round, unsigned int *shot,
+                  unsigned long long *timestamp, int *status, int *llr, int *leak, int *bank)
+{
+    for (int k = 0; k < m.pend_n[f]; k++) {
+        const rec_t *r = &m.recs[m.pend[f][k]];
+        if (r->fb != cycle)
+            continue;
+        int b = m.trig[r->trig].bank < 0 ? 0 : m.trig[r->trig].bank;
+        *channel = r->channel;
+        *round = r->round;
+        *shot = r->shot;
+        *timestamp = r->ts;
+        *status = r->status;
+        *llr = r->llr[b];
+        *leak = r->leak[b];
+        *bank = b;
+        return 1;
+    }
+    return 0;
+}
+
 int zqma_last_record(int *channel, int *i, int *q, int *prepared, int *bank)
 {
     if (m.last_rec < 0)

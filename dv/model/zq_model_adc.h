@@ -85,6 +85,11 @@ int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int q
                   int leak, int erasure, int bank);
 int zqma_beat(unsigned long long cycle, unsigned long long tdata, int tlast);
 
+/* The record the model awaits on fb_o[f] in cycle (1), or none (0); for
+ * debug prints and runs without a design */
+int zqma_expected(int f, unsigned long long cycle, int *channel, int *round, unsigned int *shot,
+                  unsigned long long *timestamp, int *status, int *llr, int *leak, int *bank);
+
 /* I, Q, prepared label and bank of the record matched by the last zqma_feedback */
 int zqma_last_record(int *channel, int *i, int *q, int *prepared, int *bank);
 

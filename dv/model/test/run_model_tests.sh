@@ -11,6 +11,7 @@ gcc "${cflags[@]}" dv/model/test/test_model.c "${models[@]}" -lm -o "$out/test_m
 gcc "${cflags[@]}" dv/model/test/accuracy_model.c "${models[@]}" -lm -o "$out/accuracy_model"
 gcc "${cflags[@]}" dv/model/test/test_model_fe.c "${models[@]}" -lm -o "$out/test_model_fe"
 gcc "${cflags[@]}" dv/model/test/test_stats.c "${models[@]}" -lm -o "$out/test_stats"
+gcc "${cflags[@]}" dv/model/test/test_model_adc.c "${models[@]}" -lm -o "$out/test_model_adc"
 
 pass=0 fail=0
 run() {
@@ -18,6 +19,7 @@ run() {
 }
 run "$out/test_model"
 run "$out/test_stats"
+run "$out/test_model_adc"
 run "$out/accuracy_model" 100000 "$out/shots.dump"
 run "$python" dv/tests/check_llr_scipy.py "$out/shots.dump"
 run "$out/test_model_fe" "$out/nco_series.txt"

@@ -1,0 +1,151 @@
+#include <stdio.h>
+#include <string.h>
+
+#include "zq_model.h"
+#include "zq_model_adc.h"
+
+static int passed;
+static int failed;
+
+#define CHECK_EQ(got, want)                                                                  \
+    do {                                                                                     \
+        if ((long long)(got) == (long long)(want)) {                                         \
+            passed++;                                                                        \
+        } else {                                                                             \
+            failed++;                                                                        \
+            printf("FAIL %s:%d: %s = %lld, expected %lld\n", __FILE__, __LINE__, #got,       \
+                   (long long)(got), (long long)(want));                                     \
+        }                                                                                    \
+    } while (0)
+
+typedef struct {
+    int f;
+    unsigned long long cycle;
+    int channel, round, status, llr, leak, bank;
+    unsigned int shot;
+    unsigned long long timestamp;
+} seen_t;
+
+static seen_t seen[64];
+static int seen_n;
+static unsigned long long now;
+static unsigned long long beats[4];
+
+/* One cycle: step, the given trigger, the words, and every awaited record
+ * answered as the model expects it. */
+static void cycle(int f, int lane, int mask, int round, int final_round)
+{
+    int x[4];
+    zqma_step(now);
+    if (f >= 0)
+        zqma_trigger(f, now, lane, mask, round, final_round, 0);
+    for (int k = 0; k < ZQMA_FEEDLINES; k++)
+        zqma_sample_word(k, now, x);
+    for (int k = 0; k < ZQMA_FEEDLINES; k++) {
+        seen_t s;
+        memset(&s, 0, sizeof(s));
+        if (zqma_expected(k, now, &s.channel, &s.round, &s.shot, &s.timestamp, &s.status, &s.llr,
+                          &s.leak, &s.bank)) {
+            s.f = k;
+            s.cycle = now;
+            if (seen_n < 64)
+                seen[seen_n++] = s;
+            zqma_feedback(k, now, 1, s.channel, s.channel, s.round, s.shot, s.timestamp,
+                          s.status, s.llr, s.llr < 0, s.leak, s.status >= 4, s.bank);
+        } else {
+            zqma_feedback(k, now, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+        }
+    }
+    now++;
+}
+
+int main(void)
+{
+    unsigned int words[12];
+    zqma_set_verbose(1);
+    zqma_reset();
+    zqma_gen_noise(7, 0.5, 20.0);
+
+    /* channels 0 (feedline 0) and 8 (feedline 1) are checks 0 and 1, qubit = channel */
+    CHECK_EQ(zqma_write_map(0, 0x80000000u), 0);
+    CHECK_EQ(zqma_write_map(8, 0x80000108u), 0);
+    CHECK_EQ(zqma_write_map(9, 0x80000109u), 1);
+    CHECK_EQ(zqma_enable_allowed(), 1);
+
+    /* both banks: mixtures and flat taps */
+    for (int b = 0; b < 2; b++) {
+        for (int c = 0; c < ZQMA_CHANNELS; c++) {
+            zqm_gen_channel(3 + (unsigned long long)b, c, 2, 4.0, words);
+            for (int s = 0; s < 3; s++)
+                for (int w = 0; w < 4; w++)
+                    zqma_write_param(c, s, w, words[4 * s + w]);
+        }
+        for (int f = 0; f < ZQMA_FEEDLINES; f++)
+            for (int t = 0; t < ZQMA_TONES; t++) {
+                zqma_write_out_shift(8 * f + t, 19);
+                zqma_write_tap(f, 0, t, 8738);
+            }
+        if (b == 0) {
+            zqma_swap_write(0);
+            CHECK_EQ(zqma_swap_resolve(0, 3), 0);
+            CHECK_EQ(zqma_swap_seen(4, 0), 0);
+            CHECK_EQ(zqma_active_bank(), 1);
+        }
+    }
+    zqma_restart();
+    zqma_enable(1);
+
+    /* a window on feedline 0 at cycle 10, lane 1: S = 41, L = (41 + 239) / 4 = 70 */
+    now = 0;
+    for (int c = 0; c < 10; c++)
+        cycle(-1, 0, 0, 0, 0);
+    cycle(0, 1, 0x01, 0, 0);
+    /* an OVERRUN trigger on feedline 0 at cycle 20 (S = 80 < E = 281), granted at 22 */
+    for (int c = 11; c < 20; c++)
+        cycle(-1, 0, 0, 0, 0);
+    cycle(0, 0, 0x01, 0, 0);
+    /* the window of feedline 1 that completes round 0 */
+    cycle(1, 3, 0x01, 0, 0);
+    for (int c = 22; c < 200; c++)
+        cycle(-1, 0, 0, 0, 0);
+
+    CHECK_EQ(seen_n, 3);
+    /* OVERRUN record: leaves the tagger at 25, enters the lane at 27, feedback at 47 */
+    CHECK_EQ(seen[0].f, 0);
+    CHECK_EQ(seen[0].cycle, 47);
+    CHECK_EQ(seen[0].status, ZQM_ST_OVERRUN);
+    CHECK_EQ(seen[0].shot, 1);
+    CHECK_EQ(seen[0].timestamp, 80);
+    /* window record at L + 35 */
+    CHECK_EQ(seen[1].f, 0);
+    CHECK_EQ(seen[1].cycle, 105);
+    CHECK_EQ(seen[1].status, ZQM_ST_NORMAL);
+    CHECK_EQ(seen[1].shot, 0);
+    CHECK_EQ(seen[1].timestamp, 41);
+    CHECK_EQ(seen[1].bank, 1);
+    /* feedline 1: S = 87, L = 81, feedback at 116 */
+    CHECK_EQ(seen[2].f, 1);
+    CHECK_EQ(seen[2].cycle, 116);
+    CHECK_EQ(seen[2].shot, 2);
+
+    /* the round closed at the grant of cycle 23 and left as one detector frame */
+    CHECK_EQ(zqma_frames_left(), 1);
+    beats[0] = (unsigned long long)zqm_frame_header(0, 2, 0);
+    beats[0] |= (unsigned long long)zqm_detector_entry(0, 1, 0, 0, 1) << 32;
+    beats[0] |= (unsigned long long)zqm_detector_entry(0, 1, 0, 0, 1) << 48;
+
+    {
+
+        long long hi;
+        zqma_beat(now, beats[0], 1);
+        /* entries follow the records' LLRs, so only the frame's shape is pinned here */
+        CHECK_EQ(zqma_frames_left(), 0);
+        CHECK_EQ(zqma_counter(ZQM_CNT_OVERRUN, &hi), 1);
+        CHECK_EQ(zqma_counter(ZQM_CNT_FRAMES, &hi), 1);
+
+    }
+    CHECK_EQ(zqma_outstanding(), 0);
+
+    printf("model adc: %d passed, %d failed\n", passed, failed);
+    return failed != 0;
+}
