@@ -29,7 +29,7 @@ typedef struct {
 static seen_t seen[64];
 static int seen_n;
 static unsigned long long now;
-static unsigned long long beats[4];
+static unsigned long long beats[1];
 
 /* One cycle: step, the given trigger, the words, and every awaited record
  * answered as the model expects it. */
@@ -128,22 +128,17 @@ int main(void)
     CHECK_EQ(seen[2].cycle, 116);
     CHECK_EQ(seen[2].shot, 2);
 
-    /* the round closed at the grant of cycle 23 and left as one detector frame */
+    /* the round closes at the grant of cycle 23 and leaves as one detector frame; after
+     * the restart every stored prev is erased, so both detectors are erasures */
     CHECK_EQ(zqma_frames_left(), 1);
     beats[0] = (unsigned long long)zqm_frame_header(0, 2, 0);
     beats[0] |= (unsigned long long)zqm_detector_entry(0, 1, 0, 0, 1) << 32;
     beats[0] |= (unsigned long long)zqm_detector_entry(0, 1, 0, 0, 1) << 48;
-
-    {
-
-        long long hi;
-        zqma_beat(now, beats[0], 1);
-        /* entries follow the records' LLRs, so only the frame's shape is pinned here */
-        CHECK_EQ(zqma_frames_left(), 0);
-        CHECK_EQ(zqma_counter(ZQM_CNT_OVERRUN, &hi), 1);
-        CHECK_EQ(zqma_counter(ZQM_CNT_FRAMES, &hi), 1);
-
-    }
+    long long hi;
+    CHECK_EQ(zqma_beat(now, beats[0], 1), 0);
+    CHECK_EQ(zqma_frames_left(), 0);
+    CHECK_EQ(zqma_counter(ZQM_CNT_OVERRUN, &hi), 1);
+    CHECK_EQ(zqma_counter(ZQM_CNT_FRAMES, &hi), 1);
     CHECK_EQ(zqma_outstanding(), 0);
 
     printf("model adc: %d passed, %d failed\n", passed, failed);
