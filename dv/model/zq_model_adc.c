@@ -340,17 +340,24 @@ void zqma_gen_noise(unsigned long long seed, double gain, double noise)
 }
 
 /* FIRMWARE */
-int zqma_write_map(int channel, unsigned int word)
+int zqma_map_collides(int channel, unsigned int word)
 {
     if (channel < 0 || channel >= CH)
         return 1;
-    word &= 0x8001ffffu;
     if (word >> 31) {
         for (int c = 0; c < CH; c++)
             if (c != channel && map_enabled(c) && map_role(c) == (int)((word >> 16) & 1) &&
                 map_index(c) == (int)((word >> 8) & 0xff))
                 return 1;
     }
+    return 0;
+}
+
+int zqma_write_map(int channel, unsigned int word)
+{
+    word &= 0x8001ffffu;
+    if (zqma_map_collides(channel, word))
+        return 1;
     m.map[channel] = word;
     map_counts();
     return 0;

@@ -45,6 +45,7 @@ void zqma_gen_noise(unsigned long long seed, double gain, double noise);
 
 /* FIRMWARE (after an OKAY response; 1 = the range rules refuse it) */
 int zqma_write_map(int channel, unsigned int word);
+int zqma_map_collides(int channel, unsigned int word);
 int zqma_enable_allowed(void);
 int zqma_write_feedline(int f, unsigned int word);
 int zqma_write_timeout(unsigned int value);

@@ -6,6 +6,7 @@
   bit flood_active[ZqFeedlines];
   int unsigned env_r_swap = 0;
   int env_refused = 0;  // refusals that CNT_REFUSED counts, as the environment made them
+  int env_refused_raw = 0;  // SLVERR answers to raw accesses, which may be counted
 
   // logs, kept while env_keep_log is set
   env_fb_entry_t env_fb_log[$];
@@ -184,11 +185,13 @@
   task automatic env_axil_write(input logic [15:0] addr, input logic [31:0] data,
                                 output logic [1:0] resp, input logic [3:0] strb = 4'hf);
     u_axil.write(addr, data, resp, strb);
+    if (resp != ZqRespOkay) env_refused_raw++;
   endtask
 
   task automatic env_axil_read(input logic [15:0] addr, output logic [31:0] data,
                                output logic [1:0] resp);
     u_axil.read(addr, data, resp);
+    if (resp != ZqRespOkay) env_refused_raw++;
   endtask
 
   task automatic env_write_ok(input logic [15:0] addr, input logic [31:0] data);
@@ -259,7 +262,10 @@
   endtask
 
   task automatic env_set_map(input int channel, input logic [31:0] word, output logic [1:0] resp);
+    int collides;
+    collides = zqma_map_collides(channel, word);
     u_axil.write(ZqRegMapBase + 16'(4 * channel), word, resp);
+    if (resp != ZqRespOkay && collides == 0) env_refused++;
     if (resp == ZqRespOkay) begin
       if (zqma_write_map(channel, word) != 0)
         env_fail($sformatf("CHANNEL_MAP[%0d] <= 0x%08h accepted, the index is in use", channel,
@@ -421,6 +427,7 @@
     if (resp == ZqRespOkay) zqma_clear_counters();
     else env_fail("CLEAR_COUNTERS refused");
     env_refused = 0;
+    env_refused_raw = 0;
   endtask
 
   task automatic env_set_tready(input sink_mode_e mode, input int a = 0, input int b = 0);
@@ -452,6 +459,7 @@
     env_max_window_latency = -1;
     env_max_overrun_latency = -1;
     env_refused = 0;
+    env_refused_raw = 0;
     frame_beat = 0;
   endfunction
 
@@ -628,7 +636,8 @@
     return (index < names.size()) ? names[index] : $sformatf("%0d", index);
   endfunction
 
-  // Counters at a quiet point; CNT_REFUSED only when the environment made every access.
+  // Counters at a quiet point. CNT_REFUSED lies between the refusals the
+  // environment made and those plus every refused raw access.
   task automatic env_check_counters();
     logic [31:0] value;
     longint lo, hi;
@@ -641,7 +650,12 @@
                              zqs_counter_hi(index - ZqCntStatOverflow)));
         continue;
       end
-      if (index == ZqCntRefused) continue;
+      if (index == ZqCntRefused) begin
+        if (int'(value) < env_refused || int'(value) > env_refused + env_refused_raw)
+          env_fail($sformatf("counter REFUSED is %0d, the environment made %0d to %0d refusals",
+                             value, env_refused, env_refused + env_refused_raw));
+        continue;
+      end
       lo = zqma_counter(index, hi);
       if (longint'(value) < (lo & 64'hffff_ffff) || longint'(value) > (hi & 64'hffff_ffff))
         env_fail($sformatf("counter %s is %0d, model %0d%s", counter_name(index), value, lo,

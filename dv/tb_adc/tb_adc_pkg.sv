@@ -107,6 +107,10 @@ package tb_adc_pkg;
     input int channel,
     input int unsigned word
   );
+  import "DPI-C" function int zqma_map_collides(
+    input int channel,
+    input int unsigned word
+  );
   import "DPI-C" function int zqma_enable_allowed();
   import "DPI-C" function int zqma_write_feedline(
     input int f,
