@@ -835,7 +835,7 @@
         seen[32*w+:32] = data;
       end
       found = 0;
-      for (int k = (n > 64 ? n - 64 : 0); k < n + 64 && k < zqs_capture_count(); k++) begin
+      for (int k = (n > 160 ? n - 160 : 0); k < n + 160 && k < zqs_capture_count(); k++) begin
         if (used.exists(k)) continue;
         if (seen == {zqs_capture_word(k, 3), zqs_capture_word(k, 2), zqs_capture_word(k, 1),
                      zqs_capture_word(k, 0)}) begin
