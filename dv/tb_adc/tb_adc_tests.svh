@@ -145,14 +145,24 @@
   endtask
 
   // One round: a window on every feedline of the mask that has tones to send,
-  // each gap samples after the feedline's planned end.
+  // each gap samples after the feedline's planned end. A feedline that has
+  // fallen behind the others (after a silence) starts with the latest, so
+  // that no feedline runs rounds ahead and force-closes the others' rounds.
   task automatic send_round(input int round, input bit final_round, input int gap = 0,
                             input int feedlines = 4'hf);
-    int mask;
+    longint unsigned s[Feedlines];
+    longint unsigned latest, placed;
+    int mask[Feedlines];
+    latest = 0;
     for (int f = 0; f < Feedlines; f++) begin
-      mask = tone_mask(f, final_round);
-      if (!feedlines[f] || mask == 0) continue;
-      window_after(f, gap, mask, round, final_round, $urandom_range(3, 0));
+      mask[f] = feedlines[f] ? tone_mask(f, final_round) : 0;
+      s[f] = plan_end[f] + longint'(gap);
+      if (mask[f] != 0 && s[f] > latest) latest = s[f];
+    end
+    for (int f = 0; f < Feedlines; f++) begin
+      if (mask[f] == 0) continue;
+      if (s[f] + 256 < latest) s[f] = latest - 256 + s[f] % 4;
+      place(f, s[f], mask[f], round, final_round, $urandom_range(3, 0), placed);
     end
   endtask
 
@@ -290,6 +300,9 @@
     return value;
   endfunction
 
+  `include "tb_adc_tests_windows.svh"
+  `include "tb_adc_tests_rounds.svh"
+  `include "tb_adc_tests_swap.svh"
   `include "tb_adc_tests_control.svh"
   `include "tb_adc_tests_random.svh"
 
@@ -298,6 +311,7 @@
     case (name)
       "adc_smoke": test_adc_smoke();
       "adc_model_smoke": test_adc_model_smoke();
+      "adc_model_random": test_adc_model_random();
       "adc_straddle": test_adc_straddle();
       "adc_zero_gap": test_adc_zero_gap();
       "adc_same_end": test_adc_same_end();

@@ -76,6 +76,8 @@
         complete = 0;
       end
       s[f] = plan_end[f] + longint'(random_gap());
+      if (s[f] < 4 * (cycle + LeadCycles) + cur.align[f])
+        s[f] = 4 * (cycle + LeadCycles) + cur.align[f] + $urandom_range(3, 0);
       if ((s[f] - cur.align[f]) / 4 > latest) latest = (s[f] - cur.align[f]) / 4;
     end
     for (int f = 0; f < Feedlines; f++) begin

@@ -1,9 +1,13 @@
   // BANK CHECKS FROM THE FEEDBACK LOG
-  // Every record of one round carries one bank.
+  // Every classified record of one round carries one bank. An UNMAPPED
+  // record takes the bank of its round at its trigger's acceptance, which a
+  // later swap request can change for the round's other records.
   function automatic void expect_one_bank_per_round();
     int bank_of[int];
     int round;
     foreach (env_fb_log[k]) begin
+      if (env_fb_log[k].rec.status == ZqStUnmapped || env_fb_log[k].rec.status == ZqStOverrun)
+        continue;
       round = int'(env_fb_log[k].rec.round);
       if (!bank_of.exists(round)) bank_of[round] = int'(env_fb_log[k].rec.bank);
       else if (bank_of[round] != int'(env_fb_log[k].rec.bank))

@@ -29,7 +29,6 @@
     int first_d, last_d, phases, round, d, b, windows;
     setup = env_default_setup();
     all_checks(setup);
-    for (int f = 0; f < Feedlines; f++) set_window(setup, f, 4 + 16 * f, 4, 0);
     setup.timeout = 600;
     begin_run(setup);
 
@@ -39,8 +38,7 @@
     round = int'(cur.round_start);
     windows = 0;
     for (int p = 0; p < phases; p++) begin
-      env_enable(0);
-      env_wait_drained(20_000);
+      drain_all(20_000);
       for (int f = 0; f < Feedlines; f++) begin
         d = first_d + (p + 16 * f) % phases;
         b = (ZqWindowMin + d - 1) / d + (p + f) % 4;
@@ -87,8 +85,7 @@
     round = int'(cur.round_start);
     windows = 0;
     foreach (d_list[p]) begin
-      env_enable(0);
-      env_wait_drained(20_000);
+      drain_all(20_000);
       for (int f = 0; f < Feedlines; f++) begin
         set_window(cur, f, d_list[(p+f)%5], b_list[(p+f)%5],
                    (f == test_f) ? $urandom_range(31, 0) : $urandom_range(7, 0));
