@@ -311,13 +311,17 @@
       for (int f = 1; f < Feedlines; f++) if (plan_last[f] > span) span = plan_last[f];
       span = span + 400 - cycle;
       wait_cycles((rep == 5) ? 1 : $urandom_range(int'(span), 30));
-      env_reset((rep == 4) ? 1 : $urandom_range(12, 1));
-      plan_reset();
-
-      // the first cycle after the release
+      // a read and a trigger offered from the first cycle after the release
       f_first = $urandom_range(Feedlines - 1, 0);
-      env_trigger(f_first, $urandom_range(3, 0), 8'hff, int'(setup.round_start), 1'b0, 0, 0);
-      reg_read(ZqRegId, data);
+      fork
+        env_reset((rep == 4) ? 1 : $urandom_range(12, 1));
+        begin
+          @(posedge rst_n);
+          env_trigger(f_first, $urandom_range(3, 0), 8'hff, int'(setup.round_start), 1'b0, 0, 0);
+          reg_read(ZqRegId, data);
+        end
+      join
+      plan_reset();
       if (data != ZqIdValue) env_fail($sformatf("test: ID reads 0x%08h after reset", data));
       reg_expect(ZqRegStatus, 32'h2);
       wait_cycles(30);
