@@ -54,10 +54,11 @@
   // The test feedline opens a 4,800-sample window for round r; then, while
   // it runs, OVERRUN triggers of that feedline and short windows on the
   // others complete rounds r + 1 onwards, so they wait behind round r, whose
-  // records come 1,200 cycles later. The decoder is stalled meanwhile. DEPTH
-  // is 1, then 4. In a last phase only the test feedline's tones are checks,
-  // so OVERRUN triggers complete a round every eight grants and the round
-  // queue fills to its limit behind round r.
+  // records come 1,200 cycles later. The decoder is stalled through three
+  // such heads, so the output fills and rounds are dropped. DEPTH is 1, then
+  // 4. In a last phase only the test feedline's tones are checks, so OVERRUN
+  // triggers complete a round every eight grants and the round queue fills
+  // to its limit behind round r.
   task automatic stalled_phase(input int test_f, input int extra_rounds, input bit others,
                                inout int round);
     int head;
@@ -98,14 +99,15 @@
       begin_run(setup);
       first = int'(cur.round_start);
       round = first;
+      // the output fills during the first two heads, then drains after the third
+      env_set_tready(SinkNever);
       for (int rep = 0; rep < 3; rep++) begin
-        env_set_tready(SinkNever);
         stalled_phase(test_f, 12, 1'b1, round);
         env_wait_accepted(-1);
         wait_cycles(1400);
-        env_set_tready(SinkAlways);
-        wait_cycles(400);
       end
+      env_set_tready(SinkAlways);
+      wait_cycles(400);
       drain_all();
       expect_placed();
       expect_round_order(16'(first), 16'(round));
