@@ -691,6 +691,26 @@ int zqma_swap_seen(unsigned long long cycle, int pending)
         if (diff16(h_at(cycle), m.r_swap) < 0)
             error("swap done in cycle %llu with the window base %u short of R_swap %u", cycle,
                   h_at(cycle), m.r_swap);
+        /* nothing of the old bank may still be on its way into a lane */
+        int old = m.active, late = 0;
+        for (int f = 0; f < FL; f++) {
+            for (int k = 0; k < m.pend_n[f]; k++) {
+                const rec_t *r = &m.recs[m.pend[f][k]];
+                if (m.trig[r->trig].bank == old && r->fb > cycle + LANE_LATENCY + 1)
+                    late++;
+            }
+            for (int k = 0; k < m.ovr_n[f]; k++)
+                if (m.trig[m.recs[m.ovr[f][(m.ovr_head[f] + k) % PENDING]].trig].bank == old)
+                    late++;
+            for (int cls = 0; cls < 2; cls++)
+                for (int k = 0; k < m.q_len[f][cls]; k++)
+                    if (m.trig[m.queue[f][cls][(m.q_head[f][cls] + k) % QUEUE]].bank == old)
+                        late++;
+        }
+        if (late)
+            error("swap done in cycle %llu with %d records of the old bank %d yet to enter "
+                  "their lanes",
+                  cycle, late, old);
         m.pending = 0;
         m.active = !m.active;
         m.cnt[ZQM_CNT_SWAPS]++;
