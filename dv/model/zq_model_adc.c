@@ -1408,18 +1408,26 @@ static void check_frame(uint64_t cycle)
                     error("round %d dropped with %d rounds or ranges handed over behind it by "
                           "cycle %llu, DEPTH %u",
                           it->first, behind, cycle, m.depth);
-                /* a full queue drops its head waiting or not, and records that reach the
-                 * assembler after the drop are discarded */
-                int queue_full = behind >= QUEUE_ENTRIES - 2;
+                /* A full queue drops its head waiting or not, in the cycle its 31st entry
+                 * comes in (21 cycles after the handover of the 30th round behind the
+                 * head); records that reach the assembler from then on are discarded. The
+                 * feedback cycle stands in for the arrival, which the merge delays. */
+                int full = m.item_n > QUEUE_ENTRIES - 2;
+                uint64_t fill =
+                    full ? m.items[(m.item_head + QUEUE_ENTRIES - 2) % ITEMS].cycle + 21 : 0;
                 for (int p = 0; p < CH; p++) {
                     if (it->rec[p] < 0)
                         continue;
                     const rec_t *r = &m.recs[it->rec[p]];
-                    if (!r->seen && !queue_full)
-                        error("round %d dropped before its record at position %d was on the "
-                              "feedback port", it->first, p);
-                    if (!r->seen || r->fb + DISCARD_SLACK > cycle)
+                    if (!full) {
+                        if (!r->seen)
+                            error("round %d dropped before its record at position %d was on "
+                                  "the feedback port", it->first, p);
+                    } else if (!r->seen || r->fb > fill + 4) {
+                        m.cnt[ZQM_CNT_DISCARDED]++;
+                    } else if (r->fb + DISCARD_SLACK >= fill) {
                         m.discard_hi++;
+                    }
                 }
             }
             int was_last = it->last == last;
