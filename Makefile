@@ -11,6 +11,8 @@ RESET := rst_ni
 IQ_F := rtl/zq_iq.f
 FE_TOP := zq_adc_feedline
 FE_F := rtl/zq_adc_fe.f
+ADC_TOP := zq_adc_top
+ADC_F := rtl/zq_adc.f
 MACROS_F := rtl/zq_macros_sim.f
 SDC := syn/zq_iq.sdc
 VLT := rtl/macros/lint_waivers.vlt $(wildcard rtl/lint_waivers.vlt)
@@ -48,16 +50,19 @@ $(B)/macros.txt: $(MACROS_F) $(wildcard rtl/macros/*)
 	mkdir -p $(@D)
 	scripts/macros.sh $(MACROS_F) > $@
 
-# lint: the IQ build and the ADC feedline
+# lint: the IQ build, the ADC build and the feedline as a unit of its own
 lint: lint-verilator lint-slang
 
-lint-verilator: $(IQ_F) $(FE_F) $(MACROS_F)
+lint-verilator: $(IQ_F) $(ADC_F) $(FE_F) $(MACROS_F)
 	verilator --lint-only -Wall --top-module $(TOP) $(VLT) -f $(MACROS_F) -f $(IQ_F)
+	verilator --lint-only -Wall --top-module $(ADC_TOP) $(VLT) -f $(MACROS_F) -f $(ADC_F)
 	verilator --lint-only -Wall --top-module $(FE_TOP) $(VLT) -f $(MACROS_F) -f $(FE_F)
 
-lint-slang: $(IQ_F) $(FE_F) $(MACROS_F)
+lint-slang: $(IQ_F) $(ADC_F) $(FE_F) $(MACROS_F)
 	slang --top $(TOP) -q -Werror --suppress-warnings 'rtl/macros/*' \
 	  $(addprefix -f ,$(SLANG_WAIVERS)) -f $(MACROS_F) -f $(IQ_F)
+	slang --top $(ADC_TOP) -q -Werror --suppress-warnings 'rtl/macros/*' \
+	  $(addprefix -f ,$(SLANG_WAIVERS)) -f $(MACROS_F) -f $(ADC_F)
 	slang --top $(FE_TOP) -q -Werror --suppress-warnings 'rtl/macros/*' \
 	  $(addprefix -f ,$(SLANG_WAIVERS)) -f $(MACROS_F) -f $(FE_F)
 
@@ -65,8 +70,9 @@ format-check:
 	files=$$(ls rtl/*.sv) && verible-verilog-format --verify --inplace $$files
 
 # elaboration check
-elab: $(IQ_F) $(FE_F) $(B)/macros.txt
+elab: $(IQ_F) $(ADC_F) $(FE_F) $(B)/macros.txt
 	$(ELAB_CMD)
+	$(call elab_cmd,$(ADC_TOP),$(ADC_F))
 	$(call elab_cmd,$(FE_TOP),$(FE_F))
 
 # synthesis
