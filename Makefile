@@ -42,7 +42,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe equiv pnr pnr-unit pnr-flow pnr-equiv test coverage clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv test coverage clean
 
 all: lint elab test
 
@@ -83,9 +83,12 @@ synth: $(IQ_F) $(SDC) $(B)/macros.txt
 	$(SYNTH_CMD) 2>&1 | tee $(SYN_DIR)/synth.log
 	$(SYNTH_SUMMARY) $(SYN_DIR)/synth.log
 
-# synthesis of one ADC feedline as a top of its own
+# synthesis of one ADC feedline as a top of its own, and of the whole ADC build
 synth-fe:
 	$(MAKE) --no-print-directory synth TOP=$(FE_TOP) IQ_F=$(FE_F) SYN_DIR=$(B)/synth_fe
+
+synth-adc:
+	$(MAKE) --no-print-directory synth TOP=$(ADC_TOP) IQ_F=$(ADC_F) SYN_DIR=$(B)/synth_adc
 
 # equivalence of the synthesized netlist to the RTL
 equiv: $(IQ_F) $(B)/macros.txt
