@@ -1122,7 +1122,9 @@ cycle after its acceptance and is taken by the expander into one of two queues
 of its feedline, the window queue (``ZqExpWindowDepth`` triggers) or the
 OVERRUN queue (``ZqExpOverrunDepth``). A trigger with an empty tone mask is
 queued nowhere. A trigger taken in cycle ``c + 1`` can be granted from cycle
-``c + 2`` on.
+``c + 2`` on. A trigger can be accepted on feedline ``f`` in cycle ``c`` only
+when each of its two queues would still have a free place after the trigger
+taken in cycle ``c``, not counting grants of cycle ``c``.
 
 In every cycle the expander grants at most one **entry**, one tone of one
 queued trigger, and hands it to the tagger. A window queue's head trigger
@@ -1145,7 +1147,11 @@ Tagging in the ADC build
 
 Each entry is checked as in `Rounds`_, with one rule inserted after rule 1:
 an entry of a far trigger is OUT_OF_RANGE. It then counts toward a
-resynchronisation like any OUT_OF_RANGE entry.
+resynchronisation like any OUT_OF_RANGE entry, except that a far entry whose
+round is already behind the window base (``diff(round, h) < 0``, another
+resynchronisation having moved ``h`` past it) does not resynchronise as the
+second entry of a pair. It becomes the first entry ``y1`` of the next pair
+instead.
 
 Every entry of an OVERRUN trigger whose channel is enabled gets the status
 OVERRUN, whatever status the rules give it. Its effect on the rounds is that of
@@ -1233,11 +1239,13 @@ last records exist. The assembler therefore tracks every round by its records:
   build), or when it matches neither a round that has been handed over and
   has not yet left the queue (same round, slot and generation) nor the
   generation of the latest handover or skip. Records of rounds abandoned by a
-  resynchronisation are therefore always discarded and counted, and never
-  reach a slot.
+  resynchronisation that reach the assembler after its skip report are
+  discarded and counted. Earlier ones are written, hidden by the new round's
+  arrival mask and not counted, as in the IQ build.
 
-The IQ build keeps its rules for records of abandoned rounds, which reach
-their slots before any record of a new round.
+Only records that fill their frame position write a slot: NORMAL records,
+and OVERRUN records where the rules would give NORMAL. The record carries this
+as its ``in_frame`` flag.
 
 The swap in the ADC build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
