@@ -1,0 +1,220 @@
+// Trigger bank, range verdict and highest round at acceptance, and records in flight per bank.
+module zq_trig_select
+  import zq_pkg::*;
+#(
+    parameter zq_cfg_t Cfg = ZqCfgAdc
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic          [ ZqFeedlines-1:0] trig_valid_i,
+    input  zq_trigger_t   [ ZqFeedlines-1:0] trig_i,
+    input  logic          [ ZqFeedlines-1:0] trig_ready_i,
+    input  logic                             active_bank_i,
+    input  logic                             swap_pending_i,
+    input  zq_round_t                        r_swap_i,
+    input  zq_round_t                        base_i,
+    input  zq_map_entry_t [Cfg.channels-1:0] map_i,
+    input  logic                             resync_i,
+    input  zq_round_t                        resync_round_i,
+    input  logic                             restart_i,
+    input  logic          [ ZqFeedlines-1:0] lane_enter_valid_i,
+    input  logic          [ ZqFeedlines-1:0] lane_enter_bank_i,
+    output logic          [ ZqFeedlines-1:0] bank_o,
+    output logic          [ ZqFeedlines-1:0] out_of_range_o,
+    output logic                             newest_valid_o,
+    output zq_round_t                        newest_round_o,
+    output logic                             bank_select_valid_o,
+    output logic                             bank_select_o,
+    output logic          [             1:0] inflight_o,
+    output logic                             busy_o
+);
+
+  localparam int unsigned F = ZqFeedlines;
+  localparam int unsigned Candidates = F + 1;  // the triggers, then the highest round so far
+  localparam int unsigned Held = Cfg.held_rounds;
+  localparam int unsigned Banks = 2;
+  localparam int unsigned AddW = $clog2(F * ZqTones + 1);
+  localparam int unsigned LeaveW = $clog2(F + 1);
+
+  typedef logic [ZqInflightW-1:0] inflight_t;
+  typedef logic [AddW-1:0] add_t;
+  typedef logic [LeaveW-1:0] leave_t;
+
+  if (Cfg.channels < F * ZqTones) begin : g_bad_channels
+    $error("zq_trig_select: the channel map must cover every tone of every feedline");
+  end
+
+  logic [F-1:0] accept;
+  logic [F-1:0] in_window;
+  logic [F-1:0] far;
+  logic [F-1:0] mapped;
+  logic [F-1:0][ZqToneCountW-1:0] records;
+
+  zq_round_t highest_q;
+  logic highest_valid_q;
+
+  // PER PORT DECISIONS
+  for (genvar f = 0; f < F; f++) begin : g_port
+    logic signed [ZqRoundW-1:0] distance;
+    logic [ZqTones-1:0] enabled;
+
+    for (genvar t = 0; t < ZqTones; t++) begin : g_tone
+      assign enabled[t] = map_i[f*ZqTones+t].enable;
+    end
+
+    assign accept[f] = trig_valid_i[f] && trig_ready_i[f];
+    assign distance = round_diff(trig_i[f].round, base_i);
+    assign in_window[f] = (distance >= 0) && (distance < ZqRoundW'(Held));
+    assign far[f] = distance >= ZqRoundW'(Held);
+    assign mapped[f] = |(trig_i[f].tone_mask & enabled);
+    assign records[f] = ZqToneCountW'($countones(trig_i[f].tone_mask));
+
+    assign bank_o[f] = bank_for_round(active_bank_i, swap_pending_i, r_swap_i, trig_i[f].round);
+    assign out_of_range_o[f] = far[f];
+  end
+
+  // HIGHEST ROUND
+  // Every pair is compared at once and the latest valid candidate is selected one-hot, the lowest
+  // index on a tie, so the selection is one subtract deep.
+  logic [Candidates-1:0] cand_valid;
+  zq_round_t [Candidates-1:0] cand_round;
+  logic [Candidates-1:0][Candidates-1:0] not_before;  // [i][j]: round i is not before round j
+  logic [Candidates-1:0] winner;
+
+  for (genvar f = 0; f < F; f++) begin : g_cand
+    assign cand_valid[f] = accept[f] && in_window[f] && mapped[f];
+    assign cand_round[f] = trig_i[f].round;
+  end
+  assign cand_valid[F] = resync_i || highest_valid_q;
+  assign cand_round[F] = resync_i ? resync_round_i : highest_q;
+
+  for (genvar i = 0; i < Candidates; i++) begin : g_row
+    for (genvar j = 0; j < Candidates; j++) begin : g_col
+      if (i == j) begin : g_self
+        assign not_before[i][j] = 1'b1;
+      end else if (i < j) begin : g_upper
+        assign not_before[i][j] = round_diff(cand_round[i], cand_round[j]) >= 0;
+      end else begin : g_lower
+        assign not_before[i][j] = round_diff(cand_round[j], cand_round[i]) < 0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Candidates; i++) begin
+      winner[i] = cand_valid[i];
+      for (int j = 0; j < Candidates; j++) begin
+        if (j < i) begin
+          // ties go to j, the lower index
+          winner[i] &= !cand_valid[j] || (not_before[i][j] && (cand_round[i] != cand_round[j]));
+        end else if (j > i) begin
+          winner[i] &= !cand_valid[j] || not_before[i][j];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    newest_round_o = '0;
+    for (int i = 0; i < Candidates; i++) begin
+      newest_round_o |= cand_round[i] & {ZqRoundW{winner[i]}};
+    end
+  end
+  assign newest_valid_o = |cand_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      highest_q <= '0;
+      highest_valid_q <= 1'b0;
+    end else if (restart_i) begin
+      highest_q <= '0;
+      highest_valid_q <= 1'b0;
+    end else begin
+      highest_q <= newest_round_o;
+      highest_valid_q <= newest_valid_o;
+    end
+  end
+
+  // BANK SELECT
+  logic [F-1:0] chose_active;
+
+  assign chose_active = accept & ~(bank_o ^{F{active_bank_i}});
+  assign bank_select_valid_o = |accept;
+  assign bank_select_o = (|chose_active) ? active_bank_i : !active_bank_i;
+
+  // RECORDS IN FLIGHT
+  // The acceptance count is registered before it reaches the counter, to keep the bank decision
+  // and the adder tree apart, and the registered count is reported as in flight meanwhile.
+  add_t [Banks-1:0] add;
+  add_t [Banks-1:0] add_q;
+  leave_t [Banks-1:0] leave;
+  inflight_t [Banks-1:0] count_q;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      add[b]   = '0;
+      leave[b] = '0;
+      for (int f = 0; f < F; f++) begin
+        if (accept[f] && (bank_o[f] == 1'(b))) begin
+          add[b] += add_t'(records[f]);
+        end
+        if (lane_enter_valid_i[f] && (lane_enter_bank_i[f] == 1'(b))) begin
+          leave[b] += leave_t'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_q   <= '0;
+      count_q <= '0;
+    end else begin
+      add_q <= add;
+      for (int b = 0; b < Banks; b++) begin
+        count_q[b] <= count_q[b] + inflight_t'(add_q[b]) - inflight_t'(leave[b]);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_inflight
+    assign inflight_o[b] = (count_q[b] != '0) || (add_q[b] != '0);
+  end
+  assign busy_o = |inflight_o;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The reset only disables the checks here.
+  /* verilator lint_off SYNCASYNCNET */
+  logic [Banks-1:0][ZqInflightW:0] count_next;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_count_check
+    assign count_next[b] = {1'b0, count_q[b]} + (ZqInflightW + 1)'(add_q[b]);
+
+    a_no_underflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_next[b] >= (ZqInflightW + 1)'(leave[b]))
+    else $error("zq_trig_select: more lane entries than records in flight of bank %0d", b);
+
+    a_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !count_next[b][ZqInflightW])
+    else $error("zq_trig_select: in-flight count of bank %0d overflows", b);
+  end
+
+  a_one_winner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      winner
+  ) == (newest_valid_o ? 1 : 0))
+  else $error("zq_trig_select: highest round not selected one-hot");
+
+  a_restart_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_i |-> !(|accept) && !resync_i)
+  else $error("zq_trig_select: restart with a trigger accepted or a resynchronisation");
+
+  a_ready_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(accept))
+  else $error("zq_trig_select: trigger handshake unknown");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
