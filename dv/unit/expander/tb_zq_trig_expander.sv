@@ -1,0 +1,434 @@
+// Unit testbench of the trigger expander against a cycle-exact queue and grant model.
+module tb_zq_trig_expander;
+
+  import zq_pkg::*;
+
+  localparam int F = ZqFeedlines;
+  localparam int WindowClass = 0;
+  localparam int OverrunClass = 1;
+  localparam int MaxErrors = 20;
+
+  typedef enum int {
+    ModeMixed,
+    ModeFlood,
+    ModeWindows,
+    ModeWindowFlood,
+    ModeSparse,
+    ModeRestart,
+    ModeReset,
+    Modes
+  } mode_e;
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic restart = 1'b0;
+  logic [F-1:0] entry_valid = '0;
+  zq_trig_entry_t [F-1:0] entry = '0;
+  logic [F-1:0] entry_ready;
+  logic [F-1:0] room;
+  logic point_valid;
+  zq_point_t point;
+  zq_entry_info_t info;
+  logic [F-1:0] desc_valid;
+  zq_window_desc_t [F-1:0] desc;
+  logic busy;
+
+  always #1 clk = !clk;
+
+  zq_trig_expander #(
+      .Cfg(ZqCfgAdc)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .restart_i    (restart),
+      .entry_valid_i(entry_valid),
+      .entry_i      (entry),
+      .entry_ready_o(entry_ready),
+      .room_o       (room),
+      .point_valid_o(point_valid),
+      .point_o      (point),
+      .info_o       (info),
+      .desc_valid_o (desc_valid),
+      .desc_o       (desc),
+      .busy_o       (busy)
+  );
+
+  // MODEL
+  // Stimulus changes on the falling edge; the model and the checks run on the rising edge and
+  // see the values of the cycle that ends there.
+  zq_trig_entry_t queue[2][F][$];
+  logic [ZqTones-1:0] granted[2][F];  // tones of each head already granted
+  int pointer[2];
+  bit expect_valid = 0;
+  zq_point_t expect_point;
+  zq_entry_info_t expect_info;
+
+  // feedline stand-ins: the trigger offered in the next cycle, and the entries to drive
+  bit [F-1:0] offer_valid = '0;
+  zq_trig_entry_t offer[F];
+  bit [F-1:0] next_entry_valid = '0;
+  zq_trig_entry_t next_entry[F];
+  bit next_restart = 0;
+  bit next_reset = 0;
+  bit draining = 0;
+  bit burst = 0;  // every feedline offers a trigger in the cycle after a restart
+
+  mode_e mode = ModeMixed;
+  int mode_left = 0;
+  int reset_left = 0;
+  longint cyc = 0;
+  longint clock_ts = 0;
+
+  int errors = 0;
+  int grants[2] = '{0, 0};
+  int accepted_triggers = 0;
+  int empty_masks = 0;
+  int empty_window_descs = 0;
+  int no_room_cycles = 0;
+  int held_offers = 0;
+  int contested_cycles = 0;
+  int window_full = 0;
+  int overrun_full = 0;
+  int restarts = 0;
+  int resets = 0;
+  int mode_count[Modes];
+
+  function automatic void error(string what);
+    errors++;
+    if (errors <= MaxErrors) $error("cycle %0d: %s", cyc, what);
+  endfunction
+
+  function automatic void model_reset();
+    for (int c = 0; c < 2; c++) begin
+      pointer[c] = F - 1;
+      for (int f = 0; f < F; f++) begin
+        queue[c][f].delete();
+        granted[c][f] = '0;
+      end
+    end
+    expect_valid = 0;
+    next_entry_valid = '0;
+    offer_valid = '0;
+  endfunction
+
+  function automatic bit model_idle();
+    for (int c = 0; c < 2; c++) begin
+      for (int f = 0; f < F; f++) begin
+        if (queue[c][f].size() != 0) return 0;
+      end
+    end
+    return !expect_valid && (next_entry_valid == '0) && (entry_valid == '0);
+  endfunction
+
+  function automatic logic [ZqTones-1:0] random_mask(mode_e how);
+    int pick = $urandom_range(99);
+    if (how == ModeSparse) begin
+      if (pick < 25) return '0;
+      return ZqTones'(1) << $urandom_range(ZqTones - 1);
+    end
+    if (pick < 10) return '0;
+    if (pick < 35) return '1;
+    return ZqTones'($urandom);
+  endfunction
+
+  function automatic void new_offer(int f);
+    int offer_percent;
+    int overrun_percent;
+    unique case (mode)
+      ModeMixed: begin
+        offer_percent   = 30;
+        overrun_percent = 50;
+      end
+      ModeFlood: begin
+        offer_percent   = 100;
+        overrun_percent = 100;
+      end
+      ModeWindows: begin
+        offer_percent   = 3;
+        overrun_percent = 0;
+      end
+      ModeWindowFlood: begin
+        offer_percent   = 100;
+        overrun_percent = 80;
+      end
+      ModeSparse: begin
+        offer_percent   = 50;
+        overrun_percent = 40;
+      end
+      default: begin
+        offer_percent   = 0;
+        overrun_percent = 0;
+      end
+    endcase
+    offer_valid[f] = $urandom_range(99) < offer_percent;
+    offer[f] = '0;
+    offer[f].trig.lane = 2'($urandom);
+    offer[f].trig.tone_mask = random_mask(mode);
+    offer[f].trig.round = zq_round_t'($urandom);
+    offer[f].trig.final_round = 1'($urandom);
+    offer[f].trig.prepared = ZqPrepW'($urandom);
+    offer[f].timestamp = {32'($urandom), 32'($urandom)};
+    offer[f].overrun = $urandom_range(99) < overrun_percent;
+    offer[f].bank = 1'($urandom);
+    offer[f].out_of_range = $urandom_range(99) < 10;
+  endfunction
+
+  // Room after the entry offered this cycle, grants of this cycle not counted.
+  function automatic bit expected_room(int f);
+    int fill[2];
+    fill[WindowClass]  = queue[WindowClass][f].size();
+    fill[OverrunClass] = queue[OverrunClass][f].size();
+    if (entry_valid[f] && entry[f].trig.tone_mask != '0) begin
+      fill[entry[f].overrun?OverrunClass : WindowClass]++;
+    end
+    return (fill[WindowClass] < ZqExpWindowDepth) && (fill[OverrunClass] < ZqExpOverrunDepth);
+  endfunction
+
+  task automatic check_outputs();
+    bit expect_busy;
+
+    // Entry out, from the grant of the cycle before
+    if (point_valid !== expect_valid) begin
+      error($sformatf("point_valid_o %b, expected %b", point_valid, expect_valid));
+    end else if (expect_valid) begin
+      if (point !== expect_point) begin
+        error($sformatf("point_o %h, expected %h", point, expect_point));
+      end
+      if (info !== expect_info) begin
+        error($sformatf("info_o %h, expected %h", info, expect_info));
+      end
+    end
+
+    // Entry stream, room and descriptors
+    for (int f = 0; f < F; f++) begin
+      bit want_desc = entry_valid[f] && !entry[f].overrun;
+      if (entry_ready[f] !== 1'b1) error($sformatf("entry_ready_o[%0d] low", f));
+      if (room[f] !== expected_room(f)) begin
+        error($sformatf("room_o[%0d] %b, expected %b", f, room[f], expected_room(f)));
+      end
+      if (desc_valid[f] !== want_desc) begin
+        error($sformatf("desc_valid_o[%0d] %b, expected %b", f, desc_valid[f], want_desc));
+      end else if (want_desc) begin
+        if (desc[f].records !== ZqToneCountW'($countones(entry[f].trig.tone_mask))) begin
+          error($sformatf(
+                "desc_o[%0d].records %0d for mask %b", f, desc[f].records, entry[f].trig.tone_mask
+                ));
+        end
+        if (desc[f].bank !== entry[f].bank) error($sformatf("desc_o[%0d].bank wrong", f));
+      end
+    end
+
+    expect_busy = expect_valid;
+    for (int c = 0; c < 2; c++) begin
+      for (int f = 0; f < F; f++) begin
+        if (queue[c][f].size() != 0) expect_busy = 1;
+      end
+    end
+    if (busy !== expect_busy) error($sformatf("busy_o %b, expected %b", busy, expect_busy));
+  endtask
+
+  // One grant from the queues as they stand at the start of the cycle.
+  task automatic model_grant();
+    int grant_class = -1;
+    int grant_feedline = -1;
+    zq_trig_entry_t head;
+    logic [ZqTones-1:0] left;
+    int tone = 0;
+
+    expect_valid = 0;
+    for (int c = 0; c < 2 && grant_class < 0; c++) begin
+      for (int step = 1; step <= F; step++) begin
+        int f = (pointer[c] + step) % F;
+        if (queue[c][f].size() != 0) begin
+          grant_class = c;
+          grant_feedline = f;
+          break;
+        end
+      end
+    end
+    if (grant_class < 0) return;
+
+    for (int f = 0; f < F; f++) begin
+      if (grant_class == WindowClass && queue[OverrunClass][f].size() != 0) begin
+        contested_cycles++;
+        break;
+      end
+    end
+
+    head = queue[grant_class][grant_feedline][0];
+    left = head.trig.tone_mask & ~granted[grant_class][grant_feedline];
+    while (!left[tone]) tone++;
+    granted[grant_class][grant_feedline][tone] = 1'b1;
+    pointer[grant_class] = grant_feedline;
+    grants[grant_class]++;
+
+    expect_valid = 1;
+    expect_point = '0;
+    expect_point.prepared = head.trig.prepared;
+    expect_point.final_round = head.trig.final_round;
+    expect_point.round = head.trig.round;
+    expect_point.channel = ZqChannelW'(grant_feedline * ZqTones + tone);
+    expect_info.timestamp = head.timestamp;
+    expect_info.bank = head.bank;
+    expect_info.overrun = head.overrun;
+    expect_info.out_of_range = head.out_of_range;
+
+    if ((head.trig.tone_mask & ~granted[grant_class][grant_feedline]) == '0) begin
+      void'(queue[grant_class][grant_feedline].pop_front());
+      granted[grant_class][grant_feedline] = '0;
+    end
+  endtask
+
+  task automatic model_take();
+    for (int f = 0; f < F; f++) begin
+      int c;
+      if (!entry_valid[f]) continue;
+      if (entry[f].trig.tone_mask == '0) begin
+        empty_masks++;
+        if (!entry[f].overrun) empty_window_descs++;
+        continue;
+      end
+      c = entry[f].overrun ? OverrunClass : WindowClass;
+      if (queue[c][f].size() >= ((c == WindowClass) ? ZqExpWindowDepth : ZqExpOverrunDepth)) begin
+        error($sformatf("feedline %0d: a trigger was accepted without room", f));
+      end
+      queue[c][f].push_back(entry[f]);
+      if (c == WindowClass && queue[c][f].size() == ZqExpWindowDepth) window_full++;
+      if (c == OverrunClass && queue[c][f].size() == ZqExpOverrunDepth) overrun_full++;
+    end
+  endtask
+
+  task automatic next_mode();
+    mode = mode_e'($urandom_range(Modes - 1));
+    mode_count[mode]++;
+    unique case (mode)
+      ModeRestart: mode_left = 4000;  // stop, drain, restart
+      ModeReset: mode_left = $urandom_range(3, 40);  // traffic, then reset in the middle of it
+      default: mode_left = $urandom_range(100, 1500);
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_outputs();
+      model_grant();
+      if (restart) begin
+        pointer[WindowClass]  = F - 1;
+        pointer[OverrunClass] = F - 1;
+      end
+      model_take();
+
+      // Feedline stand-ins: a trigger offered now is accepted when room_o is high, and leaves
+      // the feedline's queue in the next cycle.
+      for (int f = 0; f < F; f++) begin
+        next_entry_valid[f] = offer_valid[f] && room[f];
+        if (offer_valid[f] && room[f]) begin
+          next_entry[f] = offer[f];
+          accepted_triggers++;
+        end
+        if (offer_valid[f] && !room[f]) held_offers++;
+        if (!room[f]) no_room_cycles++;
+        if (!offer_valid[f] || room[f]) new_offer(f);
+      end
+
+      // Phase control
+      next_restart = 0;
+      next_reset   = 0;
+      if (draining) begin
+        offer_valid = '0;
+      end else if (mode == ModeRestart) begin
+        offer_valid = '0;
+        if (model_idle() && !busy && mode_left > 1) begin
+          next_restart = 1;
+          restarts++;
+          mode_left = 1;
+        end
+      end
+      if (!draining && mode == ModeReset && mode_left == 1) begin
+        next_reset = 1;
+        resets++;
+      end
+      mode_left--;
+      if (mode_left <= 0 && !draining) next_mode();
+
+      // The round-robin pointers are seen only when several feedlines wait at once.
+      if (burst) begin
+        for (int f = 0; f < F; f++) begin
+          new_offer(f);
+          offer_valid[f] = 1'b1;
+          offer[f].trig.tone_mask[0] = 1'b1;
+        end
+      end
+      burst = next_restart;
+      cyc++;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (next_reset) begin
+      next_reset = 0;
+      rst_n <= 1'b0;
+      reset_left = $urandom_range(1, 4);
+      model_reset();
+    end else if (!rst_n && reset_left > 0) begin
+      reset_left--;
+      if (reset_left == 0) rst_n <= 1'b1;
+    end
+    entry_valid <= next_entry_valid;
+    for (int f = 0; f < F; f++) begin
+      entry[f] <= next_entry_valid[f] ? next_entry[f] : zq_trig_entry_t'('x);
+    end
+    restart <= next_restart;
+  end
+
+  // RUN
+  int cycles;
+
+  initial begin
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 60000;
+    model_reset();
+    foreach (mode_count[m]) mode_count[m] = 0;
+    mode_left = 300;
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+
+    wait (cyc >= cycles);
+
+    // drain: no new triggers
+    @(negedge clk);
+    draining = 1;
+    wait (rst_n);
+    repeat (200) @(negedge clk);
+    if (!model_idle()) error("model not idle after the drain");
+    if (busy !== 1'b0) error("busy_o high after the drain");
+    if (!rst_n) error("still in reset at the end");
+
+    // every situation the checks are meant for must have happened
+    if (grants[WindowClass] < 1000) error("too few window grants");
+    if (grants[OverrunClass] < 1000) error("too few OVERRUN grants");
+    if (contested_cycles < 100) error("too few window grants over waiting OVERRUN triggers");
+    if (empty_window_descs < 20) error("too few window triggers with an empty mask");
+    if (held_offers < 100) error("too few triggers held by a low room_o");
+    if (window_full < 10) error("window queue never full");
+    if (overrun_full < 10) error("OVERRUN queue never full");
+    if (restarts < 2) error("too few restarts");
+    if (resets < 2) error("too few resets");
+
+    $display("expander: %0d cycles, %0d triggers, %0d window and %0d OVERRUN grants", cyc,
+             accepted_triggers, grants[WindowClass], grants[OverrunClass]);
+    $display("expander: %0d contested, %0d empty masks (%0d window), %0d held offers",
+             contested_cycles, empty_masks, empty_window_descs, held_offers);
+    $display("expander: queues full %0d window, %0d OVERRUN; %0d restarts, %0d resets",
+             window_full, overrun_full, restarts, resets);
+    if (errors != 0) $fatal(1, "expander: %0d errors", errors);
+    $display("expander: PASS");
+    $finish;
+  end
+
+  initial begin
+    #20000000;
+    $fatal(1, "expander: timeout");
+  end
+
+endmodule
