@@ -31,7 +31,7 @@ module zq_trig_select
 
   localparam int unsigned F = ZqFeedlines;
   localparam int unsigned Candidates = F + 1;  // the triggers, then the highest round so far
-  localparam int unsigned Held = Cfg.held_rounds;
+  localparam logic signed [ZqRoundW-1:0] Span = ZqRoundW'(Cfg.held_rounds);
   localparam int unsigned Banks = 2;
   localparam int unsigned AddW = $clog2(F * ZqTones + 1);
   localparam int unsigned LeaveW = $clog2(F + 1);
@@ -64,8 +64,8 @@ module zq_trig_select
 
     assign accept[f] = trig_valid_i[f] && trig_ready_i[f];
     assign distance = round_diff(trig_i[f].round, base_i);
-    assign in_window[f] = (distance >= 0) && (distance < ZqRoundW'(Held));
-    assign far[f] = distance >= ZqRoundW'(Held);
+    assign in_window[f] = (distance >= 0) && (distance < Span);
+    assign far[f] = distance >= Span;
     assign mapped[f] = |(trig_i[f].tone_mask & enabled);
     assign records[f] = ZqToneCountW'($countones(trig_i[f].tone_mask));
 
