@@ -607,19 +607,8 @@ module tb_zq_adc_lanes;
              cycle, sent, merged_count);
   endtask
 
-  initial begin
-    if (!$value$plusargs("windows=%d", windows_per_phase)) windows_per_phase = 60;
-    seed = {$urandom, $urandom};
-    for (int unsigned f = 0; f < Lanes; f++) begin
-      last_res_cycle[f] = 0;
-      burst_left[f] = 0;
-      last_burst_end[f] = 0;
-    end
-
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
-
-    // both banks written through the shadow port and read back
+  // Both banks written through the shadow port and read back.
+  task automatic write_banks();
     active_bank = 1'b1;
     queue_bank_writes(1'b0, 1'b0);
     run_firmware();
@@ -631,6 +620,58 @@ module tb_zq_adc_lanes;
     queue_bank_reads();
     run_firmware();
     active_bank = 1'b0;
+  endtask
+
+  // Reset in mid-traffic: every port quiet in reset, nothing left over after it.
+  task automatic reset_in_traffic(int unsigned traffic_cycles);
+    for (int unsigned f = 0; f < Lanes; f++) planned[f] = 0;
+    generate_windows = 1'b1;
+    repeat (traffic_cycles) step();
+    if (in_flight() == 0) fail("stimulus: nothing in flight at the reset");
+    $display("tb_zq_adc_lanes: reset at cycle %0d with %0d records or windows open", cycle,
+             in_flight());
+
+    rst_ni = 1'b0;
+    generate_windows = 1'b0;
+    overrun_permille = 0;
+    for (int unsigned f = 0; f < Lanes; f++) begin
+      desc_plan[f].delete();
+      res_plan[f].delete();
+      rec_plan[f].delete();
+      join_window[f].delete();
+      join_overrun[f].delete();
+      join_overrun_arrival[f].delete();
+      fb_plan[f].delete();
+      merge_queue[f].delete();
+      burst_left[f] = 0;
+      last_res_cycle[f] = cycle;
+    end
+    last_grant = Lanes - 1;
+    merge_expect_valid = 1'b0;
+    fw_ops.delete();
+    fw_answers.delete();
+    fw_held_valid = 1'b0;
+    sent = 0;
+    merged_count = 0;
+    descs_open = 0;
+    repeat (3) step();
+    rst_ni = 1'b1;
+    repeat (2) step();
+    write_banks();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("windows=%d", windows_per_phase)) windows_per_phase = 60;
+    seed = {$urandom, $urandom};
+    for (int unsigned f = 0; f < Lanes; f++) begin
+      last_res_cycle[f] = 0;
+      burst_left[f] = 0;
+      last_burst_end[f] = 0;
+    end
+
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+    write_banks();
 
     // both banks in use, as while a swap is pending
     bank_mode = -1;
@@ -664,6 +705,15 @@ module tb_zq_adc_lanes;
     idle_permille = 800;
     empty_permille = 300;
     run_phase("sparse");
+
+    // reset with records in every unit, then traffic again
+    overrun_permille = 300;
+    idle_permille = 200;
+    empty_permille = 60;
+    reset_in_traffic($urandom_range(1500, 500));
+    overrun_permille = 150;
+    idle_permille = 300;
+    run_phase("after_reset");
 
     // SUMMARY
     $display("tb_zq_adc_lanes: %0d window records, %0d OVERRUN records, %0d empty windows",
