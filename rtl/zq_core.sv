@@ -53,6 +53,9 @@ module zq_core
   logic tagger_busy;
   logic bank_select_valid;
   logic bank_select;
+  logic tagger_resync;
+  zq_round_t tagger_resync_round;
+  logic unused_resync;  // the trigger path of the ADC build takes these
 
   // LANE AND PARAMETERS
   logic param_rd_valid;
@@ -90,6 +93,7 @@ module zq_core
   zq_counter_inc_t counter_inc;
 
   assign enable_o = enable;
+  assign unused_resync = ^{tagger_resync, tagger_resync_round};
 
   zq_regfile #(
       .Cfg(Cfg),
@@ -135,6 +139,7 @@ module zq_core
       .rst_ni             (rst_ni),
       .point_valid_i      (point_valid_i),
       .point_i            (point_i),
+      .info_i             ('0),
       .map_i              (channel_map),
       .check_count_i      (check_count),
       .data_count_i       (data_count),
@@ -156,6 +161,8 @@ module zq_core
       .busy_o             (tagger_busy),
       .bank_select_valid_o(bank_select_valid),
       .bank_select_o      (bank_select),
+      .resync_o           (tagger_resync),
+      .resync_round_o     (tagger_resync_round),
       .counter_inc_o      (tagger_inc)
   );
 

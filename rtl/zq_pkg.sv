@@ -183,6 +183,9 @@ package zq_pkg;
     logic [ZqPosW-1:0]   position;
     logic [ZqShotW-1:0]  shot;
     logic [ZqTimeW-1:0]  timestamp;
+    logic                bank;         // ADC build: bank chosen at trigger acceptance
+    logic                overrun;      // ADC build: entry of an OVERRUN trigger
+    logic                far_trigger;  // ADC build: trigger out of range at acceptance
   } zq_tag_entry_t;
 
   // Taken in the lookup stage, a stage ahead of the read stage that uses them.

@@ -8,6 +8,7 @@ module zq_shot_tagger
     input  logic                               rst_ni,
     input  logic                               point_valid_i,
     input  zq_point_t                          point_i,
+    input  zq_entry_info_t                     info_i,
     input  zq_map_entry_t   [Cfg.channels-1:0] map_i,
     input  logic            [    ZqCountW-1:0] check_count_i,
     input  logic            [    ZqCountW-1:0] data_count_i,
@@ -29,6 +30,8 @@ module zq_shot_tagger
     output logic                               busy_o,
     output logic                               bank_select_valid_o,
     output logic                               bank_select_o,
+    output logic                               resync_o,
+    output zq_round_t                          resync_round_o,
     output zq_counter_inc_t                    counter_inc_o
 );
 
@@ -110,11 +113,14 @@ module zq_shot_tagger
     return rotate_left(mirrored, last);
   endfunction
 
-  // Distance is diff(round, h), and last_forced is the context of round - Open.
-  function automatic base_view_t view_base(zq_round_t distance, ctx_t last_forced);
+  // Distance is diff(round, h), and last_forced is the context of round - Open. A far entry is
+  // out of range wherever its round lies. One that is also behind the window base keeps both
+  // flags, which tells the decide stage that it cannot resynchronise.
+  function automatic base_view_t view_base(zq_round_t distance, ctx_t last_forced,
+                                           logic far_trigger);
     base_view_t view;
     view.late = distance[ZqRoundW-1];
-    view.out_of_range = !distance[ZqRoundW-1] && (distance[ZqRoundW-2:CtxW] != '0);
+    view.out_of_range = (!distance[ZqRoundW-1] && (distance[ZqRoundW-2:CtxW] != '0)) || far_trigger;
     view.force_close = '0;
     if (!view.late && !view.out_of_range && (distance[CtxW-1:0] >= CtxW'(Open))) begin
       view.force_close = round_band(last_forced, span_t'(distance[CtxW-1:0]) - span_t'(Open - 1));
@@ -192,6 +198,7 @@ module zq_shot_tagger
       .rst_ni           (rst_ni),
       .point_valid_i    (point_valid_i),
       .point_i          (point_i),
+      .info_i           (info_i),
       .map_i            (map_i),
       .check_count_i    (check_count_i[ZqPosW-1:0]),
       .time_i           (time_q),
@@ -253,9 +260,11 @@ module zq_shot_tagger
     end
     next_distance = read_open_q ? distance_q.decide : distance_q.next;
 
-    read_d.base_view[BaseKept] = view_base(base_distance, read_forced_ctx);
-    read_d.base_view[BaseAdvanced] = view_base(base_ahead_distance, read_forced_ctx);
-    read_d.base_view[BaseResync] = view_base(distance_q.last, read_forced_ctx);
+    read_d.base_view[BaseKept] = view_base(base_distance, read_forced_ctx, lookup_q.far_trigger);
+    read_d.base_view[BaseAdvanced] =
+        view_base(base_ahead_distance, read_forced_ctx, lookup_q.far_trigger);
+    read_d.base_view[BaseResync] =
+        view_base(distance_q.last, read_forced_ctx, lookup_q.far_trigger);
     read_d.next_view[NextKept] = view_next(next_distance, read_ctx);
     read_d.next_view[NextMoved] = view_next(distance_q.last, read_ctx);
 
@@ -337,10 +346,10 @@ module zq_shot_tagger
 
     if (!entry.mapped) begin
       status = ZqStUnmapped;
-    end else if (base_view.late) begin
-      status = ZqStLate;
     end else if (base_view.out_of_range) begin
       status = ZqStOutOfRange;
+    end else if (base_view.late) begin
+      status = ZqStLate;
     end else if (round_closed) begin
       status = arrived ? ZqStDuplicate : ZqStLate;
     end else if (!kind_final && (entry.role == ZqRoleData)) begin
@@ -361,6 +370,9 @@ module zq_shot_tagger
       chain = oor_valid_q && read_q.chain_stored;
     end
     resync = read_valid_q && entry.mapped && base_view.out_of_range && chain;
+    if (Cfg.build == ZqBuildAdc) begin
+      resync = resync && !base_view.late;
+    end
 
     force_close = in_range ? base_view.force_close : '0;
     opens = opening ? next_view.opens : '0;
@@ -392,6 +404,38 @@ module zq_shot_tagger
       read_handover_q <= handover;
       read_open_q <= opening || resync;
     end
+  end
+
+  // ADC BUILD: BANK, OVERRUN AND GENERATION
+  // An OVERRUN entry on an enabled channel acts on the rounds by the status of the rules, and
+  // only its record and counter show OVERRUN.
+  logic bank;
+  logic overrun;
+  zq_gen_t generation;
+
+  if (Cfg.build == ZqBuildAdc) begin : g_adc
+    zq_gen_t generation_q;
+    logic unused_epoch;
+
+    assign bank = entry.bank;
+    assign overrun = entry.overrun && entry.mapped;
+    assign generation = generation_q;
+    assign unused_epoch = ^{active_bank_i, swap_pending_i, r_swap_i, entry.far_trigger};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        generation_q <= '0;
+      end else if (restart_i || resync) begin
+        generation_q <= generation_q + zq_gen_t'(1);
+      end
+    end
+  end else begin : g_iq
+    logic unused_entry;
+
+    assign unused_entry = ^{entry.bank, entry.far_trigger};
+    assign bank = bank_for_round(active_bank_i, swap_pending_i, r_swap_i, decide_round);
+    assign overrun = 1'b0;
+    assign generation = '0;
   end
 
   // ROUND TIMERS
@@ -494,6 +538,7 @@ module zq_shot_tagger
       .base_final_i  (base_final),
       .expect_check_i(expect_check_q),
       .expect_final_i(expect_final_q),
+      .generation_i  (generation),
       .skip_pending_o(skip_pending_q),
       .close_valid_o (close_valid_q),
       .close_o       (close_q),
@@ -505,9 +550,6 @@ module zq_shot_tagger
   logic rec_valid_q;
   zq_record_t rec_d;
   zq_record_t rec_q;
-  logic bank;
-
-  assign bank = bank_for_round(active_bank_i, swap_pending_i, r_swap_i, decide_round);
 
   always_comb begin
     rec_d.i = entry.point.i;
@@ -521,10 +563,10 @@ module zq_shot_tagger
     rec_d.prepared = entry.point.prepared;
     rec_d.shot = entry.shot;
     rec_d.timestamp = entry.timestamp;
-    rec_d.status = status;
+    rec_d.status = overrun ? ZqStOverrun : status;
     rec_d.bank = bank;
-    rec_d.overrun = 1'b0;
-    rec_d.generation = '0;
+    rec_d.overrun = entry.overrun;
+    rec_d.generation = generation;
     rec_d.slot = entry.point.round[ZqSlotW-1:0] - slot_offset_q;
   end
 
@@ -557,11 +599,14 @@ module zq_shot_tagger
   always_comb begin
     counter_inc_d = handover_inc;
     if (read_valid_q) begin
-      counter_inc_d[ZqCntDuplicate] = zq_inc_t'(status == ZqStDuplicate);
-      counter_inc_d[ZqCntLate] = zq_inc_t'(status == ZqStLate);
-      counter_inc_d[ZqCntOutOfRange] = zq_inc_t'(status == ZqStOutOfRange);
+      counter_inc_d[ZqCntDuplicate] = zq_inc_t'(!overrun && (status == ZqStDuplicate));
+      counter_inc_d[ZqCntLate] = zq_inc_t'(!overrun && (status == ZqStLate));
+      counter_inc_d[ZqCntOutOfRange] = zq_inc_t'(!overrun && (status == ZqStOutOfRange));
       counter_inc_d[ZqCntUnmapped] = zq_inc_t'(status == ZqStUnmapped);
-      counter_inc_d[ZqCntExtra] = zq_inc_t'(status == ZqStExtra);
+      counter_inc_d[ZqCntExtra] = zq_inc_t'(!overrun && (status == ZqStExtra));
+      if (Cfg.build == ZqBuildAdc) begin
+        counter_inc_d[ZqCntOverrun] = zq_inc_t'(overrun);
+      end
     end
   end
 
@@ -600,6 +645,8 @@ module zq_shot_tagger
   assign busy_o = point_valid_i || lookup_valid_q || read_valid_q || skip_pending_q;
   assign bank_select_valid_o = read_valid_q && entry.mapped;
   assign bank_select_o = bank;
+  assign resync_o = resync;
+  assign resync_round_o = decide_round;
   assign counter_inc_o = counter_inc_q;
 
   // ASSERTIONS
@@ -624,9 +671,63 @@ module zq_shot_tagger
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_o |-> !$isunknown(rec_o.status))
   else $error("zq_shot_tagger: record status unknown");
 
-  a_no_overrun :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_o |-> !rec_overrun)
-  else $error("zq_shot_tagger: OVERRUN record");
+  if (Cfg.build == ZqBuildIq) begin : g_iq_checks
+    a_no_overrun :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_o |-> !rec_overrun)
+    else $error("zq_shot_tagger: OVERRUN record");
+  end else begin : g_adc_checks
+    // Generation of the records counted in each held round, compared with its round token.
+    zq_gen_t round_gen_q[Held];
+    logic token_known_q;
+    zq_gen_t token_gen_q;
+
+    for (genvar c = 0; c < Held; c++) begin : g_round_gen
+      always_ff @(posedge clk_i) begin
+        if (decide_normal && (ctx == ctx_t'(c))) begin
+          round_gen_q[c] <= generation;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        token_known_q <= 1'b0;
+        token_gen_q   <= '0;
+      end else begin
+        token_known_q <= handover && (base_count != '0);
+        token_gen_q   <= round_gen_q[base_q[CtxW-1:0]];
+      end
+    end
+
+    a_token_generation :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        close_valid_o && (close_o.kind == ZqCloseRound) && token_known_q |->
+        close_o.generation == token_gen_q)
+    else
+      $error(
+          "zq_shot_tagger: round %0d token of generation %0d, its records of %0d",
+          $sampled(
+              close_o.round
+          ),
+          $sampled(
+              close_o.generation
+          ),
+          $sampled(
+              token_gen_q
+          )
+      );
+
+    a_overrun_status :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rec_valid_o && rec_overrun |-> rec_o.overrun)
+    else $error("zq_shot_tagger: OVERRUN record of an entry without the flag");
+
+    a_resync_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) resync |-> round_diff(
+        decide_round, base_q
+    ) >= 0)
+    else $error("zq_shot_tagger: resynchronisation behind the window base");
+  end
 
   a_normal_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -21,6 +21,8 @@ module zq_tagger_handover
     input  logic                            base_final_i,
     input  logic            [ ZqCountW-1:0] expect_check_i,
     input  logic            [ ZqCountW-1:0] expect_final_i,
+    // generation in force, taken by every token
+    input  zq_gen_t                         generation_i,
     output logic                            skip_pending_o,
     output logic                            close_valid_o,
     output zq_close_t                       close_o,
@@ -64,7 +66,7 @@ module zq_tagger_handover
       skip_last_q  <= decide_round_i;
     end
     close_q.slot <= base_slot;
-    close_q.generation <= '0;
+    close_q.generation <= generation_i;
     if (handover_i) begin
       close_q.kind <= ZqCloseRound;
       close_q.round <= base_i;

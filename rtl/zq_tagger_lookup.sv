@@ -11,6 +11,7 @@ module zq_tagger_lookup
     input  logic                                rst_ni,
     input  logic                                point_valid_i,
     input  zq_point_t                           point_i,
+    input  zq_entry_info_t                      info_i,
     input  zq_map_entry_t    [Cfg.channels-1:0] map_i,
     input  logic             [      ZqPosW-1:0] check_count_i,
     input  logic             [     ZqTimeW-1:0] time_i,
@@ -49,6 +50,10 @@ module zq_tagger_lookup
   deadline_t lookup_deadline_q;
   zq_round_t point_round;
   logic oor_moves;
+  logic [ZqTimeW-1:0] entry_time;
+  logic entry_bank;
+  logic entry_overrun;
+  logic entry_far;
 
   // Copy of the round for the next point's distances, as the original also indexes the context
   // state and carries a heavy load.
@@ -79,7 +84,30 @@ module zq_tagger_lookup
       lookup_d.position = map_entry.index + check_count_i[ZqPosW-1:0];
     end
     lookup_d.shot = '0;
-    lookup_d.timestamp = time_i;
+    lookup_d.timestamp = entry_time;
+    lookup_d.bank = entry_bank;
+    lookup_d.overrun = entry_overrun;
+    lookup_d.far_trigger = entry_far;
+  end
+
+  // ENTRY INFORMATION
+  // The ADC build takes the timestamp, bank and verdicts from the trigger of the entry.
+  if (Cfg.build == ZqBuildAdc) begin : g_adc_info
+    logic unused_time;
+
+    assign entry_time = info_i.timestamp;
+    assign entry_bank = info_i.bank;
+    assign entry_overrun = info_i.overrun;
+    assign entry_far = info_i.out_of_range;
+    assign unused_time = ^time_i;
+  end else begin : g_iq_info
+    logic unused_info;
+
+    assign entry_time = time_i;
+    assign entry_bank = 1'b0;
+    assign entry_overrun = 1'b0;
+    assign entry_far = 1'b0;
+    assign unused_info = ^info_i;
   end
 
   // DISTANCES

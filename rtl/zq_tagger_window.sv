@@ -73,6 +73,14 @@ module zq_tagger_window
   typedef logic [ZqCountW-1:0] count_t;
   typedef logic [ZqSlotW-1:0] slot_t;
 
+  // Positions of enabled channels lie below the channel count, so a build with fewer channels
+  // than positions ignores the high bits.
+  if (PosIdxW < ZqPosW) begin : g_position_high
+    logic unused_position;
+
+    assign unused_position = ^{position_i[ZqPosW-1:PosIdxW], lookup_position_i[ZqPosW-1:PosIdxW]};
+  end
+
   // WINDOW AND CONTEXT STATE
   zq_round_t base_q;
   zq_round_t next_q;
