@@ -1,9 +1,12 @@
 // Unit testbench of the shot tagger and the epoch controller.
 
-module tb_zq_shot_tagger;
+module tb_zq_shot_tagger
   import zq_pkg::*;
+#(
+    parameter zq_cfg_t Cfg = ZqCfgIq
+);
 
-  localparam zq_cfg_t Cfg = ZqCfgIq;
+  localparam bit Adc = Cfg.build == ZqBuildAdc;
   localparam int unsigned Channels = Cfg.channels;
   localparam int unsigned Latency = ZqTaggerLatency;
   localparam int unsigned Slack = 24;
@@ -17,6 +20,7 @@ module tb_zq_shot_tagger;
 
   logic point_valid = 1'b0;
   zq_point_t point = '0;
+  zq_entry_info_t info = '0;
   zq_map_entry_t [Channels-1:0] map = '0;
   logic [ZqCountW-1:0] check_count = '0;
   logic [ZqCountW-1:0] data_count = '0;
@@ -43,6 +47,8 @@ module tb_zq_shot_tagger;
   logic busy;
   logic bank_select_valid;
   logic bank_select;
+  logic resync;
+  zq_round_t resync_round;
   zq_counter_inc_t tagger_inc;
   logic [1:0] bank_busy;
 
@@ -53,6 +59,7 @@ module tb_zq_shot_tagger;
       .rst_ni             (rst_ni),
       .point_valid_i      (point_valid),
       .point_i            (point),
+      .info_i             (info),
       .map_i              (map),
       .check_count_i      (check_count),
       .data_count_i       (data_count),
@@ -74,6 +81,8 @@ module tb_zq_shot_tagger;
       .busy_o             (busy),
       .bank_select_valid_o(bank_select_valid),
       .bank_select_o      (bank_select),
+      .resync_o           (resync),
+      .resync_round_o     (resync_round),
       .counter_inc_o      (tagger_inc)
   );
 
@@ -115,6 +124,7 @@ module tb_zq_shot_tagger;
 
   typedef struct {
     zq_point_t point;
+    zq_entry_info_t info;
     longint period;
     int unsigned shot;
   } sent_t;
@@ -128,6 +138,7 @@ module tb_zq_shot_tagger;
     bit [255:0] mask;
     int unsigned timeouts;
     int unsigned slot;
+    int unsigned generation;
   } close_t;
 
   round_t rounds[int unsigned];
@@ -139,6 +150,8 @@ module tb_zq_shot_tagger;
   int unsigned m_skip_first;
   int unsigned m_skip_last;
   int unsigned m_slot_offset;  // slot(r) = (r - m_slot_offset) mod 128
+  int unsigned m_generation;
+  bit m_resync;  // the record just applied resynchronised
 
   sent_t sent_q[$];
   longint tq = -1;  // the DUT's time counter in the current cycle
@@ -162,7 +175,20 @@ module tb_zq_shot_tagger;
   // Planned effect of the record seen this cycle, applied after the handover.
   bit plan_valid;
   bit plan_in_range;
+  bit plan_behind;
+  zq_status_e plan_status;
+  longint plan_period;
   zq_record_t plan_rec;
+
+  // Decide-stage values of the last cycle, for the record seen in this one. The status that the
+  // rules give an OVERRUN record is not at the ports, and is read from the decide stage only to
+  // learn whether a round's timer had expired, as the record status tells for other records.
+  zq_status_e rule_seen;
+  logic resync_seen;
+  zq_round_t resync_round_seen;
+  zq_status_e rule_last;
+  logic resync_last = 1'b0;
+  zq_round_t resync_round_last;
 
   function automatic int unsigned r16(int unsigned value);
     return value & 32'hFFFF;
@@ -210,6 +236,7 @@ module tb_zq_shot_tagger;
     m_oor_valid = 0;
     m_skip_pending = 0;
     m_slot_offset = 0;
+    m_generation = 0;
     sent_q.delete();
     shot_count = 0;
     plan_valid = 0;
@@ -222,11 +249,14 @@ module tb_zq_shot_tagger;
     m_oor_valid = 0;
     m_skip_pending = 0;
     m_slot_offset = start;
+    if (Adc) m_generation = (m_generation + 1) & 32'hFFF;
   endtask
 
-  // Status of a record as the model sees it. A timer close that the DUT reveals is taken over.
-  task automatic model_status(input zq_record_t r, output zq_status_e expected,
-                              output bit in_range);
+  // Status that the rules give a record, as the model sees it. A timer close that the DUT reveals
+  // in the observed status is taken over. Behind tells that the round lies behind the window base.
+  task automatic model_status(input zq_record_t r, input longint period, input bit far,
+                              input zq_status_e observed, output zq_status_e expected,
+                              output bit in_range, output bit behind);
     int d;
     int unsigned y;
     int unsigned p;
@@ -239,8 +269,11 @@ module tb_zq_shot_tagger;
     data = map[r.channel].role == ZqRoleData;
     d = rdiff(y, m_base);
     in_range = 0;
+    behind = d < 0;
     if (!map[r.channel].enable) begin
       expected = ZqStUnmapped;
+    end else if (Adc && far) begin
+      expected = ZqStOutOfRange;
     end else if (d < 0) begin
       expected = ZqStLate;
     end else if (d >= int'(HeldRounds)) begin
@@ -250,7 +283,7 @@ module tb_zq_shot_tagger;
       expected = judge(0, 0, 0, 0, r.final_round, data);
     end else begin
       in_range = 1;
-      age = longint'(r.timestamp) - rounds[y].opened_at;
+      age = period - rounds[y].opened_at;
       if (!rounds[y].closed && age > longint'(timeout) + longint'(Slack)) rounds[y].closed = 1;
       open_status = judge(0, rounds[y].mask[p], rounds[y].kind_known, rounds[y].kind_final,
                           r.final_round, data);
@@ -260,7 +293,7 @@ module tb_zq_shot_tagger;
         expected = closed_status;
       end else if (age >= longint'(timeout)) begin
         expected = open_status;
-        if (r.status == closed_status && closed_status != open_status) begin
+        if (observed == closed_status && closed_status != open_status) begin
           timer_seen++;
           rounds[y].closed = 1;
           expected = closed_status;
@@ -271,14 +304,23 @@ module tb_zq_shot_tagger;
     end
   endtask
 
-  task automatic model_apply(input zq_record_t r, input bit in_range);
+  // A far entry behind the window base is OUT_OF_RANGE but cannot resynchronise.
+  task automatic model_apply(input zq_record_t r, input zq_status_e status, input bit in_range,
+                             input bit behind, input longint period);
     int unsigned y;
     int unsigned p;
     y = int'(r.round);
     p = position_of(int'(r.channel));
+    m_resync = 0;
     if (!map[r.channel].enable) return;
-    if (r.status == ZqStOutOfRange) begin
-      if (m_oor_valid && (rdiff(y, m_oor_round) == 0 || rdiff(y, m_oor_round) == 1)) begin
+    if (status == ZqStOutOfRange) begin
+      if (m_oor_valid && !behind && (rdiff(
+              y, m_oor_round
+          ) == 0 || rdiff(
+              y, m_oor_round
+          ) == 1)) begin
+        m_resync = 1;
+        if (Adc) m_generation = (m_generation + 1) & 32'hFFF;
         rounds.delete();
         m_skip_pending = 1;
         m_skip_first = m_base;
@@ -305,7 +347,7 @@ module tb_zq_shot_tagger;
           kind_final: 0,
           count: 0,
           mask: '0,
-          opened_at: longint'(r.timestamp)
+          opened_at: period
       };
       m_next = r16(m_next + 1);
     end
@@ -317,7 +359,7 @@ module tb_zq_shot_tagger;
         rounds[y].kind_known = 1;
         rounds[y].kind_final = r.final_round;
       end
-      if (r.status == ZqStNormal) begin
+      if (status == ZqStNormal) begin
         rounds[y].mask[p] = 1;
         rounds[y].count++;
         if (rounds[y].count == expected_count(rounds[y].kind_final)) rounds[y].closed = 1;
@@ -335,6 +377,15 @@ module tb_zq_shot_tagger;
     c.arrived = int'(close.arrived);
     c.mask = close_mask;
     c.slot = int'(close.slot);
+    c.generation = int'(close.generation);
+    if (c.generation != m_generation)
+      fail($sformatf(
+           "%s token of round %0d: generation %0d, model %0d",
+           close.kind.name(),
+           c.round,
+           c.generation,
+           m_generation
+           ));
     if (close.kind == ZqCloseSkip) begin
       if (c.slot != slot_of(r16(m_skip_last + 1)))
         fail($sformatf(
@@ -384,8 +435,16 @@ module tb_zq_shot_tagger;
   always @(posedge clk_i) begin
     zq_counter_inc_t expected_inc;
     zq_status_e expected_status;
+    zq_status_e observed;
+    bit overrun;
     sent_t s;
     expected_inc = '0;
+    rule_seen = rule_last;
+    resync_seen = resync_last;
+    resync_round_seen = resync_round_last;
+    rule_last = dut.status;
+    resync_last = resync;
+    resync_round_last = resync_round;
     if (!rst_ni) begin
       if (rec_valid || close_valid) fail("output valid during reset");
       model_reset();
@@ -411,12 +470,23 @@ module tb_zq_shot_tagger;
               ))))
             fail("record map fields wrong");
           if (rec.shot != s.shot) fail($sformatf("shot %0d, expected %0d", rec.shot, s.shot));
-          if (longint'(rec.timestamp) != s.period)
-            fail($sformatf("timestamp %0d, expected %0d", rec.timestamp, s.period));
-          if (rec.bank != bank_for_round(prev_active, prev_pending, prev_r_swap, rec.round))
-            fail($sformatf("round %0d bank %0d", rec.round, rec.bank));
-          if (rec.status != ZqStUnmapped && !swap_pending && rec.bank != active_bank)
-            fail($sformatf("round %0d reads the shadow bank", rec.round));
+          if (Adc) begin
+            if (rec.timestamp != s.info.timestamp)
+              fail($sformatf("timestamp %0h, expected %0h", rec.timestamp, s.info.timestamp));
+            if (rec.bank != s.info.bank)
+              fail($sformatf("round %0d bank %0d, entry's %0d", rec.round, rec.bank, s.info.bank));
+          end else begin
+            if (longint'(rec.timestamp) != s.period)
+              fail($sformatf("timestamp %0d, expected %0d", rec.timestamp, s.period));
+            if (rec.bank != bank_for_round(prev_active, prev_pending, prev_r_swap, rec.round))
+              fail($sformatf("round %0d bank %0d", rec.round, rec.bank));
+            if (rec.status != ZqStUnmapped && !swap_pending && rec.bank != active_bank)
+              fail($sformatf("round %0d reads the shadow bank", rec.round));
+          end
+          if (rec.overrun != (Adc && s.info.overrun))
+            fail($sformatf("overrun flag %0d, entry's %0d", rec.overrun, s.info.overrun));
+          if (rec.generation != 12'(m_generation))
+            fail($sformatf("generation %0d, model %0d", rec.generation, m_generation));
           if (rec.slot != 7'(slot_of(int'(rec.round))))
             fail($sformatf(
                  "round %0d record in slot %0d, model %0d",
@@ -426,13 +496,25 @@ module tb_zq_shot_tagger;
                      int'(rec.round)
                  )
                  ));
-          model_status(rec, expected_status, plan_in_range);
-          if (rec.status != expected_status)
+          overrun  = Adc && s.info.overrun && map[s.point.channel].enable;
+          observed = overrun ? rule_seen : rec.status;
+          model_status(rec, s.period, s.info.out_of_range, observed, expected_status, plan_in_range,
+                       plan_behind);
+          if (rec.status != (overrun ? ZqStOverrun : expected_status))
             fail($sformatf(
-                 "ch %0d round %0d: status %s, expected %s",
+                 "ch %0d round %0d: status %s, expected %s%s",
                  rec.channel,
                  rec.round,
                  rec.status.name(),
+                 overrun ? "OVERRUN by the rules " : "",
+                 expected_status.name()
+                 ));
+          if (overrun && rule_seen != expected_status)
+            fail($sformatf(
+                 "ch %0d round %0d: OVERRUN record decided as %s, expected %s",
+                 rec.channel,
+                 rec.round,
+                 rule_seen.name(),
                  expected_status.name()
                  ));
           case (rec.status)
@@ -441,6 +523,7 @@ module tb_zq_shot_tagger;
             ZqStOutOfRange: expected_inc[ZqCntOutOfRange] = 1;
             ZqStUnmapped: expected_inc[ZqCntUnmapped] = 1;
             ZqStExtra: expected_inc[ZqCntExtra] = 1;
+            ZqStOverrun: expected_inc[ZqCntOverrun] = 1;
             default: ;
           endcase
           status_log.push_back(rec.status);
@@ -448,7 +531,9 @@ module tb_zq_shot_tagger;
           shot_log.push_back(rec.shot);
           slot_log.push_back(int'(rec.slot));
           plan_valid = 1;
-          plan_rec   = rec;
+          plan_rec = rec;
+          plan_status = expected_status;
+          plan_period = s.period;
         end
       end
 
@@ -463,7 +548,12 @@ module tb_zq_shot_tagger;
         end
       end
 
-      if (plan_valid) model_apply(plan_rec, plan_in_range);
+      m_resync = 0;
+      if (plan_valid) model_apply(plan_rec, plan_status, plan_in_range, plan_behind, plan_period);
+      if (resync_seen != m_resync)
+        fail($sformatf("resync output %0d, model %0d", resync_seen, m_resync));
+      else if (m_resync && resync_round_seen != plan_rec.round)
+        fail($sformatf("resync round %0d, expected %0d", resync_round_seen, plan_rec.round));
 
       if (tagger_inc != expected_inc) fail("tagger counter increments differ from the model");
       for (int i = 0; i < ZqCounters; i++) inc_sum[i] += longint'(tagger_inc[i]);
@@ -508,11 +598,27 @@ module tb_zq_shot_tagger;
     data_count  = 2;
   endtask
 
+  // The IQ build ignores the entry information, which is random there. In the ADC build, an entry
+  // that joins no round takes a random bank, to show that the bank comes from the entry.
   task automatic send(input int unsigned channel, input int unsigned round_number,
-                      input bit final_round = 0);
+                      input bit final_round = 0, input bit overrun = 0, input bit far = 0);
     sent_t s;
     @(negedge clk_i);
     point_valid = 1'b1;
+    info.timestamp = {$urandom, $urandom};
+    if (Adc) begin
+      info.overrun = overrun;
+      info.out_of_range = far;
+      if (far || !map[channel].enable) begin
+        info.bank = 1'($urandom);
+      end else begin
+        info.bank = bank_for_round(active_bank, swap_pending, r_swap, 16'(round_number));
+      end
+    end else begin
+      info.overrun = 1'($urandom);
+      info.out_of_range = 1'($urandom);
+      info.bank = 1'($urandom);
+    end
     point.i = 16'($urandom);
     point.q = 16'($urandom);
     point.channel = 8'(channel);
@@ -521,6 +627,7 @@ module tb_zq_shot_tagger;
     point.prepared = 2'($urandom);
     point.reserved = 5'($urandom);
     s.point = point;
+    s.info = info;
     s.period = tq;
     s.shot = shot_count;
     shot_count++;
@@ -1191,6 +1298,84 @@ module tb_zq_shot_tagger;
       fail($sformatf("%s: %0d swaps completed", name, swaps_done - swaps_before));
   endtask
 
+  // ADC build: OVERRUN entries, far entries and generations
+  task automatic test_adc();
+    int unsigned first_generation;
+    do_restart(1000);
+    clear_logs();
+    first_generation = m_generation;
+    timeout = 1000;
+
+    // An OVERRUN entry fills its position where it would be NORMAL, and counts only as OVERRUN
+    send(10, 1000, 0, 1);
+    send(11, 1000);
+    send(12, 1000);
+    send(13, 1000);
+    settle();
+    expect_statuses("overrun", {ZqStOverrun, ZqStNormal, ZqStNormal, ZqStNormal});
+    expect_close("overrun", 1000, 0, 4, 256'hF, 0);
+    send(10, 1001);
+    send(10, 1001, 0, 1);
+    send(30, 1001, 0, 1);
+    settle();
+    expect_statuses("overrun duplicate", {ZqStNormal, ZqStOverrun, ZqStUnmapped});
+    expect_no_close("overrun duplicate");
+    expect_sum("overrun", ZqCntOverrun, 2);
+    expect_sum("overrun", ZqCntDuplicate, 0);
+    expect_sum("overrun", ZqCntUnmapped, 1);
+
+    // A far entry inside the window marks nothing
+    send(11, 1001, 0, 0, 1);
+    send(11, 1001);
+    send(12, 1001);
+    send(13, 1001);
+    settle();
+    expect_statuses("far", {ZqStOutOfRange, ZqStNormal, ZqStNormal, ZqStNormal});
+    expect_close("far", 1001, 0, 4, 256'hF, 0);
+    expect_no_close("far");
+
+    // An OVERRUN far entry starts a resynchronisation, a far entry completes it
+    send(10, 1002, 0, 1, 1);
+    send(11, 1002, 0, 0, 1);
+    settle();
+    expect_statuses("far resync", {ZqStOverrun, ZqStOutOfRange});
+    expect_skip("far resync", 1002, 1002);
+    expect_no_close("far resync");
+
+    // Far entries behind the window base cannot resynchronise, one at the base can
+    send(10, 1001, 0, 0, 1);
+    send(11, 1001, 0, 0, 1);
+    send(12, 1002, 0, 0, 1);
+    send(13, 1003, 0, 0, 1);
+    settle();
+    expect_statuses("far behind", {ZqStOutOfRange, ZqStOutOfRange, ZqStOutOfRange, ZqStOutOfRange});
+    expect_skip("far behind", 1003, 1003);
+    expect_no_close("far behind");
+
+    // A round of the new generation, then a resynchronisation by distance
+    send(10, 1004);
+    send(11, 1004);
+    send(12, 1004);
+    send(13, 1004);
+    send(10, 1100);
+    send(11, 1101);
+    settle();
+    expect_statuses("generation", {
+                    ZqStNormal, ZqStNormal, ZqStNormal, ZqStNormal, ZqStOutOfRange, ZqStOutOfRange
+                    });
+    expect_close("generation", 1004, 0, 4, 256'hF, 0);
+    expect_skip("generation", 1005, 1101);
+    expect_no_close("generation");
+    drain();
+    expect_sum("adc", ZqCntOverrun, 3);
+    expect_sum("adc", ZqCntOutOfRange, 8);
+    expect_sum("adc", ZqCntResync, 3);
+    if (m_generation != ((first_generation + 3) & 32'hFFF))
+      fail($sformatf("adc: model generation %0d, expected %0d", m_generation, first_generation + 3
+           ));
+    close_log.delete();
+  endtask
+
   task automatic test_restart();
     do_restart('hFFF0);
     clear_logs();
@@ -1317,6 +1502,13 @@ module tb_zq_shot_tagger;
     items.shuffle();
   endfunction
 
+  // In the ADC build, one entry in 20 is an OVERRUN entry and one in 40 is far.
+  task automatic send_flagged(input int unsigned channel, input int unsigned round_number,
+                              input bit final_round = 0);
+    send(channel, round_number, final_round, $urandom_range(0, 19) == 0, $urandom_range(0, 39
+         ) == 0);
+  endtask
+
   task automatic test_random(input int unsigned rounds_n, input int unsigned timeout_cycles);
     item_t current[$];
     item_t upcoming[$];
@@ -1339,13 +1531,13 @@ module tb_zq_shot_tagger;
         if (pick < 3) begin
           idle($urandom_range(1, timeout_cycles > 200 ? 400 : 2 * timeout_cycles));
         end else if (pick < 5) begin
-          send(check_channel[0], r16(cur - $urandom_range(1, 40)));
+          send_flagged(check_channel[0], r16(cur - $urandom_range(1, 40)));
         end else if (pick < 13 && upcoming.size() != 0) begin
           it = upcoming.pop_front();
-          send(it.channel, it.round, it.final_round);
+          send_flagged(it.channel, it.round, it.final_round);
         end else begin
           it = current.pop_front();
-          send(it.channel, it.round, it.final_round);
+          send_flagged(it.channel, it.round, it.final_round);
         end
       end
       pick = $urandom_range(0, 199);
@@ -1384,6 +1576,7 @@ module tb_zq_shot_tagger;
         inc_sum[ZqCntDuplicate], inc_sum[ZqCntLate], inc_sum[ZqCntOutOfRange],
         inc_sum[ZqCntUnmapped], inc_sum[ZqCntExtra], inc_sum[ZqCntTimeout], inc_sum[ZqCntResync],
         inc_sum[ZqCntSkippedRounds]);
+    if (Adc) $display("random: overrun %0d, generation %0d", inc_sum[ZqCntOverrun], m_generation);
     $display("random: %0d entries found a round closed by its timer inside the allowed interval",
              timer_seen);
   endtask
@@ -1397,9 +1590,13 @@ module tb_zq_shot_tagger;
     swaps_done = 0;
     if (!$value$plusargs("rounds=%d", random_rounds)) random_rounds = 400;
     if (!$value$plusargs("test=%s", only)) only = "all";
-    if (!(only inside {"all", "rounds", "order", "timer", "resync", "swap", "restart", "reset",
-                       "random"}))
+    if (!(only inside {"all", "rounds", "order", "timer", "resync", "swap", "adc", "restart",
+                       "reset", "random"}))
       $fatal(1, "tb_zq_shot_tagger: no test named %s", only);
+    // The swap cases expect the bank chosen at the decide stage, which the ADC build takes from
+    // the trigger path instead, and the ADC cases need the ADC build.
+    if ((Adc && only == "swap") || (!Adc && only == "adc"))
+      $fatal(1, "tb_zq_shot_tagger: test %s does not apply to this build", only);
     base_map();
     #1 rst_ni = 1'b0;
     repeat (3) @(negedge clk_i);
@@ -1422,10 +1619,15 @@ module tb_zq_shot_tagger;
       base_map();
       test_resync();
     end
-    if (only == "all" || only == "swap") begin
+    if (!Adc && (only == "all" || only == "swap")) begin
       drain();
       base_map();
       test_swap();
+    end
+    if (Adc && (only == "all" || only == "adc")) begin
+      drain();
+      base_map();
+      test_adc();
     end
     if (only == "all" || only == "restart") begin
       drain();
