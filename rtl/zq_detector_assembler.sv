@@ -59,6 +59,7 @@ module zq_detector_assembler #(
   // ROUND BUFFER
   zq_round_t next_emit;
   logic discard;
+  zq_inc_t abandoned;
   logic records_busy;
   logic word_read;
   logic [SlotW+GroupW-1:0] word_addr;
@@ -85,6 +86,7 @@ module zq_detector_assembler #(
   logic [ZqCountW-1:0] job_arrived;
   logic dropped;
   logic round_leaves;
+  logic head_done;
 
   assign start_valid  = job_valid && job_ready && job_frame;
   assign round_leaves = start_valid || dropped;
@@ -98,6 +100,7 @@ module zq_detector_assembler #(
       .res_i          (res_i),
       .next_emit_i    (next_emit),
       .discard_o      (discard),
+      .abandoned_o    (abandoned),
       .busy_o         (records_busy),
       .close_valid_i  (close_valid_i),
       .close_i        (close_i),
@@ -116,6 +119,8 @@ module zq_detector_assembler #(
       .start_arrived_i(job_arrived),
       .leave_valid_i  (round_leaves),
       .leave_slot_i   (job_slot),
+      .head_slot_i    (job_slot),
+      .head_done_o    (head_done),
       .restart_i      (restart_i)
   );
 
@@ -138,6 +143,7 @@ module zq_detector_assembler #(
       .restart_i       (restart_i),
       .job_valid_o     (job_valid),
       .job_ready_i     (job_ready),
+      .head_done_i     (head_done),
       .job_gap_o       (job_gap),
       .job_gap_first_o (job_gap_first),
       .job_gap_last_o  (job_gap_last),
@@ -289,7 +295,7 @@ module zq_detector_assembler #(
       counter_inc_q[ZqCntFrames] <= zq_inc_t'(frame_written);
       counter_inc_q[ZqCntGapFrames] <= zq_inc_t'(gap_written);
       counter_inc_q[ZqCntDroppedRounds] <= zq_inc_t'(dropped);
-      counter_inc_q[ZqCntDiscarded] <= zq_inc_t'(discard);
+      counter_inc_q[ZqCntDiscarded] <= zq_inc_t'(discard) + abandoned;
     end
   end
 

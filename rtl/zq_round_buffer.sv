@@ -17,6 +17,7 @@ module zq_round_buffer #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  zq_pkg::zq_round_t  next_emit_i,
     output logic               discard_o,
+    output zq_pkg::zq_inc_t    abandoned_o,  // records of abandoned rounds, at their skip
     output logic               busy_o,
 
     // arrival masks from the tagger, placed by the slot of a round token
@@ -44,9 +45,15 @@ module zq_round_buffer #(
     input logic              [           SlotW-1:0] start_slot_i,
     input logic              [zq_pkg::ZqCountW-1:0] start_arrived_i,
 
-    // rounds leaving the queue, taken or dropped, for the slot checks
+    // rounds leaving the queue, taken or dropped
     input logic             leave_valid_i,
     input logic [SlotW-1:0] leave_slot_i,
+
+    // slot of the head token, and whether every record counted for its round is in
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [SlotW-1:0] head_slot_i,  // ADC build only
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic             head_done_o,
 
     input logic restart_i
 );
@@ -114,6 +121,9 @@ module zq_round_buffer #(
   logic [ZqRoundW:0] reach;
   logic stale;
   logic write;
+  logic [SlotW-1:0] write_slot;
+  logic [ZqPosW-1:0] write_position;
+  zq_entry_t write_entry;
   logic [LaneW-1:0] write_lane;
   logic [DataW-1:0] write_mask;
 
@@ -133,10 +143,203 @@ module zq_round_buffer #(
   assign handed_end = handed_valid_q ? handed_end_q : next_emit_i;
   assign reach = {1'b0, zq_round_t'(handed_end - next_emit_i)} + (ZqRoundW + 1)'(FutureReach);
   assign stale = {1'b0, zq_round_t'(record_round_q - next_emit_i)} >= reach;
-  assign write = record_valid_q && !stale;
-  assign discard_o = record_valid_q && stale;
-  assign busy_o = record_valid_q;
-  assign write_lane = record_position_q[LaneW-1:0];
+
+  if (Cfg.build == ZqBuildAdc) begin : g_adc
+    // Records reach the slots in any order, before and long after their round is handed over.
+    // A slot has an owner from the handover of its round until the round leaves the queue, and
+    // counts the records written into it. The round is complete when the count equals the
+    // records that the tagger counted for it. Every state change below lags its cause by one
+    // cycle: tokens are registered, and the record check is registered before the write.
+    localparam int unsigned HeldW = $bits(zq_inc_t);
+
+    // TOKENS
+    logic token_valid_q;
+    /* verilator lint_off UNUSEDSIGNAL */
+    zq_close_t token_q;  // the last round and kind of round are not used
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic claim;
+    logic skip;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        token_valid_q <= 1'b0;
+      end else begin
+        token_valid_q <= close_valid_i && !restart_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (close_valid_i) begin
+        token_q <= close_i;
+      end
+    end
+
+    assign claim = token_valid_q && token_q.kind == ZqCloseRound;
+    assign skip  = token_valid_q && token_q.kind == ZqCloseSkip;
+
+    // CURRENT GENERATION
+    zq_gen_t generation_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        generation_q <= '0;
+      end else if (restart_i) begin
+        generation_q <= generation_q + zq_gen_t'(1);
+      end else if (token_valid_q) begin
+        generation_q <= token_q.generation;
+      end
+    end
+
+    // SLOT STATE
+    logic [Slots-1:0] owned_q;
+    zq_round_t owner_round_q[Slots];
+    zq_gen_t owner_gen_q[Slots];
+    logic [ZqCountW-1:0] expected_q[Slots];
+    logic [ZqCountW-1:0] count_q[Slots];
+    logic [Slots-1:0] done_q;
+
+    // RECORD CHECK
+    zq_gen_t record_gen_q;
+    logic owned;
+    logic owner_match;
+    logic keep;
+    logic leaving;
+    logic claimed;
+    logic abandoned_late;
+
+    always_ff @(posedge clk_i) begin
+      if (in_frame) begin
+        record_gen_q <= res_i.rec.generation;
+      end
+    end
+
+    assign owned = owned_q[record_slot_q];
+    assign owner_match = owner_round_q[record_slot_q] == record_round_q &&
+        owner_gen_q[record_slot_q] == record_gen_q;
+    assign keep = !stale && (owned ? owner_match : record_gen_q == generation_q);
+    assign leaving = leave_valid_i && leave_slot_i == record_slot_q;
+    assign claimed = claim && token_q.slot == record_slot_q;
+
+    // A record for a slot without an owner, checked in the cycle that a skip clears those
+    // slots, would be counted after the clear. Its round was abandoned, so it is discarded.
+    assign abandoned_late = keep && !owned && skip;
+
+    // WRITE STAGE
+    // A record whose round leaves the queue in its check cycle is neither written nor counted
+    // as discarded. This happens only to a round dropped before it was complete.
+    logic put_valid_q;
+    logic put_q;
+    logic put_discard_q;
+    logic put_owned_q;
+    logic [SlotW-1:0] put_slot_q;
+    logic [ZqPosW-1:0] put_position_q;
+    zq_entry_t put_entry_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        put_valid_q <= 1'b0;
+        put_q <= 1'b0;
+        put_discard_q <= 1'b0;
+      end else begin
+        put_valid_q <= record_valid_q;
+        put_q <= record_valid_q && keep && !abandoned_late && !(owned && leaving);
+        put_discard_q <= record_valid_q && (!keep || abandoned_late);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (record_valid_q) begin
+        put_owned_q <= owned || claimed;
+        put_slot_q <= record_slot_q;
+        put_position_q <= record_position_q;
+        put_entry_q <= record_entry_q;
+      end
+    end
+
+    assign write = put_q;
+    assign write_slot = put_slot_q;
+    assign write_position = put_position_q;
+    assign write_entry = put_entry_q;
+    assign discard_o = put_discard_q;
+
+    // COUNTS
+    // Records written into slots without an owner are held in a running total. A handover
+    // takes its slot's count out of it, and a skip adds what is left to the discarded records:
+    // those records belong to rounds that the resynchronisation abandoned.
+    logic [ZqCountW-1:0] count_next;
+    logic held_inc;
+    logic [ZqCountW-1:0] claim_count;
+    logic [HeldW-1:0] held_q;
+
+    assign count_next = count_q[put_slot_q] + ZqCountW'(1);
+    assign held_inc = put_q && !put_owned_q;
+    assign claim_count = count_q[token_q.slot] + ZqCountW'(held_inc && put_slot_q == token_q.slot);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q <= '0;
+      end else if (restart_i || skip) begin
+        held_q <= '0;
+      end else begin
+        held_q <= held_q + HeldW'(held_inc) - (claim ? HeldW'(claim_count) : '0);
+      end
+    end
+
+    assign abandoned_o = skip ? held_q + HeldW'(held_inc) : '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owned_q <= '0;
+        done_q  <= '0;
+        for (int unsigned s = 0; s < Slots; s++) begin
+          count_q[s] <= '0;
+        end
+      end else if (restart_i) begin
+        owned_q <= '0;
+        done_q  <= '0;
+        for (int unsigned s = 0; s < Slots; s++) begin
+          count_q[s] <= '0;
+        end
+      end else begin
+        for (int unsigned s = 0; s < Slots; s++) begin
+          if (claim && token_q.slot == SlotW'(s)) begin
+            owned_q[s] <= 1'b1;
+          end else if (leave_valid_i && leave_slot_i == SlotW'(s)) begin
+            owned_q[s] <= 1'b0;
+          end
+          if ((leave_valid_i && leave_slot_i == SlotW'(s)) || (skip && !owned_q[s])) begin
+            count_q[s] <= '0;
+          end else if (put_q && put_slot_q == SlotW'(s)) begin
+            count_q[s] <= count_next;
+          end
+          done_q[s] <= owned_q[s] && count_q[s] == expected_q[s];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (claim) begin
+        owner_round_q[token_q.slot] <= token_q.round;
+        owner_gen_q[token_q.slot] <= token_q.generation;
+        expected_q[token_q.slot] <= token_q.arrived;
+      end
+    end
+
+    // The head token changes rarely, and the flag is one register behind the counts.
+    assign head_done_o = done_q[head_slot_i];
+    assign busy_o = record_valid_q || put_valid_q;
+  end else begin : g_iq
+    assign write = record_valid_q && !stale;
+    assign write_slot = record_slot_q;
+    assign write_position = record_position_q;
+    assign write_entry = record_entry_q;
+    assign discard_o = record_valid_q && stale;
+    assign abandoned_o = '0;
+    assign head_done_o = 1'b1;
+    assign busy_o = record_valid_q;
+  end
+
+  assign write_lane = write_position[LaneW-1:0];
 
   always_comb begin
     write_mask = '0;
@@ -150,8 +353,8 @@ module zq_round_buffer #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (write),
-      .waddr_i({record_slot_q, record_position_q[ZqPosW-1:LaneW]}),
-      .wdata_i({LanesPerWord{record_entry_q}}),
+      .waddr_i({write_slot, write_position[ZqPosW-1:LaneW]}),
+      .wdata_i({LanesPerWord{write_entry}}),
       .wmask_i(write_mask),
       .re_i   (word_read_i),
       .raddr_i(word_addr_i),
@@ -196,228 +399,330 @@ module zq_round_buffer #(
 `ifndef SYNTHESIS
   // ASSERTIONS
   /* verilator lint_off SYNCASYNCNET */
-  // SLOT TAGS
-  // A round holds its slot from its first record or its mask until it is read out, dropped or
-  // reported as skipped. A record of a skipped round may still land on the slot of a later
-  // round, which is harmless while that round has no entry yet.
-  zq_round_t tag_q[Slots];
-  logic [Slots-1:0] live_q;
-  logic [Slots-1:0] masked_q;
-  logic [Slots-1:0] queued_q;
-  logic [ZqCountW-1:0] count_q[Slots];
+  if (Cfg.build != ZqBuildAdc) begin : g_iq_checks
+    // SLOT TAGS
+    // A round holds its slot from its first record or its mask until it is read out, dropped or
+    // reported as skipped. A record of a skipped round may still land on the slot of a later
+    // round, which is harmless while that round has no entry yet.
+    zq_round_t tag_q[Slots];
+    logic [Slots-1:0] live_q;
+    logic [Slots-1:0] masked_q;
+    logic [Slots-1:0] queued_q;
+    logic [ZqCountW-1:0] count_q[Slots];
 
-  logic token_valid_q;
-  zq_close_kind_e token_kind_q;
-  zq_round_t token_round_q;
-  zq_round_t token_last_q;
-  logic reported_valid_q;
-  zq_round_t reported_end_q;
+    logic token_valid_q;
+    zq_close_kind_e token_kind_q;
+    zq_round_t token_round_q;
+    zq_round_t token_last_q;
+    logic reported_valid_q;
+    zq_round_t reported_end_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      token_valid_q <= 1'b0;
-    end else begin
-      token_valid_q <= close_valid_i;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        token_valid_q <= 1'b0;
+      end else begin
+        token_valid_q <= close_valid_i;
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    token_kind_q  <= close_i.kind;
-    token_round_q <= close_i.round;
-    token_last_q  <= close_i.last;
-  end
-
-  logic token_skip;
-  zq_round_t token_end;
-  logic reported_valid;
-  zq_round_t reported_end;
-  logic [Slots-1:0] finished;
-  logic [Slots-1:0] released;
-
-  assign token_skip = token_valid_q && token_kind_q == ZqCloseSkip;
-  assign token_end = (token_skip ? token_last_q : token_round_q) + zq_round_t'(1);
-  assign reported_valid = reported_valid_q || token_valid_q;
-  assign reported_end = token_valid_q ? token_end : reported_end_q;
-
-  // Read out or dropped, or abandoned by a resync before the round was handed over. A handed
-  // over round stays queued until the queue takes or drops it by its slot. Round numbers would
-  // not do, because merged skips behind a stalled decoder can bring a waiting round's number
-  // back before that round leaves.
-  always_comb begin
-    for (int unsigned s = 0; s < Slots; s++) begin
-      finished[s] = masked_q[s] && !queued_q[s] && !(read_busy_i && tag_q[s] == read_round_i);
-      released[s] = !masked_q[s] && token_skip && round_diff(tag_q[s], token_round_q) >= 0 &&
-          round_diff(token_last_q, tag_q[s]) >= 0;
+    always_ff @(posedge clk_i) begin
+      token_kind_q  <= close_i.kind;
+      token_round_q <= close_i.round;
+      token_last_q  <= close_i.last;
     end
-  end
 
-  logic [Slots-1:0] holder;
-  logic record_own;
-  logic record_skipped;
-  logic record_takes;
-  logic record_clash;
-  logic mask_own;
-  logic mask_clash;
-  logic mask_fresh;
+    logic token_skip;
+    zq_round_t token_end;
+    logic reported_valid;
+    zq_round_t reported_end;
+    logic [Slots-1:0] finished;
+    logic [Slots-1:0] released;
 
-  assign holder = live_q & ~finished & ~released;
-  assign mask_own = live_q[mask_slot_q] && tag_q[mask_slot_q] == token_round_q;
-  assign mask_clash = mask_write && holder[mask_slot_q] && !mask_own;
-  assign mask_fresh = mask_write && mask_slot_q == record_slot_q && !mask_own;
-  assign record_own = (mask_write && mask_slot_q == record_slot_q) ? token_round_q ==
+    assign token_skip = token_valid_q && token_kind_q == ZqCloseSkip;
+    assign token_end = (token_skip ? token_last_q : token_round_q) + zq_round_t'(1);
+    assign reported_valid = reported_valid_q || token_valid_q;
+    assign reported_end = token_valid_q ? token_end : reported_end_q;
+
+    // Read out or dropped, or abandoned by a resync before the round was handed over. A handed
+    // over round stays queued until the queue takes or drops it by its slot. Round numbers would
+    // not do, because merged skips behind a stalled decoder can bring a waiting round's number
+    // back before that round leaves.
+    always_comb begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        finished[s] = masked_q[s] && !queued_q[s] && !(read_busy_i && tag_q[s] == read_round_i);
+        released[s] = !masked_q[s] && token_skip && round_diff(tag_q[s], token_round_q) >= 0 &&
+            round_diff(token_last_q, tag_q[s]) >= 0;
+      end
+    end
+
+    logic [Slots-1:0] holder;
+    logic record_own;
+    logic record_skipped;
+    logic record_takes;
+    logic record_clash;
+    logic mask_own;
+    logic mask_clash;
+    logic mask_fresh;
+
+    assign holder = live_q & ~finished & ~released;
+    assign mask_own = live_q[mask_slot_q] && tag_q[mask_slot_q] == token_round_q;
+    assign mask_clash = mask_write && holder[mask_slot_q] && !mask_own;
+    assign mask_fresh = mask_write && mask_slot_q == record_slot_q && !mask_own;
+    assign record_own = (mask_write && mask_slot_q == record_slot_q) ? token_round_q ==
       record_round_q : live_q[record_slot_q] && tag_q[record_slot_q] == record_round_q;
-  assign record_skipped = !record_own && reported_valid && round_diff(
-      record_round_q, reported_end
-  ) < 0;
-  assign record_takes = write && !record_own && !record_skipped;
-  assign record_clash = write && !record_own && (record_skipped ?
+    assign record_skipped = !record_own && reported_valid && round_diff(
+        record_round_q, reported_end
+    ) < 0;
+    assign record_takes = write && !record_own && !record_skipped;
+    assign record_clash = write && !record_own && (record_skipped ?
       holder[record_slot_q] && count_q[record_slot_q] != '0 :
       holder[record_slot_q] || (mask_write && mask_slot_q == record_slot_q));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= '0;
-      masked_q <= '0;
-      queued_q <= '0;
-      reported_valid_q <= 1'b0;
-      reported_end_q <= '0;
-      for (int unsigned s = 0; s < Slots; s++) begin
-        tag_q[s]   <= '0;
-        count_q[s] <= '0;
-      end
-    end else if (restart_i) begin
-      live_q <= '0;
-      masked_q <= '0;
-      queued_q <= '0;
-      reported_valid_q <= 1'b0;
-    end else begin
-      live_q <= holder;
-      if (leave_valid_i) begin
-        queued_q[leave_slot_i] <= 1'b0;
-      end
-      if (token_valid_q) begin
-        reported_valid_q <= 1'b1;
-        reported_end_q   <= token_end;
-      end
-      if (mask_write) begin
-        tag_q[mask_slot_q] <= token_round_q;
-        live_q[mask_slot_q] <= 1'b1;
-        masked_q[mask_slot_q] <= 1'b1;
-        queued_q[mask_slot_q] <= 1'b1;
-        if (!mask_own) begin
-          count_q[mask_slot_q] <= '0;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_q <= '0;
+        masked_q <= '0;
+        queued_q <= '0;
+        reported_valid_q <= 1'b0;
+        reported_end_q <= '0;
+        for (int unsigned s = 0; s < Slots; s++) begin
+          tag_q[s]   <= '0;
+          count_q[s] <= '0;
+        end
+      end else if (restart_i) begin
+        live_q <= '0;
+        masked_q <= '0;
+        queued_q <= '0;
+        reported_valid_q <= 1'b0;
+      end else begin
+        live_q <= holder;
+        if (leave_valid_i) begin
+          queued_q[leave_slot_i] <= 1'b0;
+        end
+        if (token_valid_q) begin
+          reported_valid_q <= 1'b1;
+          reported_end_q   <= token_end;
+        end
+        if (mask_write) begin
+          tag_q[mask_slot_q] <= token_round_q;
+          live_q[mask_slot_q] <= 1'b1;
+          masked_q[mask_slot_q] <= 1'b1;
+          queued_q[mask_slot_q] <= 1'b1;
+          if (!mask_own) begin
+            count_q[mask_slot_q] <= '0;
+          end
+        end
+        if (write && record_own) begin
+          count_q[record_slot_q] <= (mask_fresh ? '0 : count_q[record_slot_q]) + ZqCountW'(1);
+        end
+        if (record_takes) begin
+          tag_q[record_slot_q] <= record_round_q;
+          live_q[record_slot_q] <= 1'b1;
+          masked_q[record_slot_q] <= 1'b0;
+          count_q[record_slot_q] <= ZqCountW'(1);
         end
       end
-      if (write && record_own) begin
-        count_q[record_slot_q] <= (mask_fresh ? '0 : count_q[record_slot_q]) + ZqCountW'(1);
-      end
-      if (record_takes) begin
-        tag_q[record_slot_q] <= record_round_q;
-        live_q[record_slot_q] <= 1'b1;
-        masked_q[record_slot_q] <= 1'b0;
-        count_q[record_slot_q] <= ZqCountW'(1);
+    end
+
+    // CHECKS
+    // Messages print sampled values, since the action blocks run after the registers update.
+    zq_round_t record_holder;
+    logic [SlotW-1:0] word_slot;
+    logic [SlotW-1:0] read_slot;
+    logic read_wrong;
+    logic start_pending;
+    logic [ZqCountW-1:0] start_count;
+    logic start_wrong;
+    logic late_record;
+
+    assign record_holder = (mask_write && mask_slot_q == record_slot_q) ? token_round_q :
+      tag_q[record_slot_q];
+    assign word_slot = word_addr_i[SlotW+WordW-1:WordW];
+    assign read_slot = mask_read_i ? mask_slot_i : word_slot;
+    assign read_wrong = (word_read_i || mask_read_i) &&
+      !(live_q[read_slot] && masked_q[read_slot] && tag_q[read_slot] == read_round_i);
+    assign start_pending = write && record_own && record_round_q == start_round_i;
+    assign start_count = count_q[start_slot_i] + ZqCountW'(start_pending);
+    assign start_wrong = start_valid_i && (!(live_q[start_slot_i] && tag_q[start_slot_i] ==
+      start_round_i) || start_count != start_arrived_i);
+    assign late_record = write && word_read_i && record_round_q == read_round_i;
+
+    a_record_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !record_clash)
+    else
+      $error(
+          "zq_round_buffer: record of round %0d writes slot %0d held by round %0d",
+          $sampled(
+              record_round_q
+          ),
+          $sampled(
+              record_slot_q
+          ),
+          $sampled(
+              record_holder
+          )
+      );
+
+    a_mask_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !mask_clash)
+    else
+      $error(
+          "zq_round_buffer: mask of round %0d writes slot %0d held by round %0d",
+          $sampled(
+              token_round_q
+          ),
+          $sampled(
+              mask_slot_q
+          ),
+          $sampled(
+              tag_q[mask_slot_q]
+          )
+      );
+
+    a_read_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !read_wrong)
+    else
+      $error(
+          "zq_round_buffer: round %0d read from slot %0d of round %0d",
+          $sampled(
+              read_round_i
+          ),
+          $sampled(
+              read_slot
+          ),
+          $sampled(
+              tag_q[read_slot]
+          )
+      );
+
+    a_start_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !start_wrong)
+    else
+      $error(
+          "zq_round_buffer: round %0d starts in slot %0d with %0d entries, %0d arrived",
+          $sampled(
+              start_round_i
+          ),
+          $sampled(
+              start_slot_i
+          ),
+          $sampled(
+              start_count
+          ),
+          $sampled(
+              start_arrived_i
+          )
+      );
+
+    a_leave_queued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(leave_valid_i && !queued_q[leave_slot_i]))
+    else
+      $error("zq_round_buffer: a round leaves slot %0d, which holds none", $sampled(leave_slot_i));
+
+    a_no_late_record :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !late_record)
+    else
+      $error(
+          "zq_round_buffer: record for round %0d arrives while its frame is read", record_round_q
+      );
+  end else begin : g_adc_checks
+    // Messages print sampled values, since the action blocks run after the registers update.
+    logic [Slots-1:0] over;
+    zq_round_t put_round_q;
+    logic late_put;
+    logic start_wrong;
+    logic claim_taken;
+    logic leave_free;
+    logic held_short;
+
+    always_comb begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        over[s] = g_adc.owned_q[s] && g_adc.count_q[s] > g_adc.expected_q[s];
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (record_valid_q) begin
+        put_round_q <= record_round_q;
+      end
+    end
+
+    assign late_put = g_adc.put_q && read_busy_i && put_round_q == read_round_i &&
+        g_adc.put_owned_q;
+    assign start_wrong = start_valid_i && !(g_adc.owned_q[start_slot_i] &&
+        g_adc.owner_round_q[start_slot_i] == start_round_i &&
+        g_adc.count_q[start_slot_i] == start_arrived_i);
+    assign claim_taken = g_adc.claim && g_adc.owned_q[g_adc.token_q.slot];
+    assign leave_free = leave_valid_i && !g_adc.owned_q[leave_slot_i];
+    assign held_short = g_adc.claim && $bits(
+        zq_inc_t
+    )'(g_adc.claim_count) > g_adc.held_q + $bits(
+        zq_inc_t
+    )'(g_adc.held_inc);
+
+    a_count_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) over == '0)
+    else $error("zq_round_buffer: slots %h hold more records than arrived", $sampled(over));
+
+    a_start_complete :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !start_wrong)
+    else
+      $error(
+          "zq_round_buffer: round %0d starts in slot %0d with %0d records, %0d arrived",
+          $sampled(
+              start_round_i
+          ),
+          $sampled(
+              start_slot_i
+          ),
+          $sampled(
+              g_adc.count_q[start_slot_i]
+          ),
+          $sampled(
+              start_arrived_i
+          )
+      );
+
+    a_claim_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !claim_taken)
+    else
+      $error(
+          "zq_round_buffer: round %0d handed over to slot %0d, which has an owner",
+          $sampled(
+              g_adc.token_q.round
+          ),
+          $sampled(
+              g_adc.token_q.slot
+          )
+      );
+
+    a_leave_owned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !leave_free)
+    else
+      $error(
+          "zq_round_buffer: a round leaves slot %0d, which has no owner", $sampled(leave_slot_i)
+      );
+
+    a_held_covers :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !held_short)
+    else
+      $error(
+          "zq_round_buffer: slot %0d counts more records than are held",
+          $sampled(
+              g_adc.token_q.slot
+          )
+      );
+
+    a_no_late_record :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !late_put)
+    else
+      $error(
+          "zq_round_buffer: record for round %0d arrives while its frame is read",
+          $sampled(
+              put_round_q
+          )
+      );
   end
-
-  // CHECKS
-  // Messages print sampled values, since the action blocks run after the registers update.
-  zq_round_t record_holder;
-  logic [SlotW-1:0] word_slot;
-  logic [SlotW-1:0] read_slot;
-  logic read_wrong;
-  logic start_pending;
-  logic [ZqCountW-1:0] start_count;
-  logic start_wrong;
-  logic late_record;
-
-  assign record_holder = (mask_write && mask_slot_q == record_slot_q) ? token_round_q :
-      tag_q[record_slot_q];
-  assign word_slot = word_addr_i[SlotW+WordW-1:WordW];
-  assign read_slot = mask_read_i ? mask_slot_i : word_slot;
-  assign read_wrong = (word_read_i || mask_read_i) &&
-      !(live_q[read_slot] && masked_q[read_slot] && tag_q[read_slot] == read_round_i);
-  assign start_pending = write && record_own && record_round_q == start_round_i;
-  assign start_count = count_q[start_slot_i] + ZqCountW'(start_pending);
-  assign start_wrong = start_valid_i && (!(live_q[start_slot_i] && tag_q[start_slot_i] ==
-      start_round_i) || start_count != start_arrived_i);
-  assign late_record = write && word_read_i && record_round_q == read_round_i;
-
-  a_record_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !record_clash)
-  else
-    $error(
-        "zq_round_buffer: record of round %0d writes slot %0d held by round %0d",
-        $sampled(
-            record_round_q
-        ),
-        $sampled(
-            record_slot_q
-        ),
-        $sampled(
-            record_holder
-        )
-    );
-
-  a_mask_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !mask_clash)
-  else
-    $error(
-        "zq_round_buffer: mask of round %0d writes slot %0d held by round %0d",
-        $sampled(
-            token_round_q
-        ),
-        $sampled(
-            mask_slot_q
-        ),
-        $sampled(
-            tag_q[mask_slot_q]
-        )
-    );
-
-  a_read_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_wrong)
-  else
-    $error(
-        "zq_round_buffer: round %0d read from slot %0d of round %0d",
-        $sampled(
-            read_round_i
-        ),
-        $sampled(
-            read_slot
-        ),
-        $sampled(
-            tag_q[read_slot]
-        )
-    );
-
-  a_start_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !start_wrong)
-  else
-    $error(
-        "zq_round_buffer: round %0d starts in slot %0d with %0d entries, %0d arrived",
-        $sampled(
-            start_round_i
-        ),
-        $sampled(
-            start_slot_i
-        ),
-        $sampled(
-            start_count
-        ),
-        $sampled(
-            start_arrived_i
-        )
-    );
-
-  a_leave_queued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(leave_valid_i && !queued_q[leave_slot_i]))
-  else $error("zq_round_buffer: a round leaves slot %0d, which holds none", $sampled(leave_slot_i));
-
-  a_no_late_record :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !late_record)
-  else
-    $error("zq_round_buffer: record for round %0d arrives while its frame is read", record_round_q);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

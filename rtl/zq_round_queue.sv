@@ -21,6 +21,7 @@ module zq_round_queue #(
     // jobs to the emitter: an optional gap frame, then an optional frame
     output logic                                     job_valid_o,
     input  logic                                     job_ready_i,
+    input  logic                                     head_done_i,
     output logic                                     job_gap_o,
     output zq_pkg::zq_round_t                        job_gap_first_o,
     output zq_pkg::zq_round_t                        job_gap_last_o,
@@ -105,9 +106,8 @@ module zq_round_queue #(
   logic wait_pop;
   zq_close_t incoming;
   logic head_valid_q;
-  // The generation is used by the completion check of the ADC build only.
   /* verilator lint_off UNUSEDSIGNAL */
-  zq_close_t head_q;
+  zq_close_t head_q;  // the round buffer checks the generation
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ZqRoundW-1:0] head_rounds_q;
   logic second_valid_q;
@@ -211,13 +211,12 @@ module zq_round_queue #(
   end
 
   // ARBITRATION
-  // One token leaves the head per cycle: a skip joins the dropped range, a round is taken
-  // when the output has credits for the whole frame and any pending gap, and otherwise a
-  // round is dropped while more than depth_i rounds wait. Skips do not count toward
-  // depth_i, and repeated resynchronisation can queue any number of them behind a stalled
-  // round, so the head round is also dropped when the queue is one token short of full.
-  // The dropped range keeps a count of its rounds beside its first and last round, because
-  // merged skips can span more rounds than serial arithmetic on the two can read.
+  // One token leaves the head per cycle: a skip joins the dropped range, a round whose records
+  // are all in its slot (head_done_i) is taken when the output has credits for the frame and
+  // any pending gap, or else dropped while more than depth_i rounds wait. Skips do not count
+  // toward depth_i, and resynchronisations can queue any number of them behind a stalled round,
+  // so the head round is dropped at once, complete or not, when the queue is one short of full.
+  // The dropped range counts its rounds, as merged skips can outrun serial arithmetic.
   logic gap_pending_q;
   zq_round_t gap_first_q;
   zq_round_t gap_last_q;
@@ -226,6 +225,7 @@ module zq_round_queue #(
   logic [BeatW-1:0] credits_q;
 
   logic head_round;
+  logic head_short;
   logic head_skip;
   logic [BeatW-1:0] head_beats;
   logic [BeatW-1:0] head_need;
@@ -267,15 +267,19 @@ module zq_round_queue #(
   assign frame_fits = head_q.final_round ? fits_final : fits_detector;
   assign gap_fits = credits_q != '0;
 
-  assign take_job = head_round && frame_fits;
-  assign gap_job = !head_valid_q && gap_pending_q && gap_fits;
+  assign take_job = head_round && head_done_i && frame_fits;
+  assign gap_job = (!head_valid_q || head_short) && gap_pending_q && gap_fits;
   assign job_valid_o = take_job || gap_job;
   assign take = take_job && job_ready_i;
   assign gap_alone = gap_job && job_ready_i;
   assign skip = head_skip;
   assign crowded = wait_count >= WaitCntW'(WaitDepth - 1);
-  assign drop = head_round && !take && (wait_rounds_q > WaitCntW'(depth_i) || crowded);
+  assign drop = head_round && !take &&
+      ((head_done_i && wait_rounds_q > WaitCntW'(depth_i)) || crowded);
   assign wait_pop = skip || take || drop;
+
+  // A round still short of records lets a pending gap frame go ahead alone.
+  assign head_short = head_round && !head_done_i && !crowded;
 
   assign extend = skip || drop;
   assign extend_first = head_q.round;
@@ -371,8 +375,12 @@ module zq_round_queue #(
   localparam logic [ShadowW-1:0] GapRoundsMax = ShadowW'(2 ** ZqRoundW - 1);
   localparam logic [ZqRoundW-1:0] SerialReach = ZqRoundW'(2 ** (ZqRoundW - 1));
 
+  localparam int unsigned RecordBound = 8192;
+  localparam int unsigned RecordBoundW = $clog2(RecordBound + 1);
+
   logic [BeatW-1:0] credits_used;
   logic [ProgressW-1:0] stall_cycles_q;
+  logic [RecordBoundW-1:0] short_cycles_q;
   logic skip_reversed;
   logic [ShadowW-1:0] extend_rounds;
   logic [ShadowW-1:0] gap_shadow_q;
@@ -401,10 +409,21 @@ module zq_round_queue #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stall_cycles_q <= '0;
-    end else if (!head_round || wait_pop || !out_ready_i) begin
+    end else if (!head_round || !head_done_i || wait_pop || !out_ready_i) begin
       stall_cycles_q <= '0;
     end else if (stall_cycles_q != '1) begin
       stall_cycles_q <= stall_cycles_q + ProgressW'(1);
+    end
+  end
+
+  // Cycles that the head round has waited for its records
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      short_cycles_q <= '0;
+    end else if (!head_round || head_done_i || wait_pop) begin
+      short_cycles_q <= '0;
+    end else if (short_cycles_q != '1) begin
+      short_cycles_q <= short_cycles_q + RecordBoundW'(1);
     end
   end
 
@@ -506,6 +525,14 @@ module zq_round_queue #(
         "zq_round_queue: round %0d waited %0d cycles with the output ready",
         head_q.round,
         ProgressBound
+    );
+
+  a_records_arrive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      short_cycles_q < RecordBoundW'(RecordBound))
+  else
+    $error(
+        "zq_round_queue: round %0d has waited %0d cycles for its records", head_q.round, RecordBound
     );
 
   a_restart_drained :
