@@ -80,6 +80,10 @@ module zq_core
   zq_stat_rd_req_t stats_rd_req;
   zq_stat_rd_rsp_t stats_rd_rsp;
 
+  // ADC SETTINGS, none in the IQ build
+  zq_adc_cfg_t unused_adc_cfg;
+  zq_kernel_fw_req_t unused_kernel_fw_req;
+
   // STATUS AND COUNTERS
   logic drained_q;
   zq_counter_inc_t tagger_inc;
@@ -125,7 +129,10 @@ module zq_core
       .stats_ctrl_o  (stats_ctrl),
       .stats_status_i(stats_status),
       .stats_rd_req_o(stats_rd_req),
-      .stats_rd_rsp_i(stats_rd_rsp)
+      .stats_rd_rsp_i(stats_rd_rsp),
+      .adc_cfg_o     (unused_adc_cfg),
+      .kernel_fw_o   (unused_kernel_fw_req),
+      .kernel_fw_i   ('0)
   );
 
   zq_shot_tagger #(

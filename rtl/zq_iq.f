@@ -11,6 +11,7 @@ rtl/zq_regfile.sv
 rtl/zq_channel_map.sv
 rtl/zq_counters.sv
 rtl/zq_regfile_stats.sv
+rtl/zq_regfile_adc.sv
 rtl/zq_iq_ingress.sv
 rtl/zq_time_counter.sv
 rtl/zq_tagger_lookup.sv

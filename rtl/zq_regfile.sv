@@ -1,4 +1,4 @@
-// AXI4-Lite register file with the channel map, counters, the parameter window and statistics.
+// AXI4-Lite register file: channel map, counters, parameter window, statistics and ADC settings.
 module zq_regfile #(
     parameter zq_pkg::zq_cfg_t Cfg = zq_pkg::ZqCfgIq,
     parameter type axil_req_t = zq_pkg::zq_axil_req_t,
@@ -10,39 +10,45 @@ module zq_regfile #(
     localparam int unsigned TimeoutW = zq_pkg::ZqTimeoutW,
     localparam int unsigned DepthW = zq_pkg::ZqDepthW
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // The protection fields are ignored.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  axil_req_t                                   axil_req_i,
+    input  axil_req_t                                    axil_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output axil_rsp_t                                   axil_rsp_o,
-    input  logic                                        drained_i,
-    input  logic                                        swap_pending_i,
-    input  logic                                        active_bank_i,
-    input  zq_pkg::zq_round_t                           r_swap_i,
-    input  zq_pkg::zq_round_t                           base_i,
-    input  zq_pkg::zq_round_t                           emit_round_i,
-    input  zq_pkg::zq_counter_inc_t                     counter_inc_i,
-    output logic                                        fw_req_o,
-    output logic                                        fw_we_o,
-    output logic                     [    ChannelW-1:0] fw_channel_o,
-    output logic                     [      StateW-1:0] fw_state_o,
-    output logic                     [      ParamW-1:0] fw_wdata_o,
-    input  logic                     [      ParamW-1:0] fw_rdata_i,
-    output logic                                        enable_o,
-    output logic                                        restart_o,
-    output logic                                        swap_req_o,
-    output zq_pkg::zq_round_t                           round_start_o,
-    output logic                     [    TimeoutW-1:0] timeout_o,
-    output logic                     [      DepthW-1:0] depth_o,
-    output zq_pkg::zq_map_entry_t    [Cfg.channels-1:0] map_o,
-    output logic                     [      CountW-1:0] check_count_o,
-    output logic                     [      CountW-1:0] data_count_o,
-    output zq_pkg::zq_stats_ctrl_t                      stats_ctrl_o,
-    input  zq_pkg::zq_stats_status_t                    stats_status_i,
-    output zq_pkg::zq_stat_rd_req_t                     stats_rd_req_o,
-    input  zq_pkg::zq_stat_rd_rsp_t                     stats_rd_rsp_i
+    output axil_rsp_t                                    axil_rsp_o,
+    input  logic                                         drained_i,
+    input  logic                                         swap_pending_i,
+    input  logic                                         active_bank_i,
+    input  zq_pkg::zq_round_t                            r_swap_i,
+    input  zq_pkg::zq_round_t                            base_i,
+    input  zq_pkg::zq_round_t                            emit_round_i,
+    input  zq_pkg::zq_counter_inc_t                      counter_inc_i,
+    output logic                                         fw_req_o,
+    output logic                                         fw_we_o,
+    output logic                      [    ChannelW-1:0] fw_channel_o,
+    output logic                      [      StateW-1:0] fw_state_o,
+    output logic                      [      ParamW-1:0] fw_wdata_o,
+    input  logic                      [      ParamW-1:0] fw_rdata_i,
+    output logic                                         enable_o,
+    output logic                                         restart_o,
+    output logic                                         swap_req_o,
+    output zq_pkg::zq_round_t                            round_start_o,
+    output logic                      [    TimeoutW-1:0] timeout_o,
+    output logic                      [      DepthW-1:0] depth_o,
+    output zq_pkg::zq_map_entry_t     [Cfg.channels-1:0] map_o,
+    output logic                      [      CountW-1:0] check_count_o,
+    output logic                      [      CountW-1:0] data_count_o,
+    output zq_pkg::zq_stats_ctrl_t                       stats_ctrl_o,
+    input  zq_pkg::zq_stats_status_t                     stats_status_i,
+    output zq_pkg::zq_stat_rd_req_t                      stats_rd_req_o,
+    input  zq_pkg::zq_stat_rd_rsp_t                      stats_rd_rsp_i,
+    output zq_pkg::zq_adc_cfg_t                          adc_cfg_o,
+    output zq_pkg::zq_kernel_fw_req_t                    kernel_fw_o,
+    // The IQ build has no kernel memory.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  zq_pkg::zq_kernel_fw_rsp_t                    kernel_fw_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   import zq_pkg::*;
@@ -89,7 +95,8 @@ module zq_regfile #(
     SelCounter,
     SelMap,
     SelParam,
-    SelStats
+    SelStats,
+    SelAdc
   } sel_e;
 
   typedef enum logic [3:0] {
@@ -104,6 +111,7 @@ module zq_regfile #(
     StFetchWait,
     StFetchData,
     StStatWait,
+    StAdcWait,
     StResp
   } state_e;
 
@@ -111,6 +119,7 @@ module zq_regfile #(
     sel_e                   sel;
     logic                   read_only;
     logic                   static_reg;
+    logic                   shadow;      // reaches the shadow bank
     logic                   bad_value;   // refusal that needs only the written value
     logic [ChannelW-1:0]    channel;
     logic [StateW-1:0]      state;
@@ -179,6 +188,13 @@ module zq_regfile #(
   logic stats_ready;
   logic resp_start;
   logic [DataW-1:0] stats_rdata;
+  logic adc_hit;
+  logic adc_static;
+  logic adc_shadow;
+  logic adc_bad_value;
+  logic adc_ready;
+  logic [DataW-1:0] adc_rdata;
+  logic bad_value;
 
   // REQUEST
   // Ready is raised one cycle after valid is seen, and only for the transaction chosen in idle.
@@ -249,6 +265,8 @@ module zq_regfile #(
             decode.channel = addr_q[ParamChannelLsb+:ChannelW];
           end else if (stats_hit) begin
             decode.sel = SelStats;
+          end else if (adc_hit) begin
+            decode.sel = SelAdc;
           end
         end
       endcase
@@ -263,7 +281,14 @@ module zq_regfile #(
 
     unique case (decode.sel)
       SelRoundStart, SelTimeout, SelDepth, SelMap: decode.static_reg = 1'b1;
+      SelAdc: decode.static_reg = adc_static;
       default: decode.static_reg = 1'b0;
+    endcase
+
+    unique case (decode.sel)
+      SelParam: decode.shadow = 1'b1;
+      SelAdc:   decode.shadow = adc_shadow;
+      default:  decode.shadow = 1'b0;
     endcase
 
     unique case (decode.sel)
@@ -307,7 +332,7 @@ module zq_regfile #(
         reg_rdata[16+:CountW] = data_count_o;
       end
       SelWindow:     reg_rdata = {emit_round_i, base_i};
-      SelFbLatency:  reg_rdata[7:0] = 8'(ZqFbLatency);
+      SelFbLatency:  reg_rdata[7:0] = 8'((Cfg.build == ZqBuildAdc) ? ZqAdcFbLatency : ZqFbLatency);
       default:       reg_rdata = '0;
     endcase
   end
@@ -329,15 +354,18 @@ module zq_regfile #(
 
   assign bad_access = (dec_q.sel == SelNone) || (write_q && (!full_strobe_q || dec_q.read_only));
 
+  // The ADC range checks come from a registered check that is ready by now.
+  assign bad_value = dec_q.bad_value || adc_bad_value;
+
   // Refusals counted in CNT_REFUSED
-  assign counted = !bad_access && !dec_q.bad_value && (
+  assign counted = !bad_access && !bad_value && (
       (write_q && dec_q.static_reg && !drained_i) ||
-      ((dec_q.sel == SelParam) && swap_pending_i) ||
+      (dec_q.shadow && swap_pending_i) ||
       (write_q && (dec_q.sel == SelSwap) && wdata_q[SwapRequest] && swap_pending_i) ||
       ((dec_q.sel == SelStats) && stats_refused));
 
   always_comb begin
-    refused = bad_access || counted || dec_q.bad_value;
+    refused = bad_access || counted || bad_value;
     if (write_q) begin
       unique case (dec_q.sel)
         SelMap: refused = refused || collision;
@@ -436,13 +464,15 @@ module zq_regfile #(
           state_d = StFetch;
         end else if (!refused && (dec_q.sel == SelStats)) begin
           state_d = StStatWait;
+        end else if (!refused && (dec_q.sel == SelAdc)) begin
+          state_d = StAdcWait;
         end else begin
           state_d = StResp;
         end
       end
       StCommit: state_d = StSettle;
       StSettle: begin
-        if (stats_ready) begin
+        if (stats_ready && adc_ready) begin
           state_d = StResp;
         end
       end
@@ -451,6 +481,11 @@ module zq_regfile #(
       StFetchData: state_d = StResp;
       StStatWait: begin
         if (stats_ready) begin
+          state_d = StResp;
+        end
+      end
+      StAdcWait: begin
+        if (adc_ready) begin
           state_d = StResp;
         end
       end
@@ -495,6 +530,9 @@ module zq_regfile #(
       end
       if ((state_q == StStatWait) && stats_ready) begin
         rdata_q <= stats_rdata;
+      end
+      if ((state_q == StAdcWait) && adc_ready) begin
+        rdata_q <= adc_rdata;
       end
 
       if (state_d == StResp && state_q != StResp) begin
@@ -563,6 +601,45 @@ module zq_regfile #(
       .rd_req_o    (stats_rd_req_o),
       .rd_rsp_i    (stats_rd_rsp_i)
   );
+
+  // ADC SETTINGS
+  if (Cfg.build == ZqBuildAdc) begin : g_adc
+    logic adc_req;
+
+    assign adc_req = (dec_q.sel == SelAdc) &&
+        (((state_q == StCheck) && !write_q && !refused) || commit);
+
+    zq_regfile_adc #(
+        .Cfg(Cfg)
+    ) u_adc (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .addr_i       (addr_q),
+        .write_i      (write_q),
+        .wdata_i      (wdata_q),
+        .timeout_i    (timeout_q),
+        .active_bank_i(active_bank_i),
+        .hit_o        (adc_hit),
+        .static_o     (adc_static),
+        .shadow_o     (adc_shadow),
+        .bad_value_o  (adc_bad_value),
+        .req_i        (adc_req),
+        .ready_o      (adc_ready),
+        .rdata_o      (adc_rdata),
+        .adc_cfg_o    (adc_cfg_o),
+        .kernel_fw_o  (kernel_fw_o),
+        .kernel_fw_i  (kernel_fw_i)
+    );
+  end else begin : g_no_adc
+    assign adc_hit = 1'b0;
+    assign adc_static = 1'b0;
+    assign adc_shadow = 1'b0;
+    assign adc_bad_value = 1'b0;
+    assign adc_ready = 1'b1;
+    assign adc_rdata = '0;
+    assign adc_cfg_o = '0;
+    assign kernel_fw_o = '0;
+  end
 
   // COUNTERS
   always_comb begin
@@ -695,6 +772,10 @@ module zq_regfile #(
   a_fw_idle_swap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fw_req_o |-> !swap_pending_i)
   else $error("zq_regfile: parameter window access while a swap is pending");
+
+  a_kernel_idle_swap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kernel_fw_o.req |-> !swap_pending_i)
+  else $error("zq_regfile: kernel memory access while a swap is pending");
 
   // RESET
   logic reset_seen;
