@@ -74,6 +74,20 @@
 #define ZQ_REG_CAPTURE_BASE 0xC000u
 #define ZQ_REG_CAPTURE(n, w) (ZQ_REG_CAPTURE_BASE + 16u * (uint32_t)(n) + 4u * (uint32_t)(w))
 
+/* ADC build only; these addresses are not listed in the IQ build */
+#define ZQ_REG_FEEDLINE_BASE   0x0200u
+#define ZQ_REG_FEEDLINE(f)     (ZQ_REG_FEEDLINE_BASE + 4u * (uint32_t)(f))
+#define ZQ_REG_KERNEL_LEN_BASE 0x0210u
+#define ZQ_REG_KERNEL_LEN(f)   (ZQ_REG_KERNEL_LEN_BASE + 4u * (uint32_t)(f))
+#define ZQ_REG_KERNEL_SELECT   0x0220u
+#define ZQ_REG_KERNEL_DATA     0x0224u
+#define ZQ_REG_OUT_SHIFT_BASE  0x0280u
+#define ZQ_REG_OUT_SHIFT(c)    (ZQ_REG_OUT_SHIFT_BASE + 4u * (uint32_t)(c))
+#define ZQ_REG_FREQ_BASE       0x0300u
+#define ZQ_REG_FREQ(c)         (ZQ_REG_FREQ_BASE + 4u * (uint32_t)(c))
+#define ZQ_REG_PHASE_BASE      0x0380u
+#define ZQ_REG_PHASE(c)        (ZQ_REG_PHASE_BASE + 4u * (uint32_t)(c))
+
 /* Channels of the IQ build and of the ADC build */
 #define ZQ_IQ_CHANNELS  256u
 #define ZQ_ADC_CHANNELS 32u
@@ -91,6 +105,9 @@
 
 #define ZQ_BUILD_IQ  0u
 #define ZQ_BUILD_ADC 1u
+
+#define ZQ_BUILD_VALUE_IQ  0x01000100u
+#define ZQ_BUILD_VALUE_ADC 0x00200401u
 
 /* CTRL */
 #define ZQ_CTRL_ENABLE_SHIFT         0
@@ -148,6 +165,8 @@
 /* FB_LATENCY */
 #define ZQ_FB_LATENCY_CYCLES_SHIFT 0
 #define ZQ_FB_LATENCY_CYCLES_MASK  0x000000FFu
+#define ZQ_FB_LATENCY_IQ           24u
+#define ZQ_FB_LATENCY_ADC          35u
 
 /* CHANNEL_MAP ENTRY */
 #define ZQ_MAP_QUBIT_SHIFT  0
@@ -305,6 +324,59 @@
 #define ZQ_MOMENT_SUM_II 3u
 #define ZQ_MOMENT_SUM_QQ 4u
 #define ZQ_MOMENT_SUM_IQ 5u
+
+/* ADC BUILD */
+#define ZQ_FEEDLINES     4u
+#define ZQ_TONES         8u
+#define ZQ_ADC_CHANNEL(f, t) (ZQ_TONES * (uint32_t)(f) + (uint32_t)(t))
+
+/* FEEDLINE, static: 4 <= D <= 64, B >= 1, 240 <= B * D <= 4800 and
+ * ceil(B * D / 4) + ZQ_ADC_TIMEOUT_MARGIN <= TIMEOUT */
+#define ZQ_FEEDLINE_DECIM_SHIFT   0
+#define ZQ_FEEDLINE_DECIM_MASK    0x0000007Fu
+#define ZQ_FEEDLINE_BOXCARS_SHIFT 8
+#define ZQ_FEEDLINE_BOXCARS_MASK  0x0007FF00u
+#define ZQ_FEEDLINE_ALIGN_SHIFT   24
+#define ZQ_FEEDLINE_ALIGN_MASK    0x1F000000u
+#define ZQ_FEEDLINE_RESET         0x00003C04u
+#define ZQ_DECIM_MIN              4u
+#define ZQ_DECIM_MAX              64u
+#define ZQ_WINDOW_MIN             240u
+#define ZQ_WINDOW_MAX             4800u
+
+/* TIMEOUT in the ADC build: at least ceil(W / 4) + ZQ_ADC_TIMEOUT_MARGIN, W the largest B * D */
+#define ZQ_ADC_TIMEOUT_MARGIN 64u
+
+/* KERNEL_LEN, shadow, 1 to 256 */
+#define ZQ_KERNEL_LEN_TAPS_SHIFT 0
+#define ZQ_KERNEL_LEN_TAPS_MASK  0x000001FFu
+#define ZQ_KERNEL_LEN_RESET      1u
+#define ZQ_KERNEL_LEN_MAX        256u
+
+/* KERNEL_SELECT */
+#define ZQ_KERNEL_SELECT_TAP_SHIFT      0
+#define ZQ_KERNEL_SELECT_TAP_MASK       0x000000FFu
+#define ZQ_KERNEL_SELECT_TONE_SHIFT     8
+#define ZQ_KERNEL_SELECT_TONE_MASK      0x00000700u
+#define ZQ_KERNEL_SELECT_FEEDLINE_SHIFT 12
+#define ZQ_KERNEL_SELECT_FEEDLINE_MASK  0x00003000u
+
+/* KERNEL_DATA, shadow, s16 each; the kernel memories are not reset */
+#define ZQ_KERNEL_DATA_WI_SHIFT 0
+#define ZQ_KERNEL_DATA_WI_MASK  0x0000FFFFu
+#define ZQ_KERNEL_DATA_WQ_SHIFT 16
+#define ZQ_KERNEL_DATA_WQ_MASK  0xFFFF0000u
+#define ZQ_KERNEL_TAPS          256u
+
+/* OUT_SHIFT, shadow, 0 to 47 */
+#define ZQ_OUT_SHIFT_VALUE_SHIFT 0
+#define ZQ_OUT_SHIFT_VALUE_MASK  0x0000003Fu
+#define ZQ_OUT_SHIFT_RESET       0u
+#define ZQ_OUT_SHIFT_MAX         47u
+
+/* FREQ and PHASE, static, 2^-32 cycle */
+#define ZQ_FREQ_RESET  0u
+#define ZQ_PHASE_RESET 0u
 
 /* FRAME HEADER, bits [31:0] of beat 0 */
 #define ZQ_HEADER_KIND_SHIFT  0
