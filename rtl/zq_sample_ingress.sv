@@ -430,15 +430,16 @@ module zq_sample_ingress
       accept |-> entry_in.timestamp == check_count_q + ZqTimeW'(offset))
   else $error("zq_sample_ingress: timestamp differs from 4c + lane + ALIGN");
 
+  // The offered trigger is looked at only while it is valid, as an idle port may float.
   a_stamp_carry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stamp_carry == ((StampLoW + 1)'({count_lo_q, 2'b00}) + (StampLoW + 1)'(offset) >=
+      trig_valid_i |-> stamp_carry == ((StampLoW + 1)'({count_lo_q, 2'b00}) + (StampLoW + 1)'(offset) >=
       (StampLoW + 1)'(2 ** StampLoW)))
   else $error("zq_sample_ingress: timestamp carry disagrees with the low sum");
 
   a_overrun_compare :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      overrun == (staged_window_q || delayed_window_q ||
+      trig_valid_i |-> overrun == (staged_window_q || delayed_window_q ||
       ((EndW'(offset) + EndW'(4)) < end_dist_q)))
   else $error("zq_sample_ingress: short OVERRUN compare disagrees with the full one");
 
