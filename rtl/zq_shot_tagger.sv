@@ -566,6 +566,7 @@ module zq_shot_tagger
     rec_d.status = overrun ? ZqStOverrun : status;
     rec_d.bank = bank;
     rec_d.overrun = entry.overrun;
+    rec_d.in_frame = decide_normal;
     rec_d.generation = generation;
     rec_d.slot = entry.point.round[ZqSlotW-1:0] - slot_offset_q;
   end
@@ -666,6 +667,12 @@ module zq_shot_tagger
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !point_valid_i |-> ##ZqTaggerLatency !rec_valid_o)
   else $error("zq_shot_tagger: record without a point");
+
+  a_in_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_valid_o && rec_o.in_frame |-> rec_o.status inside {ZqStNormal, ZqStOverrun})
+  else
+    $error("zq_shot_tagger: record with status %0d fills a frame position", $sampled(rec_o.status));
 
   a_status_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_o |-> !$isunknown(rec_o.status))
