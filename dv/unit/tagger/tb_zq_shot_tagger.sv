@@ -509,6 +509,14 @@ module tb_zq_shot_tagger
                  overrun ? "OVERRUN by the rules " : "",
                  expected_status.name()
                  ));
+          if (rec.in_frame != (expected_status == ZqStNormal))
+            fail($sformatf(
+                 "ch %0d round %0d: frame flag %0d for %s",
+                 rec.channel,
+                 rec.round,
+                 rec.in_frame,
+                 expected_status.name()
+                 ));
           if (overrun && rule_seen != expected_status)
             fail($sformatf(
                  "ch %0d round %0d: OVERRUN record decided as %s, expected %s",
