@@ -724,6 +724,12 @@ module zq_shot_tagger
           )
       );
 
+    a_round_generation :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        decide_normal && (count != '0) |-> round_gen_q[ctx] == generation)
+    else
+      $error("zq_shot_tagger: round %0d counts records of two generations", $sampled(decide_round));
+
     a_overrun_status :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rec_valid_o && rec_overrun |-> rec_o.overrun)
