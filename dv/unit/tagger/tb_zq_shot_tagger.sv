@@ -1374,12 +1374,26 @@ module tb_zq_shot_tagger
     expect_close("generation", 1004, 0, 4, 256'hF, 0);
     expect_skip("generation", 1005, 1101);
     expect_no_close("generation");
+
+    // A resynchronisation in the cycle of a handover: that round keeps the old generation
+    send(10, 1102);
+    send(10, 1116);
+    send(10, 1132);
+    send(11, 1200);
+    send(11, 1200);
+    settle();
+    expect_statuses("handover generation", {
+                    ZqStNormal, ZqStNormal, ZqStNormal, ZqStOutOfRange, ZqStOutOfRange});
+    expect_close("handover generation", 1102, 0, 1, 256'h1, 3);
+    expect_close("handover generation", 1103, 0, 0, '0, 4);
+    expect_skip("handover generation", 1104, 1200);
+    expect_no_close("handover generation");
     drain();
     expect_sum("adc", ZqCntOverrun, 3);
-    expect_sum("adc", ZqCntOutOfRange, 8);
-    expect_sum("adc", ZqCntResync, 3);
-    if (m_generation != ((first_generation + 3) & 32'hFFF))
-      fail($sformatf("adc: model generation %0d, expected %0d", m_generation, first_generation + 3
+    expect_sum("adc", ZqCntOutOfRange, 10);
+    expect_sum("adc", ZqCntResync, 4);
+    if (m_generation != ((first_generation + 4) & 32'hFFF))
+      fail($sformatf("adc: model generation %0d, expected %0d", m_generation, first_generation + 4
            ));
     close_log.delete();
   endtask
