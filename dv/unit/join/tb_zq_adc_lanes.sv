@@ -229,6 +229,7 @@ module tb_zq_adc_lanes;
                                                bit overrun);
     zq_record_t  r;
     int unsigned pick = $urandom_range(99);
+    r = '0;
     r.i = zq_sample_t'($urandom);
     r.q = zq_sample_t'($urandom);
     r.channel = ZqChannelW'(f * ZqTones + tone);
