@@ -39,6 +39,7 @@ module zq_param_flops
   assign shadow_bank = !active_bank_i;
 
   // PARAMETER FLOPS
+  // One register per entry, each with its own write enable, so that synthesis keeps them as flops.
   // The datapath wins a collision, as in the RAM banks of the IQ build; the assertion below
   // catches the collision itself.
   logic [ZqParamW-1:0] entry_q[Banks][ZqTones][ZqStates];
@@ -46,10 +47,19 @@ module zq_param_flops
 
   assign fw_write = fw_req_i && fw_we_i && !(rd_valid_i && rd_bank_i == shadow_bank);
 
-  always_ff @(posedge clk_i) begin
-    if (fw_write) begin
-      for (int s = 0; s < ZqStates; s++) begin
-        if (fw_state_i == 2'(s)) entry_q[shadow_bank][fw_tone][s] <= fw_wdata_i;
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    for (genvar t = 0; t < ZqTones; t++) begin : g_tone
+      for (genvar s = 0; s < ZqStates; s++) begin : g_state
+        logic write;
+
+        assign write = fw_write && shadow_bank == 1'(b) && fw_tone == ZqToneW'(t) &&
+            fw_state_i == 2'(s);
+
+        always_ff @(posedge clk_i) begin
+          if (write) begin
+            entry_q[b][t][s] <= fw_wdata_i;
+          end
+        end
       end
     end
   end

@@ -7,7 +7,10 @@ module zq_record_join
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic              rec_valid_i,
+    // I and Q of a tagged record are replaced here, so they are not read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  zq_record_t        rec_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              desc_valid_i,
     input  zq_window_desc_t   desc_i,
     input  logic              res_valid_i,
@@ -20,6 +23,35 @@ module zq_record_join
   localparam int unsigned RecordCntW = $clog2(ZqJoinRecordDepth + 1);
   localparam int unsigned OverrunCntW = $clog2(ZqJoinOverrunDepth + 1);
   localparam int unsigned WindowCntW = $clog2(ZqJoinWindowDepth + 1);
+  localparam int unsigned IqW = 2 * ZqSampleW;
+  localparam int unsigned BodyW = $bits(zq_record_t) - IqW;
+
+  // RECORD BODY
+  // I and Q lead the record, and the FIFOs store the rest of it.
+  typedef logic [BodyW-1:0] rec_body_t;
+
+  function automatic bit iq_lead();
+    zq_record_t probe;
+    probe   = '0;
+    probe.i = '1;
+    probe.q = '1;
+    return probe == zq_record_t'({{IqW{1'b1}}, {BodyW{1'b0}}});
+  endfunction
+
+  function automatic zq_record_t with_iq(rec_body_t body, zq_sample_t i, zq_sample_t q);
+    zq_record_t rec;
+    rec   = zq_record_t'({{IqW{1'b0}}, body});
+    rec.i = i;
+    rec.q = q;
+    return rec;
+  endfunction
+
+  if (!iq_lead()) begin : g_bad_layout
+    $error("zq_record_join: I and Q must be the leading fields of zq_record_t");
+  end
+
+  rec_body_t rec_body;
+  assign rec_body = rec_i[BodyW-1:0];
 
   if (Cfg.build != ZqBuildAdc) begin : g_bad_build
     $error("zq_record_join: the join belongs to the ADC build only");
@@ -65,11 +97,15 @@ module zq_record_join
 
   // WINDOW RECORDS
   logic window_ready, window_head_valid, window_pop;
+  rec_body_t window_body;
+  // Only the tone and the bank of the head record are read from this view.
+  /* verilator lint_off UNUSEDSIGNAL */
   zq_record_t window_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RecordCntW-1:0] window_count;
 
   zq_fifo #(
-      .T    (zq_record_t),
+      .T    (rec_body_t),
       .Depth(ZqJoinRecordDepth)
   ) u_window_fifo (
       .clk_i      (clk_i),
@@ -77,10 +113,10 @@ module zq_record_join
       .clear_i    (1'b0),
       .in_valid_i (window_push),
       .in_ready_o (window_ready),
-      .in_data_i  (rec_i),
+      .in_data_i  (rec_body),
       .out_valid_o(window_head_valid),
       .out_ready_i(window_pop),
-      .out_data_o (window_head),
+      .out_data_o (window_body),
       .count_o    (window_count)
   );
 
@@ -123,7 +159,7 @@ module zq_record_join
   // An arriving record bypasses the FIFO when the FIFO is empty and the next cycle is free.
   logic overrun_ready, overrun_head_valid, overrun_pop, overrun_push, overrun_bypass;
   logic overrun_enter;
-  zq_record_t overrun_head;
+  rec_body_t overrun_body;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [OverrunCntW-1:0] overrun_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -134,7 +170,7 @@ module zq_record_join
   assign overrun_enter = overrun_pop || overrun_bypass;
 
   zq_fifo #(
-      .T    (zq_record_t),
+      .T    (rec_body_t),
       .Depth(ZqJoinOverrunDepth)
   ) u_overrun_fifo (
       .clk_i      (clk_i),
@@ -142,10 +178,10 @@ module zq_record_join
       .clear_i    (1'b0),
       .in_valid_i (overrun_push),
       .in_ready_o (overrun_ready),
-      .in_data_i  (rec_i),
+      .in_data_i  (rec_body),
       .out_valid_o(overrun_head_valid),
       .out_ready_i(overrun_pop),
-      .out_data_o (overrun_head),
+      .out_data_o (overrun_body),
       .count_o    (overrun_count)
   );
 
@@ -154,17 +190,14 @@ module zq_record_join
   zq_record_t lane_rec_q, enter_rec;
   logic [ZqToneW-1:0] tone;
 
+  assign window_head = with_iq(window_body, '0, '0);
   assign tone = window_head.channel[ZqToneW-1:0];
 
   always_comb begin
     if (window_enter) begin
-      enter_rec   = window_head;
-      enter_rec.i = burst_res.tone[tone].i;
-      enter_rec.q = burst_res.tone[tone].q;
+      enter_rec = with_iq(window_body, burst_res.tone[tone].i, burst_res.tone[tone].q);
     end else begin
-      enter_rec   = overrun_head_valid ? overrun_head : rec_i;
-      enter_rec.i = '0;
-      enter_rec.q = '0;
+      enter_rec = with_iq(overrun_head_valid ? overrun_body : rec_body, '0, '0);
     end
   end
 
