@@ -101,7 +101,7 @@ module zq_adc_lanes
     );
 
     assign enter_valid_o[f] = join_valid;
-    assign enter_bank_o[f]  = join_rec.bank;
+    assign enter_bank_o[f]  = join_valid && join_rec.bank;
 
     zq_param_flops #(
         .Cfg(Cfg)
