@@ -30,6 +30,8 @@ module zq_record_join
   // I and Q lead the record, and the FIFOs store the rest of it.
   typedef logic [BodyW-1:0] rec_body_t;
 
+  // Elaboration only: no line coverage.
+  /* verilator coverage_off */
   function automatic bit iq_lead();
     zq_record_t probe;
     probe   = '0;
@@ -37,6 +39,7 @@ module zq_record_join
     probe.q = '1;
     return probe == zq_record_t'({{IqW{1'b1}}, {BodyW{1'b0}}});
   endfunction
+  /* verilator coverage_on */
 
   function automatic zq_record_t with_iq(rec_body_t body, zq_sample_t i, zq_sample_t q);
     zq_record_t rec;
