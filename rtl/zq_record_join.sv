@@ -1,4 +1,4 @@
-// Record join of one feedline: window records wait for their window's result, OVERRUN records fill the gaps.
+// Record join of one feedline: window records wait for their result, OVERRUN records fill gaps.
 module zq_record_join
   import zq_pkg::*;
 #(
