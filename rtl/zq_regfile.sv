@@ -354,7 +354,7 @@ module zq_regfile #(
 
   assign bad_access = (dec_q.sel == SelNone) || (write_q && (!full_strobe_q || dec_q.read_only));
 
-  // The ADC range checks come from a registered check that is ready by now.
+  // The ADC range checks are registered and ready three cycles after the address, so by the check.
   assign bad_value = dec_q.bad_value || adc_bad_value;
 
   // Refusals counted in CNT_REFUSED

@@ -4,23 +4,23 @@ module zq_regfile_adc
 #(
     parameter zq_cfg_t Cfg = ZqCfgAdc
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic [ZqAxilAddrW-1:0] addr_i,
-    input logic write_i,
-    input logic [ZqAxilDataW-1:0] wdata_i,
-    input logic [ZqTimeoutW-1:0] timeout_i,
-    input logic active_bank_i,
-    output logic hit_o,  // address is an ADC register
-    output logic static_o,
-    output logic shadow_o,
-    output logic bad_value_o,  // valid two cycles after the address
-    input logic req_i,  // accepted read or committed write
-    output logic ready_o,
-    output logic [ZqAxilDataW-1:0] rdata_o,
-    output zq_adc_cfg_t adc_cfg_o,
-    output zq_kernel_fw_req_t kernel_fw_o,
-    input zq_kernel_fw_rsp_t kernel_fw_i
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic              [ZqAxilAddrW-1:0] addr_i,
+    input  logic                                write_i,
+    input  logic              [ZqAxilDataW-1:0] wdata_i,
+    input  logic              [ ZqTimeoutW-1:0] timeout_i,
+    input  logic                                active_bank_i,
+    output logic                                hit_o,          // address is an ADC register
+    output logic                                static_o,
+    output logic                                shadow_o,
+    output logic                                bad_value_o,    // three cycles after addr_i
+    input  logic                                req_i,          // accepted read or committed write
+    output logic                                ready_o,
+    output logic              [ZqAxilDataW-1:0] rdata_o,
+    output zq_adc_cfg_t                         adc_cfg_o,
+    output zq_kernel_fw_req_t                   kernel_fw_o,
+    input  zq_kernel_fw_rsp_t                   kernel_fw_i
 );
 
   localparam int unsigned AddrW = ZqAxilAddrW;
@@ -33,7 +33,8 @@ module zq_regfile_adc
   localparam int unsigned FeedlineLsb = WordLsb + FeedlineSelW;
   localparam int unsigned ChannelLsb = WordLsb + ChannelSelW;
   localparam int unsigned ProductW = ZqDecimW + ZqBoxcarsW;
-  localparam int unsigned CyclesW = ProductW - 2;
+  localparam int unsigned DecimSplit = 4;
+  localparam int unsigned CyclesW = $clog2((ZqWindowMax + 3) / 4 + 1);
   localparam int unsigned Banks = 2;
 
   // Register fields
@@ -84,12 +85,14 @@ module zq_regfile_adc
   logic [FeedlineSelW-1:0] select_feedline_q;
 
   // Range checks
+  logic [ProductW-1:0] partial_low_q;  // B * D[3:0]
+  logic [ProductW-1:0] partial_high_q;  // B * D[6:4]
   logic [ProductW-1:0] product_q;
   logic [ProductW-1:0] window_cycles;
   logic feedline_bad;
   logic bad_q;
   logic [Feedlines-1:0][CyclesW-1:0] cycles_q;  // ceil(B * D / 4) of each feedline
-  logic [CyclesW-1:0] pair_max[2];
+  logic [1:0][CyclesW-1:0] pair_max_q;
   logic [ZqTimeoutW-1:0] timeout_floor_q;
 
   // Access
@@ -140,13 +143,20 @@ module zq_regfile_adc
   assign shadow_bank = !active_bank_i;
 
   // RANGE CHECKS
-  // The window length B * D gets a register of its own, and the verdict a second one, so the
-  // checks are ready two cycles after the address and data. They hold until the next transaction.
+  // B * D takes two stages, partial products and their sum, and the verdict a third, so the
+  // checks are ready three cycles after the address and data. They hold until the next
+  // transaction.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      product_q <= '0;
+      partial_low_q  <= '0;
+      partial_high_q <= '0;
+      product_q      <= '0;
     end else begin
-      product_q <= ProductW'(new_feedline.decim) * ProductW'(new_feedline.boxcars);
+      partial_low_q <= ProductW'(new_feedline.boxcars) *
+          ProductW'(new_feedline.decim[DecimSplit-1:0]);
+      partial_high_q <= ProductW'(new_feedline.boxcars) *
+          ProductW'(new_feedline.decim[ZqDecimW-1:DecimSplit]);
+      product_q <= partial_low_q + (partial_high_q << DecimSplit);
     end
   end
 
@@ -179,16 +189,16 @@ module zq_regfile_adc
 
   assign bad_value_o = bad_q;
 
-  // Floor of TIMEOUT from the longest window
-  assign pair_max[0] = (cycles_q[0] > cycles_q[1]) ? cycles_q[0] : cycles_q[1];
-  assign pair_max[1] = (cycles_q[2] > cycles_q[3]) ? cycles_q[2] : cycles_q[3];
-
+  // Floor of TIMEOUT from the longest window, two cycles behind a FEEDLINE write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pair_max_q      <= {2{CyclesReset}};
       timeout_floor_q <= ZqTimeoutW'(CyclesReset) + ZqTimeoutW'(ZqAdcTimeoutMargin);
     end else begin
-      timeout_floor_q <= ZqTimeoutW'((pair_max[0] > pair_max[1]) ? pair_max[0] : pair_max[1]) +
-          ZqTimeoutW'(ZqAdcTimeoutMargin);
+      pair_max_q[0] <= (cycles_q[0] > cycles_q[1]) ? cycles_q[0] : cycles_q[1];
+      pair_max_q[1] <= (cycles_q[2] > cycles_q[3]) ? cycles_q[2] : cycles_q[3];
+      timeout_floor_q <= ZqTimeoutW'((pair_max_q[0] > pair_max_q[1]) ? pair_max_q[0] :
+          pair_max_q[1]) + ZqTimeoutW'(ZqAdcTimeoutMargin);
     end
   end
 
