@@ -86,7 +86,8 @@ module tb_zq_assembler_adc;
   int dropped_before = 0;
 
   // Cycle from which each round may be emitted: its handover plus the queue delay, and its
-  // last counted record, in absolute cycles
+  // last counted record, from the phase start and then in absolute cycles
+  int complete_in[longint];
   longint complete_at[longint];
   int handover_at[longint];
   int cycle = 0;
@@ -115,6 +116,12 @@ module tb_zq_assembler_adc;
 
   function automatic void add_record(int at, zq_result_t res, longint key);
     sched.push_back('{at < 0 ? 0 : at, res, key});
+  endfunction
+
+  // A record that must reach the assembler in exactly this cycle, for a record not counted
+  function automatic void pin_record(int at, zq_result_t res);
+    if (record_at.exists(at)) $fatal(1, "tb: two records pinned to cycle %0d", at);
+    record_at[at] = res;
   endfunction
 
   function automatic zq_result_t adc_result(int r, int slot, int p, zq_status_e status, int llr,
@@ -188,18 +195,16 @@ module tb_zq_assembler_adc;
       while (record_at.exists(at)) at++;
       record_at[at] = sched[i].res;
       if (sched[i].key >= 0) begin
-        longint abs_at;
-        abs_at = longint'(phase_start) + longint'(at);
-        if (!complete_at.exists(sched[i].key) || complete_at[sched[i].key] < abs_at) begin
-          complete_at[sched[i].key] = abs_at;
+        if (!complete_in.exists(sched[i].key) || complete_in[sched[i].key] < at) begin
+          complete_in[sched[i].key] = at;
         end
       end
       if (at > last) last = at;
     end
     foreach (handover_at[k]) begin
-      longint abs_at;
-      abs_at = longint'(phase_start) + longint'(handover_at[k] + QueueDelay);
-      if (!complete_at.exists(k) || complete_at[k] < abs_at) complete_at[k] = abs_at;
+      if (!complete_in.exists(k) || complete_in[k] < handover_at[k] + QueueDelay) begin
+        complete_in[k] = handover_at[k] + QueueDelay;
+      end
     end
     return last;
   endfunction
@@ -209,6 +214,7 @@ module tb_zq_assembler_adc;
     token_at.delete();
     record_at.delete();
     handover_at.delete();
+    complete_in.delete();
     ready_cycle = -1;
     snap_cycle  = -1;
     gen_floor   = 0;
@@ -219,6 +225,7 @@ module tb_zq_assembler_adc;
     int kind;
     int first;
     int last;
+    int at;  // cycle of the last beat
   } out_t;
 
   out_t out_seq[$];
@@ -263,6 +270,7 @@ module tb_zq_assembler_adc;
     o.kind  = head[1:0];
     o.first = head[31:16];
     o.last  = o.kind == 2 ? int'(head[47:32]) : o.first;
+    o.at    = cycle;
     out_seq.push_back(o);
     if (o.kind != 2) begin
       longint key;
@@ -278,6 +286,7 @@ module tb_zq_assembler_adc;
   // SEQUENCING
   task automatic play(int length);
     phase_start = cycle;
+    foreach (complete_in[k]) complete_at[k] = longint'(phase_start) + longint'(complete_in[k]);
     for (int t = 0; t < length; t++) begin
       @(negedge clk_i);
       if (t == ready_cycle) tready_mode = 0;
@@ -377,7 +386,8 @@ module tb_zq_assembler_adc;
     end
     foreach (want[i]) begin
       if (i >= out_seq.size()) break;
-      if (out_seq[i] != want[i]) begin
+      if (out_seq[i].kind != want[i].kind || out_seq[i].first != want[i].first ||
+          out_seq[i].last != want[i].last) begin
         fail($sformatf("%s: output %0d is kind %0d rounds %0d..%0d, expected kind %0d %0d..%0d",
                        name, i, out_seq[i].kind, out_seq[i].first, out_seq[i].last, want[i].kind,
                        want[i].first, want[i].last));
@@ -438,10 +448,10 @@ module tb_zq_assembler_adc;
       fail($sformatf("%s: %0d frames and %0d drops before the head round was complete", name,
                      snap_frames, snap_dropped));
     end
-    want.push_back('{0, start & 16'hFFFF, start & 16'hFFFF});
-    want.push_back('{2, (start + 1) & 16'hFFFF, (start + Later) & 16'hFFFF});
+    want.push_back('{0, start & 16'hFFFF, start & 16'hFFFF, 0});
+    want.push_back('{2, (start + 1) & 16'hFFFF, (start + Later) & 16'hFFFF, 0});
     for (int i = Later + 1; i <= rounds; i++) begin
-      want.push_back('{0, (start + i) & 16'hFFFF, (start + i) & 16'hFFFF});
+      want.push_back('{0, (start + i) & 16'hFFFF, (start + i) & 16'hFFFF, 0});
     end
     expect_outputs(name, want);
     end_round = start + rounds + 1;
@@ -449,13 +459,16 @@ module tb_zq_assembler_adc;
 
   // A resynchronisation abandons three held rounds while older rounds still wait for late
   // records. Records of the abandoned rounds arrive before and after the skip, some on the
-  // slots that the new rounds take, and every one of them is discarded.
+  // slots that the new rounds take and three in the cycles around it, and every one of them is
+  // discarded. The first new round lacks a record for long, so the gap frame must go ahead
+  // alone once the old rounds have left.
   task automatic phase_stale(string name, int start, ref int end_round);
     localparam int unsigned Old = 4;
     localparam int unsigned Abandoned = 3;
     localparam int unsigned Fresh = 6;
     localparam int unsigned Jump = 500;
     localparam int unsigned SkipAt = 300;
+    localparam int unsigned FreshLate = 1400;
     out_t want[$];
     int r, old_gen, last, fresh_first;
     begin_phase(10, 3, 16, start, 1'b0, end_round);
@@ -472,6 +485,10 @@ module tb_zq_assembler_adc;
                               1'b0, old_gen), -1);
         want_discards++;
       end
+      pin_record(SkipAt - 1 + i,
+                 adc_result(r + i, Old + i, $urandom_range(12), ZqStNormal, random_llr(), 1'b0,
+                            1'b0, old_gen));
+      want_discards++;
     end
     for (int i = 0; i < Jump; i++) round_kind[round_key(gen, r+i)] = 2;
     dut_gen++;
@@ -480,7 +497,8 @@ module tb_zq_assembler_adc;
     r += Jump;
     fresh_first = r;
     for (int i = 0; i < Fresh; i++) begin
-      void'(make_round(r, Old + i, $urandom_range(1), 400 + 60 * i, 60, 500, 10));
+      void'(make_round(r, Old + i, $urandom_range(1), 400 + 60 * i, 60, 500, 10,
+                       i == 0 ? FreshLate : -1));
       r++;
     end
     for (int k = 0; k < 60; k++) add_junk($urandom_range(1500), r);
@@ -488,13 +506,17 @@ module tb_zq_assembler_adc;
     last = place_records();
     play(last + 10);
     end_phase(name, r);
-    for (int i = 0; i < Old; i++) want.push_back('{0, start + i, start + i});
-    want.push_back('{2, (start + Old) & 16'hFFFF, (start + Old + Jump - 1) & 16'hFFFF});
+    for (int i = 0; i < Old; i++) want.push_back('{0, start + i, start + i, 0});
+    want.push_back('{2, (start + Old) & 16'hFFFF, (start + Old + Jump - 1) & 16'hFFFF, 0});
     for (int i = 0; i < Fresh; i++) begin
-      want.push_back('{0, (fresh_first + i) & 16'hFFFF, (fresh_first + i) & 16'hFFFF});
+      want.push_back('{0, (fresh_first + i) & 16'hFFFF, (fresh_first + i) & 16'hFFFF, 0});
     end
     foreach (out_seq[i]) out_seq[i].kind = out_seq[i].kind == 2 ? 2 : 0;
     expect_outputs(name, want);
+    if (out_seq.size() > Old && longint'(out_seq[Old].at) >= complete_at[round_key(gen, fresh_first)]) begin
+      fail($sformatf("%s: gap frame left in cycle %0d, not before round %0d was complete", name,
+                     out_seq[Old].at, fresh_first));
+    end
     end_round = r;
   endtask
 
