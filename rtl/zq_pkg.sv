@@ -215,6 +215,7 @@ package zq_pkg;
     zq_status_e            status;
     logic                  bank;
     logic                  overrun;      // entry of an OVERRUN trigger, ADC build
+    logic                  in_frame;     // fills its frame position
     zq_gen_t               generation;
     logic [ZqSlotW-1:0]    slot;
   } zq_record_t;
