@@ -81,8 +81,14 @@ module zq_round_buffer #(
   logic erased;
   zq_entry_t entry;
 
-  assign in_frame = res_valid_i && (res_i.rec.status inside {ZqStNormal, ZqStOverrun});
-  assign erased   = res_i.erasure | res_i.leak;
+  // In the ADC build an OVERRUN record fills its position only where the rules give NORMAL, and
+  // the tagger marks those.
+  if (Cfg.build == ZqBuildAdc) begin : g_fill_adc
+    assign in_frame = res_valid_i && res_i.rec.in_frame;
+  end else begin : g_fill_iq
+    assign in_frame = res_valid_i && (res_i.rec.status inside {ZqStNormal, ZqStOverrun});
+  end
+  assign erased = res_i.erasure | res_i.leak;
 
   always_comb begin
     entry = '0;

@@ -130,6 +130,7 @@ module tb_zq_assembler_adc;
     res = make_result(r, slot, p, status, llr, leak, erasure);
     res.rec.generation = zq_gen_t'(generation);
     res.rec.overrun = status == ZqStOverrun;
+    res.rec.in_frame = status inside {ZqStNormal, ZqStOverrun};
     return res;
   endfunction
 
@@ -164,15 +165,20 @@ module tb_zq_assembler_adc;
     return mask;
   endfunction
 
-  // Records the assembler must ignore (not NORMAL or OVERRUN), anywhere in rounds and slots
+  // Records the assembler must ignore, anywhere in rounds and slots: statuses outside the frame,
+  // and OVERRUN records that the rules would not have made NORMAL
   function automatic void add_junk(int at, int newest);
-    zq_status_e junk[5] = '{ZqStDuplicate, ZqStLate, ZqStOutOfRange, ZqStUnmapped, ZqStExtra};
+    zq_status_e junk[6] = '{
+        ZqStDuplicate, ZqStLate, ZqStOutOfRange, ZqStUnmapped, ZqStExtra, ZqStOverrun
+    };
     zq_status_e status;
-    status = junk[$urandom_range(4)];
-    add_record(at,
-               adc_result(newest - 20 + $urandom_range(40), $urandom_range(127),
-                          $urandom_range(255), status, random_llr(), 1'($urandom),
-                          status == ZqStUnmapped, dut_gen), -1);
+    zq_result_t res;
+    status = junk[$urandom_range(5)];
+    res = adc_result(newest - 20 + $urandom_range(40), $urandom_range(127), $urandom_range(255),
+                     status, random_llr(), 1'($urandom),
+                     status inside {ZqStUnmapped, ZqStOverrun}, dut_gen);
+    res.rec.in_frame = 1'b0;
+    add_record(at, res, -1);
   endfunction
 
   // A record of a round behind the next round to emit, discarded
