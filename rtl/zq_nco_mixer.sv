@@ -21,25 +21,11 @@ module zq_nco_mixer
   localparam int unsigned ProductLatency = 2;
   localparam int unsigned Latency = NcoLatency + ProductLatency;
   localparam int unsigned Lanes = ZqWordLanes;
-  localparam int unsigned LowW = 7;  // sample bits below the split
-  localparam int unsigned HighW = ZqAdcW - LowW;
-  localparam int unsigned LowProductW = LowW + 1 + ZqLoW;
-  localparam int unsigned LowKeptW = LowProductW - LowW;
-  localparam int unsigned HighProductW = HighW + ZqLoW;
-  localparam int unsigned SumW = HighProductW + 1;
-  localparam int unsigned MixShift = 13;
-  localparam int unsigned SumShift = MixShift - LowW;
-
-  localparam logic signed [SumW-1:0] SumRound = 1 <<< (SumShift - 1);
 
   if (Latency != ZqMixerLatency) begin : g_bad_latency
     $error(
         "zq_nco_mixer: stages add up to %0d cycles, the package says %0d", Latency, ZqMixerLatency
     );
-  end
-
-  if (SumW - SumShift < ZqMixW || LowKeptW > SumW) begin : g_bad_mix_width
-    $error("zq_nco_mixer: the mixed sample does not fit the split product");
   end
 
   // CONTROL DELAY LINE
@@ -68,56 +54,19 @@ module zq_nco_mixer
     end
   end
 
-  // OSCILLATORS AND MIXERS
-  // Each mixer product is split at bit 7 of the sample over two stages. The upper part of the
-  // sample and the rounding constant give multiples of 2^7, so the lowest 7 bits of the lower
-  // part's product cannot carry into the result and are dropped after the first stage.
-  zq_mix_word_t mix_q;
-
+  // TONES
   for (genvar t = 0; t < ZqTones; t++) begin : g_tone
-    logic signed [ZqLoW-1:0] cos[Lanes], neg_sin[Lanes];
-
-    zq_nco u_nco (
+    zq_mix_tone u_tone (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .freq_i      (freq_i[t]),
         .phase_i     (phase_i[t]),
         .start_i     (ctrl_i.start),
         .start_lane_i(ctrl_i.start_lane),
-        .cos_o       (cos),
-        .neg_sin_o   (neg_sin)
+        .word_i      (word_q[NcoLatency]),
+        .mix_o       (mix_o[t])
     );
-
-    for (genvar l = 0; l < Lanes; l++) begin : g_lane
-      logic signed [LowProductW-1:0] i_low, q_low;
-      logic signed [HighProductW-1:0] i_high, q_high;
-      logic signed [LowKeptW-1:0] i_low_q, q_low_q;
-      logic signed [HighProductW-1:0] i_high_q, q_high_q;
-      logic signed [SumW-1:0] i_sum, q_sum;
-
-      assign i_low  = $signed({1'b0, word_q[NcoLatency][l][LowW-1:0]}) * cos[l];
-      assign q_low  = $signed({1'b0, word_q[NcoLatency][l][LowW-1:0]}) * neg_sin[l];
-      assign i_high = $signed(word_q[NcoLatency][l][ZqAdcW-1:LowW]) * cos[l];
-      assign q_high = $signed(word_q[NcoLatency][l][ZqAdcW-1:LowW]) * neg_sin[l];
-
-      always_ff @(posedge clk_i) begin
-        i_low_q  <= LowKeptW'(i_low >>> LowW);
-        q_low_q  <= LowKeptW'(q_low >>> LowW);
-        i_high_q <= i_high;
-        q_high_q <= q_high;
-      end
-
-      assign i_sum = SumW'(i_low_q) + SumW'(i_high_q) + SumRound;
-      assign q_sum = SumW'(q_low_q) + SumW'(q_high_q) + SumRound;
-
-      always_ff @(posedge clk_i) begin
-        mix_q[t][l].i <= ZqMixW'(i_sum >>> SumShift);
-        mix_q[t][l].q <= ZqMixW'(q_sum >>> SumShift);
-      end
-    end
   end
-
-  assign mix_o = mix_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -148,38 +97,6 @@ module zq_nco_mixer
       ctrl_i.start_lane
   ])
   else $error("zq_nco_mixer: window start on a lane outside the window");
-
-  // The split products against the whole ones.
-  localparam int unsigned WholeW = ZqAdcW + ZqLoW;
-  localparam logic signed [WholeW-1:0] WholeRound = 1 <<< (MixShift - 1);
-
-  for (genvar t = 0; t < ZqTones; t++) begin : g_whole
-    for (genvar l = 0; l < Lanes; l++) begin : g_lane
-      logic signed [WholeW-1:0] i_product, q_product;
-      logic signed [ZqMixW-1:0] i_whole, q_whole;
-
-      assign i_product = $signed(word_q[NcoLatency][l]) * g_tone[t].cos[l];
-      assign q_product = $signed(word_q[NcoLatency][l]) * g_tone[t].neg_sin[l];
-      assign i_whole   = ZqMixW'((i_product + WholeRound) >>> MixShift);
-      assign q_whole   = ZqMixW'((q_product + WholeRound) >>> MixShift);
-
-      logic [2*ZqMixW-1:0] whole_q[ProductLatency];
-
-      always_ff @(posedge clk_i) begin
-        whole_q[0] <= {q_whole, i_whole};
-        for (int s = 1; s < ProductLatency; s++) begin
-          whole_q[s] <= whole_q[s-1];
-        end
-      end
-
-      split_product_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-          whole_q[ProductLatency-1]
-      ) |-> mix_o[t][l] == whole_q[ProductLatency-1])
-      else
-        $error("zq_nco_mixer: split product of tone %0d, lane %0d disagrees with the whole", t, l);
-    end
-  end
 
   for (genvar t = 0; t < ZqTones; t++) begin : g_known
     for (genvar l = 0; l < Lanes; l++) begin : g_lane
