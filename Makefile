@@ -20,9 +20,12 @@ SYN_DIR := $(B)/synth
 JOBS ?= $(NPROC)
 TEST_TIMEOUT ?= 900
 PNR_TARGET ?= finish
-PNR_UNITS := zq_lane zq_detector_assembler
+PNR_IQ_UNITS := zq_lane zq_detector_assembler
+PNR_FE_UNITS := zq_sample_ingress zq_mix_tone zq_integrator zq_kernel_taps zq_kernel_tone
+PNR_UNITS := $(PNR_IQ_UNITS) $(PNR_FE_UNITS)
 PNR_ROOT := $(B)/pnr
 PNR_WORK = $(PNR_ROOT)/$(PNR_UNIT)
+PNR_F = $(if $(filter $(PNR_UNIT),$(PNR_FE_UNITS)),$(FE_F),$(IQ_F))
 
 # coverage: the top-level testbench in Verilator
 COV_F ?= dv/tb/tb.f
@@ -86,8 +89,10 @@ equiv: $(IQ_F) $(B)/macros.txt
 	$(EQUIV_CMD)
 
 # place and route, unit by unit
-# The IQ build is past 40,000 cells, so the classifier lane and the detector
-# assembler are each synthesized as their own top and taken to a routed layout.
+# The IQ build and the feedline are past 40,000 cells, so the classifier lane,
+# the detector assembler and the feedline's units are each synthesized as
+# their own top and taken to a routed layout. A feedline unit that is repeated
+# per tone is taken once.
 pnr: $(B)/macros.txt
 	command -v $(PNR) > /dev/null || { echo "pnr: $(PNR) not found" >&2; exit 1; }
 	status=0; for unit in $(PNR_UNITS); do \
@@ -97,9 +102,9 @@ pnr: $(B)/macros.txt
 pnr-unit: $(B)/macros.txt
 	[[ -n "$(PNR_UNIT)" ]] || { echo "pnr-unit: set PNR_UNIT" >&2; exit 1; }
 	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
-	$(MAKE) --no-print-directory synth TOP=$(PNR_UNIT) SYN_DIR=$(PNR_WORK)/synth
+	$(MAKE) --no-print-directory synth TOP=$(PNR_UNIT) IQ_F=$(PNR_F) SYN_DIR=$(PNR_WORK)/synth
 	$(MAKE) --no-print-directory pnr-flow PNR_UNIT=$(PNR_UNIT)
-	$(MAKE) --no-print-directory pnr-equiv PNR_UNIT=$(PNR_UNIT)
+	$(MAKE) --no-print-directory pnr-equiv PNR_UNIT=$(PNR_UNIT) IQ_F=$(PNR_F)
 
 pnr-flow:
 	start=$$(date +%s); status=0; \
