@@ -21,11 +21,12 @@ Features not built
   in Verilator. The test plan's cover points are not written yet, and the
   feedline and statistics unit testbenches are not part of that run.
 * ``make equiv`` of the whole block has not been run, and CI runs neither
-  ``make coverage`` nor ``make pnr``. ``make pnr`` does not take the feedline
-  as a unit yet. At 182,835 cells it must be taken at reduced sizes or unit
-  by unit, and the mixer bank alone is about 113,000 cells. No SymbiYosys proof of the round buffer or the swap has been
-  written yet. The properties are written as concurrent assertions in the RTL
-  and run in every simulation.
+  ``make coverage`` nor ``make pnr``. ``make pnr`` takes the feedline unit by
+  unit, and the 357 registers between its units are placed in none of them,
+  so the wires across unit boundaries are timed only by the port delays. No
+  SymbiYosys proof of the round buffer or the swap has been written yet. The
+  properties are written as concurrent assertions in the RTL and run in every
+  simulation.
 
 Missed targets
 --------------

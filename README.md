@@ -72,7 +72,7 @@ make mutants-equiv  # SymbiYosys proofs of the mutants recorded as equivalent
 make coverage  # top-level tests in Verilator, line and branch coverage of rtl/
 make synth     # synthesis of the whole IQ build at 600 MHz, ASAP7 slow corner
 make synth-fe  # synthesis of one ADC feedline front end, the same corner
-make pnr       # place and route of the classifier lane and the detector assembler, one at a time
+make pnr       # place and route of the lane, the assembler and the feedline's units, one at a time
 ```
 
 `bash .ci/run` installs what the checks need and runs lint, elab, test,
@@ -101,9 +101,27 @@ and their versions, are listed in `tools/README.rst`.
 | feedline cells, registers, area | none set | 182,835 cells, 21,395 registers, 30,882.5 um2 | `make synth-fe` |
 | classifier lane after detailed route: setup and hold at the slow (WC) and fast (BC) corners | no negative slack, no router violation, routed netlist equal to RTL | setup +217.0 ps WC, +575.0 ps BC; hold +46.2 ps WC, +20.9 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
 | detector assembler after detailed route, the same checks | the same | setup +277.6 ps WC, +483.9 ps BC; hold +40.0 ps WC, +10.1 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| feedline sample ingress after detailed route, the same checks | the same | setup +305.2 ps WC, +621.8 ps BC; hold +37.0 ps WC, +22.7 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| one tone's oscillator and mixers (`zq_mix_tone`), the same checks | the same | setup +91.1 ps WC, +658.0 ps BC; hold +46.3 ps WC, +31.2 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| feedline integrator, the same checks | the same | setup +102.3 ps WC, +658.8 ps BC; hold +58.3 ps WC, +33.1 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| kernel taps with the two kernel SRAM macros, the same checks | the same | setup +594.8 ps WC, +906.5 ps BC; hold +65.9 ps WC, +20.4 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| one tone's kernel multiply-accumulate (`zq_kernel_tone`), the same checks | the same | setup +293.1 ps WC, +1004.1 ps BC; hold +51.3 ps WC, +26.5 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
 
 The block is over 40,000 cells, so `make pnr` takes the classifier lane
 (40,019 cells after routing) and the detector assembler (36,176 cells and 70
 register-file macros) as units of their own, from one configuration and one
 constraints file. The register-file macros are placed so that their M4 pins
 sit halfway between M5 tracks (`syn/pnr_macro_pins.tcl`).
+
+The feedline front end is also far over 40,000 cells, so `make pnr` takes it
+unit by unit from the same configuration and constraints file, and each
+unit's ports take the same input and output delays as the block's own. The
+units are the sample ingress (3,536 cells after routing), one tone's
+oscillator and mixers (15,761), the integrator (11,394), the kernel taps with
+the two 256 x 256 kernel SRAM macros (4,196 cells), and one tone's kernel
+multiply-accumulate (6,945). The feedline holds eight copies of `zq_mix_tone`
+and eight of `zq_kernel_tone`, one per tone, and the other seven of each are
+copies of the one placed. The 357 registers between the units are placed in
+none of them. They are the mixer bank's control and sample delay lines, the
+kernel filter's boxcar control and output shifts, and the feedline's tail
+counts.
