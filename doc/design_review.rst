@@ -49,7 +49,8 @@ Faults found in the plan
      - Timeout erasures are no longer records. Each closed round is handed to
        the assembler with its arrival mask, and missing positions become
        erasures when the frame is read, so nothing enters the lanes.
-     - ``lagging_channel``, ``random`` (IQ build); the ADC build is not built
+     - ``lagging_channel``, ``random`` (IQ build); ``adc_silent_feedline``
+       (ADC build, with merge FIFO overflow assertions)
    * - D 4, B 60. Window A ends at lane 0 of a word and window B starts at lane
        2 or 3, so one split lane puts a gap sample into a window.
      - medium
@@ -63,7 +64,9 @@ Faults found in the plan
      - ``R_swap`` is taken at the entry points from the newest round opened,
        counting an entry of the request cycle, and the bank is a function of
        the round alone.
-     - ``swap_race``; ``tb_zq_shot_tagger``
+     - ``swap_race``; ``tb_zq_shot_tagger``; ``adc_swap_mid`` (ADC build: swap
+       requests in the cycle before, of and after triggers of one round on
+       different feedlines, kernels and shifts included)
    * - With one or two checks per round, a header beat plus a payload beat per
        frame leaves more slowly than one record per clock arrives, so rounds
        are dropped with the decoder ready.
@@ -161,14 +164,14 @@ specification.
        expander, record, lane and merge FIFOs, and every handed-over round
        waiting or gone. RESTART advances a generation that records carry, so
        records from before it never match a slot.
-     - not yet: the ADC top is not built
+     - ``adc_drain_restart``
    * - Stalled decoder, DEPTH 1. Round r's window records are still inside a
        1,200-cycle window while rounds r+1 and r+2 complete from OVERRUN
        erasures, so r+1 is dropped and its gap frame leaves before frame r.
      - high
      - Only the head of the round queue is dropped. While the head is handed
        over but not yet waiting, drops wait until it is.
-     - not yet: the ADC top is not built
+     - ``adc_stalled_head``; ``tb_zq_assembler_adc``
    * - A trigger held high for 1,000 cycles on one feedline makes 8,000
        OVERRUN entries, which delay the other feedlines' window tags past the
        feedback bound and overflow a queue.
@@ -176,8 +179,8 @@ specification.
      - Each trigger port has a ready, low while the feedline's trigger queue
        is full, so no trigger is lost. OVERRUN entries queue behind window
        entries.
-     - trigger ready and queue in the feedline front end (``tb_zq_adc_feedline``);
-       the expander is not built
+     - ``adc_stuck_trigger``; ``tb_zq_trig_expander``; trigger ready and
+       queue in the feedline front end (``tb_zq_adc_feedline``)
    * - A far out-of-range trigger, or one whose tones are all unmapped, raises
        the epoch controller's highest round, so a swap request takes an
        ``R_swap`` far in the future and stays pending.
@@ -185,7 +188,7 @@ specification.
      - The range and map verdict of a trigger is taken at acceptance against
        that cycle's window base, and only in-range triggers with a mapped tone
        raise the highest round.
-     - not yet: the ADC top is not built
+     - ``adc_far_trigger``; ``tb_zq_trig_select``
 
 Changes made during design
 --------------------------

@@ -15,6 +15,7 @@ rtl/zq_regfile_adc.sv
 rtl/zq_sample_ingress.sv
 rtl/zq_nco_table.sv
 rtl/zq_nco.sv
+rtl/zq_mix_tone.sv
 rtl/zq_nco_mixer.sv
 rtl/zq_integrator.sv
 rtl/zq_kernel_taps.sv
