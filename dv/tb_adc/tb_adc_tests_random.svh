@@ -123,6 +123,7 @@
             env_load_shadow(64'($urandom));
             env_swap(ok);
             if (!ok) env_fail("test: swap refused with none pending");
+            $display("[%0d] round %0d: swap, R_SWAP %0d", cycle, round & 32'hffff, env_last_r_swap());
           end
         end else if (event_pick < 7) begin
           env_wait_accepted(-1);
@@ -132,6 +133,7 @@
           try_restart(ok);
           if (!ok) env_fail("test: RESTART refused after the drain");
           env_enable(1);
+          $display("[%0d] round %0d: disabled, drained and restarted", cycle, round & 32'hffff);
           round = int'(cur.round_start);
           complete_rounds.delete();
         end else if (event_pick < 9) begin
@@ -140,6 +142,8 @@
           for (f = 0; f < Feedlines; f++) if (popcount(tone_mask(f, 1'b1)) >= 2) break;
           if (f < Feedlines) begin
             window_after(f, random_gap(), tone_mask(f, 1'b1), far, 1'b1, $urandom_range(3, 0));
+            $display("[%0d] round %0d: far trigger on feedline %0d for round %0d", cycle,
+                     round & 32'hffff, f, far & 32'hffff);
             round = far + 1;
             complete_rounds.delete();
             pace(0);
@@ -153,6 +157,7 @@
                          $urandom_range(3, 0));
         end else if (event_pick < 14) begin
           round += $urandom_range(10, 2);
+          $display("[%0d] jump to round %0d", cycle, round & 32'hffff);
         end else if (event_pick < 17) begin
           random_sink();
         end
