@@ -250,7 +250,8 @@
 
   function automatic void expect_at_most(input string what, input longint seen,
                                          input longint limit);
-    if (seen > limit) env_fail($sformatf("test: %s is %0d, at most %0d allowed", what, seen, limit));
+    if (seen > limit)
+      env_fail($sformatf("test: %s is %0d, at most %0d allowed", what, seen, limit));
   endfunction
 
   function automatic void expect_at_least(input string what, input longint seen,

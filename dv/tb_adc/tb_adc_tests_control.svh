@@ -250,7 +250,8 @@
     reg_write(param_addr(0, 3, 3), 32'h0, ZqRespSlverr);
     reg_write(ZqRegDepth, 32'd0, ZqRespSlverr);
     read_status(status);
-    if (!status[2]) env_fail("test: the refusals outlasted the pending swap; the test needs a longer window");
+    if (!status[2])
+      env_fail("test: the refusals outlasted the pending swap; the test needs a longer window");
     expect_refused("CNT_REFUSED after refusals while a swap is pending", refused);
     env_wait_swap_done(5_000);
     drain_all();

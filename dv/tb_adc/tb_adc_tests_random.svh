@@ -123,7 +123,8 @@
             env_load_shadow(64'($urandom));
             env_swap(ok);
             if (!ok) env_fail("test: swap refused with none pending");
-            $display("[%0d] round %0d: swap, R_SWAP %0d", cycle, round & 32'hffff, env_last_r_swap());
+            $display("[%0d] round %0d: swap, R_SWAP %0d", cycle, round & 32'hffff,
+                     env_last_r_swap());
           end
         end else if (event_pick < 7) begin
           env_wait_accepted(-1);
@@ -249,8 +250,10 @@
     offset_i = 32767;
     offset_q = 32767;
     for (int st = 0; st < ZqStates; st++) begin
-      if (int'($signed(words[4*st][15:0])) < offset_i) offset_i = int'($signed(words[4*st][15:0]));
-      if (int'($signed(words[4*st][31:16])) < offset_q) offset_q = int'($signed(words[4*st][31:16]));
+      if (int'($signed(words[4*st][15:0])) < offset_i)
+        offset_i = int'($signed(words[4*st][15:0]));
+      if (int'($signed(words[4*st][31:16])) < offset_q)
+        offset_q = int'($signed(words[4*st][31:16]));
     end
     shift = $urandom_range(9, 5);
     offset_i -= 8 << shift;

@@ -23,9 +23,10 @@
     for (int k = from; k < env_fb_log.size(); k++) begin
       if (env_fb_log[k].rec.status == ZqStUnmapped || env_fb_log[k].rec.status == ZqStOverrun)
         continue;
-      if ((round_diff(env_fb_log[k].rec.round, first_round) >= 0) != (env_fb_log[k].rec.bank == bank))
-        env_fail($sformatf("test: round %0d record on bank %0d, R_swap %0d gives bank %0d to rounds from it",
-                           env_fb_log[k].rec.round, env_fb_log[k].rec.bank, first_round, bank));
+      if ((round_diff(env_fb_log[k].rec.round, first_round) >= 0) !=
+          (env_fb_log[k].rec.bank == bank))
+        env_fail($sformatf("test: round %0d record on bank %0d, R_SWAP %0d",
+                           env_fb_log[k].rec.round, env_fb_log[k].rec.bank, first_round));
     end
   endfunction
 

@@ -152,7 +152,8 @@
         s = plan_end[f] + longint'($urandom_range(12, 0));
         if (s < 4 * (cycle + LeadCycles + 1) + cur.align[f])
           s = 4 * (cycle + LeadCycles + 1) + cur.align[f];
-        if ((s + window_len(f) - 1) / 4 + 1 > end_cycle) end_cycle = (s + window_len(f) - 1) / 4 + 1;
+        if ((s + window_len(f) - 1) / 4 + 1 > end_cycle)
+          end_cycle = (s + window_len(f) - 1) / 4 + 1;
       end
       for (int f = 0; f < Feedlines; f++) begin
         s = 4 * end_cycle + longint'($urandom_range(3, 0)) + 1 - longint'(window_len(f));
