@@ -36,12 +36,31 @@
     bank = int'(status[3]);
   endtask
 
+  // Different K, output shifts and tap shapes in the two banks, so that a
+  // window that mixed banks would show in its I and Q. K stays small, since
+  // every tap of every tone is loaded through the register window.
+  function automatic void distinct_banks(ref zq_adc_setup_t setup);
+    int shift, taps;
+    setup.same_banks = 0;
+    setup.kernel_mode = 1;
+    for (int f = 0; f < Feedlines; f++) begin
+      taps = (setup.boxcars[f] < 24) ? setup.boxcars[f] : 24;
+      setup.kernel_len[0][f] = $urandom_range(taps, 1);
+      setup.kernel_len[1][f] = 1 + (setup.kernel_len[0][f] + $urandom_range(taps - 1, 1)) % taps;
+      shift = $clog2(16384 * setup.decim[f] * setup.boxcars[f]) - 3;
+      for (int t = 0; t < Tones; t++) begin
+        setup.out_shift[0][8*f+t] = shift;
+        setup.out_shift[1][8*f+t] = shift + ((t % 2 == 0) ? 1 : -1);
+      end
+    end
+  endfunction
+
   task automatic wait_until(input longint unsigned target);
     while (cycle < target) @(posedge clk);
   endtask
 
   // SWAP IN THE MIDDLE OF A ROUND
-  // The two banks hold different mixtures, kernels, K and shifts. Each round
+  // The two banks hold different mixtures, taps, K and shifts. Each round
   // has its four triggers eight cycles apart, feedline by feedline in a
   // rotating order, and a swap is requested so that it meets the round near
   // one of them, from four cycles before to four after, while the previous
@@ -55,8 +74,8 @@
     int round, first, rounds, order_f, offset, aim, old_bank, from;
     setup = env_default_setup();
     all_checks(setup);
-    setup.same_banks = 0;
     for (int f = 0; f < Feedlines; f++) set_window(setup, f, 4 + f, 60 + 10 * f, 4 * f);
+    distinct_banks(setup);
     setup.timeout = timeout_for(setup, 400);
     begin_run(setup);
     rounds = plusarg_or("rounds", 36);
@@ -205,6 +224,7 @@
     for (int f = 0; f < Feedlines; f++)
       set_window(setup, f, 4 + 4 * f, 4800 / (4 + 4 * f) - $urandom_range(20, 0),
                  $urandom_range(31, 0));
+    distinct_banks(setup);
     setup.timeout = timeout_for(setup, 300);
     begin_run(setup);
 
