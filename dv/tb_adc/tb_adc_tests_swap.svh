@@ -124,10 +124,11 @@
   // all disabled raises the highest round, so a swap requested after them
   // takes R_swap one past the last round sent and completes. A far trigger
   // with two mapped tones resynchronises to its round, which then gives
-  // R_swap.
+  // R_swap, and so do two far triggers of neighbouring rounds in one cycle.
   task automatic test_adc_far_trigger();
     zq_adc_setup_t setup;
     logic [31:0] value;
+    longint unsigned at, placed;
     bit ok;
     int round, first, far, old_bank, from, unmapped_f;
     setup = env_default_setup();
@@ -195,6 +196,38 @@
     if (!ok) env_fail("test: swap refused with none pending");
     reg_read(ZqRegRSwap, value);
     expect_equal("R_SWAP after a resynchronisation", longint'(value[15:0]), longint'(16'(far + 1)));
+    round = far + 1;
+    repeat (4) begin
+      send_round(round++, 1'b0, $urandom_range(30, 0));
+      pace();
+    end
+    env_wait_swap_done(5_000);
+    expect_bank_split(from, value[15:0], !old_bank);
+
+    // Two far triggers in one cycle, round y on one feedline and y - 1 on
+    // the other, two tones each. The expander interleaves their entries, so
+    // either y - 1 then y or y, y - 1, y resynchronises to y, and the last
+    // entries of y - 1 lie behind the new window base and resynchronise
+    // nothing.
+    env_wait_accepted(-1);
+    wait_cycles(100);
+    far = round + 100 + $urandom_range(1000, 0);
+    at = cycle + LeadCycles + 2;
+    for (int f = 0; f < 2; f++)
+      if ((plan_end[f] + 3) / 4 + 2 > at) at = (plan_end[f] + 3) / 4 + 2;
+    place(0, 4 * at + cur.align[0], 8'h03, far, 1'b0, 0, placed);
+    place(1, 4 * at + cur.align[1], 8'h03, far - 1, 1'b0, 0, placed);
+    env_wait_accepted(-1);
+    if (env_last_accept(0) != env_last_accept(1))
+      env_fail("test: the two far triggers were not accepted in one cycle");
+    wait_cycles(20);
+    env_load_shadow(64'($urandom));
+    active_bank(old_bank);
+    from = env_fb_log.size();
+    env_swap(ok);
+    if (!ok) env_fail("test: swap refused with none pending");
+    reg_read(ZqRegRSwap, value);
+    expect_equal("R_SWAP after two far triggers", longint'(value[15:0]), longint'(16'(far + 1)));
     round = far + 1;
     repeat (4) begin
       send_round(round++, 1'b0, $urandom_range(30, 0));
