@@ -27,7 +27,8 @@
 #define LANE_LATENCY   19
 #define JOIN_LATENCY   1
 #define HAND_DELAY     5
-#define SWAP_SLACK     64
+#define SWAP_SLACK     24 /* completion after the cycle the rule allows it */
+#define READ_SLACK     8  /* a register read's sample cycle before its answer */
 #define DISCARD_SLACK  48
 #define QUEUE_ENTRIES  32
 
@@ -45,6 +46,7 @@ typedef struct {
     int overrun, far, bank_mask, bank;
     int wi[2][TONES], wq[2][TONES];
     int cls, next_tone, records;
+    int use_mask; /* banks it holds busy, as decided at acceptance */
 } trig_t;
 
 typedef struct {
@@ -100,6 +102,14 @@ static struct {
     uint16_t r_swap;
     int swap_window; /* a SWAP write accepted, its response not yet known */
     uint64_t swap_a;
+    int swap_due;      /* the rule allows the completion from swap_due_at on */
+    uint64_t swap_due_at;
+    long long swap_lag; /* latest completion seen after swap_due_at */
+    /* bank use in flight: records yet to enter a lane and windows, per bank */
+    uint64_t bank_until[2];
+    int bank_ovr[2];
+    uint64_t bank_acc[2];
+    int bank_acc_valid[2];
     int highest_valid;
     uint16_t highest;
     uint64_t hh_cycle[HIST];
@@ -266,6 +276,7 @@ static int expected_size(int final_bit)
 }
 
 static void highest_note(uint64_t c);
+static void swap_check_due(uint64_t t);
 
 /* RESET */
 void zqma_reset(void)
@@ -301,6 +312,13 @@ void zqma_reset(void)
     m.active = 0;
     m.pending = 0;
     m.swap_window = 0;
+    m.swap_due = 0;
+    m.swap_lag = 0;
+    for (int b = 0; b < 2; b++) {
+        m.bank_until[b] = 0;
+        m.bank_ovr[b] = 0;
+        m.bank_acc_valid[b] = 0;
+    }
     m.highest_valid = 0;
     m.hh_n = 0;
     m.pointer[0] = m.pointer[1] = 3;
@@ -549,6 +567,7 @@ void zqma_restart(void)
     m.oor_armed = 0;
     m.pointer[0] = m.pointer[1] = 3;
     m.swap_window = 0;
+    m.swap_due = 0;
     if (m.pending) {
         m.pending = 0;
         m.active = !m.active;
@@ -650,13 +669,21 @@ int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle)
     m.swap_window = 0;
     m.pending = 1;
     m.r_swap = r;
+    m.swap_due = 0;
+    swap_check_due(m.now);
     int old = m.active;
     for (int k = 1; k <= TRIGS; k++) {
         trig_t *t = &m.trig[(m.trig_next - k + TRIGS) % TRIGS];
         if (!t->used || t->acc <= m.swap_a)
             break;
-        if (t->acc > response_cycle || diff16((uint16_t)t->round, r) < 0)
-            set_trig_mask(t, diff16((uint16_t)t->round, r) >= 0 ? 1 << !old : 1 << old);
+        /* later triggers follow the rule, and those of earlier rounds keep either bank
+         * when the swap may already have completed */
+        if (diff16((uint16_t)t->round, r) >= 0) {
+            if (t->acc > response_cycle)
+                set_trig_mask(t, 1 << !old);
+        } else if (!m.swap_due) {
+            set_trig_mask(t, 1 << old);
+        }
     }
     return m.errors - before;
 }
@@ -684,38 +711,53 @@ int zqma_active_bank(void)
     return m.active;
 }
 
+static void swap_complete(void)
+{
+    m.pending = 0;
+    m.swap_due = 0;
+    m.active = !m.active;
+    m.cnt[ZQM_CNT_SWAPS]++;
+}
+
 int zqma_swap_seen(unsigned long long cycle, int pending)
 {
     int before = m.errors;
+    if (pending && m.pending && m.swap_due && cycle > m.swap_due_at + SWAP_SLACK + READ_SLACK)
+        error("swap still pending in cycle %llu; the rule allows its completion from cycle %llu",
+              cycle, (unsigned long long)m.swap_due_at);
     if (!pending && m.pending) {
-        if (diff16(h_at(cycle), m.r_swap) < 0)
-            error("swap done in cycle %llu with the window base %u short of R_swap %u", cycle,
-                  h_at(cycle), m.r_swap);
-        /* nothing of the old bank may still be on its way into a lane */
-        int old = m.active, late = 0;
-        for (int f = 0; f < FL; f++) {
-            for (int k = 0; k < m.pend_n[f]; k++) {
-                const rec_t *r = &m.recs[m.pend[f][k]];
-                if (m.trig[r->trig].bank == old && r->fb > cycle + LANE_LATENCY + 1)
-                    late++;
-            }
-            for (int k = 0; k < m.ovr_n[f]; k++)
-                if (m.trig[m.recs[m.ovr[f][(m.ovr_head[f] + k) % PENDING]].trig].bank == old)
-                    late++;
-            for (int cls = 0; cls < 2; cls++)
-                for (int k = 0; k < m.q_len[f][cls]; k++)
-                    if (m.trig[m.queue[f][cls][(m.q_head[f][cls] + k) % QUEUE]].bank == old)
-                        late++;
-        }
-        if (late)
-            error("swap done in cycle %llu with %d records of the old bank %d yet to enter "
-                  "their lanes",
-                  cycle, late, old);
-        m.pending = 0;
-        m.active = !m.active;
-        m.cnt[ZQM_CNT_SWAPS]++;
+        if (!m.swap_due)
+            error("swap done by cycle %llu: the window base is %u, R_swap %u, and the old bank "
+                  "%d is busy until %llu",
+                  cycle, h_at(cycle), m.r_swap, m.active,
+                  (unsigned long long)m.bank_until[m.active]);
+        else if ((long long)(cycle - m.swap_due_at) > m.swap_lag)
+            m.swap_lag = (long long)(cycle - m.swap_due_at);
+        swap_complete();
     }
     return m.errors - before;
+}
+
+/* The swap may complete in cycle t once the window base has reached R_swap and
+ * nothing of the old bank is in flight: no trigger of the cycle chose it, no
+ * record of it has yet to enter its lane, no window of it runs. */
+static void swap_check_due(uint64_t t)
+{
+    int old = m.active;
+    if (m.pending && !m.swap_due && diff16(h_at(t), m.r_swap) >= 0 && m.bank_until[old] < t &&
+        m.bank_ovr[old] == 0 && !(m.bank_acc_valid[old] && m.bank_acc[old] >= t)) {
+        m.swap_due = 1;
+        m.swap_due_at = t;
+    }
+}
+
+static void swap_advance(uint64_t c)
+{
+    if (!m.pending || !c)
+        return;
+    swap_check_due(c - 1);
+    if (m.swap_due && c > m.swap_due_at + SWAP_SLACK)
+        swap_complete();
 }
 
 /* SAMPLES */
@@ -799,9 +841,10 @@ static int bank_of(uint64_t c, uint16_t round)
 {
     if (m.swap_window)
         return 3;
+    (void)c;
     if (m.pending && diff16(round, m.r_swap) >= 0)
         return 1 << !m.active;
-    if (m.pending && diff16(h_at(c), m.r_swap) >= 0)
+    if (m.pending && m.swap_due)
         return 3; /* the swap may have completed */
     return 1 << m.active;
 }
@@ -843,6 +886,10 @@ int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round,
         highest_note(cycle);
     }
 
+    t->use_mask = t->bank_mask;
+    int records = 0;
+    for (int k = 0; k < TONES; k++)
+        records += (t->mask >> k) & 1;
     if (!t->overrun) {
         uint64_t w = (uint64_t)m.decim[f] * (uint64_t)m.boxcars[f];
         m.end[f] = t->start + w;
@@ -851,6 +898,18 @@ int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round,
         for (int b = 0; b < 2; b++)
             if ((t->bank_mask >> b) & 1)
                 window_result(f, t, b);
+    }
+    for (int b = 0; b < 2; b++) {
+        if (!((t->use_mask >> b) & 1))
+            continue;
+        m.bank_acc[b] = cycle;
+        m.bank_acc_valid[b] = 1;
+        if (t->overrun)
+            m.bank_ovr[b] += records;
+        else
+            m.bank_until[b] = umax(m.bank_until[b], t->last_cycle + ZQMA_FE_LATENCY +
+                                                         JOIN_LATENCY +
+                                                         (uint64_t)(records ? records - 1 : 0));
     }
 
     /* expander queue, taken in the next cycle */
@@ -1188,6 +1247,9 @@ static void place_overruns(uint64_t c)
         if (r->grant + TAGGER_LATENCY + 2 > c)
             continue;
         r->fb = c + LANE_LATENCY + 1;
+        for (int b = 0; b < 2; b++)
+            if ((m.trig[r->trig].use_mask >> b) & 1)
+                m.bank_ovr[b]--;
         pend_push(f, m.ovr[f][m.ovr_head[f]]);
         m.ovr_head[f] = (m.ovr_head[f] + 1) % PENDING;
         m.ovr_n[f]--;
@@ -1206,6 +1268,7 @@ void zqma_step(unsigned long long cycle)
     finalize(cycle + 4);
     grant(cycle);
     place_overruns(cycle);
+    swap_advance(cycle);
 }
 
 /* FEEDBACK */
@@ -1575,8 +1638,9 @@ void zqma_summary(void)
 {
     printf("model: %lld records (normal %lld, duplicate %lld, late %lld, out of range %lld, "
            "unmapped %lld, extra %lld, overrun %lld), %lld frames, %lld gap frames, "
-           "%lld accuracy checks with %lld misses, %d errors\n",
+           "%lld accuracy checks with %lld misses, swap completion seen up to %lld cycles "
+           "after the rule allows it, %d errors\n",
            m.fb_seen, m.status_tally[0], m.status_tally[1], m.status_tally[2], m.status_tally[3],
            m.status_tally[4], m.status_tally[5], m.status_tally[6], m.frames_seen, m.gaps_seen,
-           m.accuracy_checked, m.accuracy_miss, m.errors);
+           m.accuracy_checked, m.accuracy_miss, m.swap_lag, m.errors);
 }

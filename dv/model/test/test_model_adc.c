@@ -86,9 +86,14 @@ int main(void)
                 zqma_write_tap(f, 0, t, 8738);
             }
         if (b == 0) {
+            /* a swap with no round opened completes at once */
+            cycle(-1, 0, 0, 0, 0);
             zqma_swap_write(0);
+            for (int c = 1; c < 6; c++)
+                cycle(-1, 0, 0, 0, 0);
             CHECK_EQ(zqma_swap_resolve(0, 3), 0);
-            CHECK_EQ(zqma_swap_seen(4, 0), 0);
+            cycle(-1, 0, 0, 0, 0);
+            CHECK_EQ(zqma_swap_seen(6, 0), 0);
             CHECK_EQ(zqma_active_bank(), 1);
         }
     }
@@ -96,8 +101,7 @@ int main(void)
     zqma_enable(1);
 
     /* a window on feedline 0 at cycle 10, lane 1: S = 41, L = (41 + 239) / 4 = 70 */
-    now = 0;
-    for (int c = 0; c < 10; c++)
+    for (int c = (int)now; c < 10; c++)
         cycle(-1, 0, 0, 0, 0);
     cycle(0, 1, 0x01, 0, 0);
     /* an OVERRUN trigger on feedline 0 at cycle 20 (S = 80 < E = 281), granted at 22 */
