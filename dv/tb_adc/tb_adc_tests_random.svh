@@ -54,8 +54,8 @@
     return $urandom_range(1000, 101);
   endfunction
 
-  // One round with random masks and gaps. The triggers of the round are
-  // accepted within 200 cycles of the latest one.
+  // One round with random masks and gaps, some of them empty. The triggers
+  // of the round are accepted within 200 cycles of the latest one.
   task automatic random_round(input int round, input bit final_round, output bit complete);
     longint unsigned s[Feedlines];
     longint unsigned latest, placed;
@@ -81,7 +81,8 @@
       if ((s[f] - cur.align[f]) / 4 > latest) latest = (s[f] - cur.align[f]) / 4;
     end
     for (int f = 0; f < Feedlines; f++) begin
-      if (mask[f] == 0) continue;
+      // a feedline with no tone to send opens an empty window now and then
+      if (mask[f] == 0 && $urandom_range(2, 0) != 0) continue;
       if ((s[f] - cur.align[f]) / 4 + 200 < latest)
         s[f] = 4 * (latest - $urandom_range(200, 0)) + (s[f] - cur.align[f]) % 4 + cur.align[f];
       place(f, s[f], mask[f], round, final_round, $urandom_range(3, 0), placed);

@@ -127,8 +127,10 @@
   // WINDOWS ENDING IN ONE CYCLE
   // Every feedline has its own D, B and ALIGN. Each round the four windows
   // end in the same cycle L, at random lanes of its word, eight tones each,
-  // so 32 records meet in the lanes and the merge. Some rounds also have an
-  // OVERRUN trigger inside one window, whose records pass at the same time.
+  // so 32 records meet in the lanes and the merge. One window in twelve has
+  // an empty mask and gives no record, and its round closes by timeout. Some
+  // rounds also have an OVERRUN trigger inside one window, whose records pass
+  // at the same time.
   task automatic test_adc_same_end();
     zq_adc_setup_t setup;
     longint unsigned end_cycle, s, placed;
@@ -157,7 +159,8 @@
       end
       for (int f = 0; f < Feedlines; f++) begin
         s = 4 * end_cycle + longint'($urandom_range(3, 0)) + 1 - longint'(window_len(f));
-        place(f, s, 8'hff, round, 1'b0, $urandom_range(3, 0), placed);
+        place(f, s, ($urandom_range(11, 0) == 0) ? 0 : 8'hff, round, 1'b0, $urandom_range(3, 0),
+              placed);
         if (placed != s)
           env_fail($sformatf("test: window on feedline %0d moved from %0d to %0d", f, s, placed));
         end_of[65536*f+round%65536] = end_cycle;
