@@ -2,6 +2,8 @@
   task automatic test_adc_model_smoke();
     zq_adc_setup_t setup;
     setup = env_default_setup();
+    if ($urandom_range(1, 0)) setup.depth = $urandom_range(16, 1);
+
     env_reset(8);
     env_configure(setup);
     env_trigger(0, 1, 8'h01, 0, 1'b0, 1);
@@ -16,14 +18,20 @@
   // RANDOM TRAFFIC
   // Every feedline sends the tones of each round in turn, with random gaps,
   // start lanes and prepared labels. Some triggers come early (OVERRUN), some
-  // repeat a round (DUPLICATE or LATE), some name unmapped tones, and every
-  // few rounds is final. Window lengths, ALIGN, K and the decoder's tready
-  // pattern are drawn per run.
+  // repeat a round (DUPLICATE or LATE), some name unmapped tones, some are left
+  // out (the round times out or is forced out), and every few rounds is final.
+  // Now and then the round numbers jump by more than the window, so that the
+  // first trigger of the jump is far and the tagger resynchronises.
+  // Window lengths, ALIGN, K, DEPTH and the decoder's tready pattern are drawn
+  // per run, and swaps to freshly loaded banks run beside the traffic.
   int random_overrun_percent = 5;
   int random_repeat_percent = 5;
   int random_extra_percent = 5;
+  int random_skip_percent = 3;
+  int random_jump_percent = 2;
+  bit random_done = 0;
 
-  task automatic random_feedline(input int f, input int rounds, input int first_round,
+  task automatic random_feedline(input int f, input int rounds, ref int round_of[int],
                                  ref bit final_of[int]);
     longint unsigned e;
     longint unsigned at;
@@ -33,10 +41,11 @@
     int gap;
     int align;
     for (int r = 0; r < rounds; r++) begin
-      round = first_round + r;
+      round = round_of[r];
       mask = random_mask(f, final_of[r]);
       if ($urandom_range(99, 0) < random_extra_percent) mask |= 1 << $urandom_range(7, 0);
-      if ($urandom_range(99, 0) < random_repeat_percent && r > 0) round = first_round + r - 1;
+      if ($urandom_range(99, 0) < random_repeat_percent && r > 0) round = round_of[r-1];
+      if ($urandom_range(99, 0) < random_skip_percent) continue;
       lane = $urandom_range(3, 0);
       align = env_setup.align[f];
       e = env_window_end(f);
@@ -46,6 +55,23 @@
       if (longint'(at) < longint'(cycle) + 2) at = cycle + 2;
       env_trigger(f, lane, mask, round, final_of[r], $urandom_range(3, 0), at);
       env_wait_accepted(f);
+    end
+  endtask
+
+  // Swaps to new banks while the traffic runs, each once the last one is done.
+  task automatic random_swaps();
+    bit ok;
+    int swaps;
+    if (!$value$plusargs("swaps=%d", swaps)) swaps = 2;
+    for (int k = 0; k < swaps && !random_done; k++) begin
+      repeat ($urandom_range(3000, 500)) begin
+        if (random_done) break;
+        @(posedge clk);
+      end
+      if (random_done) break;
+      env_load_shadow(64'($urandom));
+      env_swap(ok);
+      if (!ok) env_fail("swap refused with none pending");
     end
   endtask
 
@@ -64,6 +90,7 @@
     int rounds;
     int first_round;
     bit final_of[int];
+    int round_of[int];
     setup = env_default_setup();
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
     void'($value$plusargs("overrun_percent=%d", random_overrun_percent));
@@ -104,7 +131,16 @@
     setup.timeout = 4096;
     setup.round_start = 16'($urandom);
     first_round = int'(setup.round_start);
-    for (int r = 0; r < rounds; r++) final_of[r] = $urandom_range(6, 0) == 0;
+    void'($value$plusargs("jump_percent=%d", random_jump_percent));
+    for (int r = 0; r < rounds; r++) begin
+      final_of[r] = $urandom_range(6, 0) == 0;
+      round_of[r] = r == 0 ? first_round : round_of[r-1] + 1;
+      if (r > 0 && $urandom_range(99, 0) < random_jump_percent)
+        round_of[r] += int'($urandom_range(300, 40));
+      round_of[r] &= 16'hffff;
+    end
+
+    if ($urandom_range(1, 0)) setup.depth = $urandom_range(16, 1);
 
     env_reset(8);
     env_configure(setup);
@@ -113,11 +149,18 @@
       1: env_set_tready(SinkBursts, 40, 10);
       default: env_set_tready(SinkAlways);
     endcase
+    random_done = 0;
     fork
-      random_feedline(0, rounds, first_round, final_of);
-      random_feedline(1, rounds, first_round, final_of);
-      random_feedline(2, rounds, first_round, final_of);
-      random_feedline(3, rounds, first_round, final_of);
+      begin
+        fork
+          random_feedline(0, rounds, round_of, final_of);
+          random_feedline(1, rounds, round_of, final_of);
+          random_feedline(2, rounds, round_of, final_of);
+          random_feedline(3, rounds, round_of, final_of);
+        join
+        random_done = 1;
+      end
+      random_swaps();
     join
     repeat (100) @(posedge clk);
     env_set_tready(SinkAlways);
