@@ -1092,8 +1092,10 @@ Triggers
 ~~~~~~~~
 
 ``trig_ready_o[f]`` is low in reset and at cycle 0, while ``CTRL.ENABLE`` is 0,
-and while the trigger queues of feedline ``f`` have no room. It never depends
-on ``trig_valid_i``. No accepted trigger is ever lost.
+while the trigger queues of feedline ``f`` have no room, and in the one cycle
+in which a swap request takes effect (between the acceptance of the ``SWAP``
+write and its response). It never depends on ``trig_valid_i``. No accepted
+trigger is ever lost.
 
 In the cycle ``c`` in which a trigger is accepted, three things are decided
 against the state of that cycle, for each of the four ports independently:
@@ -1109,10 +1111,12 @@ against the state of that cycle, for each of the four ports independently:
 * The **highest round**: when ``0 <= diff(round, h) < 32`` and at least one
   tone of the mask is enabled in the channel map, the highest round becomes
   the later of itself and the trigger's round. A resynchronisation sets it to
-  its round ``y2``, ``CTRL.RESTART`` and reset clear it. A swap request records
-  ``R_swap`` as one past the highest round, counting every trigger accepted in
-  the cycle the request takes effect, or ``h`` when the highest round is clear.
-  This replaces "newest round opened" of the IQ build.
+  its round ``y2`` from the cycle after the one in which the tagger
+  resynchronises, and ``CTRL.RESTART`` and reset clear it. A swap request
+  records ``R_swap`` as one past the highest round, counting every trigger
+  accepted before the cycle in which the request takes effect (no trigger is
+  accepted in that cycle), or ``h`` when the highest round is clear. This
+  replaces "newest round opened" of the IQ build.
 
 Trigger expander
 ~~~~~~~~~~~~~~~~

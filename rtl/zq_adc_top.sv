@@ -201,6 +201,8 @@ module zq_adc_top
   );
 
   // FEEDLINE FRONT ENDS
+  // No trigger is accepted in the cycle a swap request takes effect, so R_swap can be taken from
+  // the registered highest round.
   for (genvar f = 0; f < Feedlines; f++) begin : g_feedline
     logic [ZqTones-1:0][ZqPhaseW-1:0] freq;
     logic [ZqTones-1:0][ZqPhaseW-1:0] phase;
@@ -227,7 +229,7 @@ module zq_adc_top
     ) u_feedline (
         .clk_i              (clk_i),
         .rst_ni             (rst_sync_n),
-        .enable_i           (enable && room[f]),
+        .enable_i           (enable && room[f] && !swap_req),
         .adc_i              (adc_i[f]),
         .trig_valid_i       (trig_valid_i[f]),
         .trig_i             (trig_i[f]),
