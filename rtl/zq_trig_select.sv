@@ -73,6 +73,45 @@ module zq_trig_select
     assign out_of_range_o[f] = far[f];
   end
 
+  // ACCEPTED TRIGGERS
+  // Each accepted trigger is registered before it reaches the highest round or the in-flight
+  // count, so that no path runs from the trigger ports into an adder or into zq_epoch. The top
+  // holds every trigger ready low in the cycle in which a swap request reaches zq_epoch, so the
+  // registered view still counts every trigger accepted before the request.
+  logic [F-1:0] cand_valid_q;
+  zq_round_t [F-1:0] cand_round_q;
+  logic [F-1:0] accept_q;
+  logic [F-1:0] bank_q;
+  logic [F-1:0][ZqToneCountW-1:0] records_q;
+  logic resync_q;
+  zq_round_t resync_round_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= '0;
+      cand_round_q <= '0;
+      accept_q <= '0;
+      bank_q <= '0;
+      records_q <= '0;
+      resync_q <= 1'b0;
+      resync_round_q <= '0;
+    end else begin
+      cand_valid_q <= restart_i ? '0 : accept & in_window & mapped;
+      accept_q <= accept;
+      bank_q <= bank_o;
+      resync_q <= resync_i && !restart_i;
+      for (int f = 0; f < F; f++) begin
+        if (accept[f]) begin
+          cand_round_q[f] <= trig_i[f].round;
+          records_q[f] <= records[f];
+        end
+      end
+      if (resync_i) begin
+        resync_round_q <= resync_round_i;
+      end
+    end
+  end
+
   // HIGHEST ROUND
   // Every pair is compared at once and the latest valid candidate is selected one-hot, the lowest
   // index on a tie, so the selection is one subtract deep.
@@ -81,12 +120,10 @@ module zq_trig_select
   logic [Candidates-1:0][Candidates-1:0] not_before;  // [i][j]: round i is not before round j
   logic [Candidates-1:0] winner;
 
-  for (genvar f = 0; f < F; f++) begin : g_cand
-    assign cand_valid[f] = accept[f] && in_window[f] && mapped[f];
-    assign cand_round[f] = trig_i[f].round;
-  end
-  assign cand_valid[F] = resync_i || highest_valid_q;
-  assign cand_round[F] = resync_i ? resync_round_i : highest_q;
+  assign cand_valid[F-1:0] = cand_valid_q;
+  assign cand_round[F-1:0] = cand_round_q;
+  assign cand_valid[F] = resync_q || highest_valid_q;
+  assign cand_round[F] = resync_q ? resync_round_q : highest_q;
 
   for (genvar i = 0; i < Candidates; i++) begin : g_row
     for (genvar j = 0; j < Candidates; j++) begin : g_col
@@ -143,20 +180,20 @@ module zq_trig_select
   assign bank_select_o = (|chose_active) ? active_bank_i : !active_bank_i;
 
   // RECORDS IN FLIGHT
-  // The acceptance count is registered before it reaches the counter, to keep the bank decision
-  // and the adder tree apart, and the registered count is reported as in flight meanwhile.
   add_t [Banks-1:0] add;
-  add_t [Banks-1:0] add_q;
+  logic [Banks-1:0] adding;
   leave_t [Banks-1:0] leave;
   inflight_t [Banks-1:0] count_q;
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      add[b]   = '0;
+      add[b] = '0;
+      adding[b] = 1'b0;
       leave[b] = '0;
       for (int f = 0; f < F; f++) begin
-        if (accept[f] && (bank_o[f] == 1'(b))) begin
-          add[b] += add_t'(records[f]);
+        if (accept_q[f] && (bank_q[f] == 1'(b))) begin
+          add[b] += add_t'(records_q[f]);
+          adding[b] |= records_q[f] != '0;
         end
         if (lane_enter_valid_i[f] && (lane_enter_bank_i[f] == 1'(b))) begin
           leave[b] += leave_t'(1);
@@ -167,18 +204,16 @@ module zq_trig_select
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      add_q   <= '0;
       count_q <= '0;
     end else begin
-      add_q <= add;
       for (int b = 0; b < Banks; b++) begin
-        count_q[b] <= count_q[b] + inflight_t'(add_q[b]) - inflight_t'(leave[b]);
+        count_q[b] <= count_q[b] + inflight_t'(add[b]) - inflight_t'(leave[b]);
       end
     end
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_inflight
-    assign inflight_o[b] = (count_q[b] != '0) || (add_q[b] != '0);
+    assign inflight_o[b] = (count_q[b] != '0) || adding[b];
   end
   assign busy_o = |inflight_o;
 
@@ -189,7 +224,7 @@ module zq_trig_select
   logic [Banks-1:0][ZqInflightW:0] count_next;
 
   for (genvar b = 0; b < Banks; b++) begin : g_count_check
-    assign count_next[b] = {1'b0, count_q[b]} + (ZqInflightW + 1)'(add_q[b]);
+    assign count_next[b] = {1'b0, count_q[b]} + (ZqInflightW + 1)'(add[b]);
 
     a_no_underflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -206,6 +241,10 @@ module zq_trig_select
       winner
   ) == (newest_valid_o ? 1 : 0))
   else $error("zq_trig_select: highest round not selected one-hot");
+
+  a_restart_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_i |-> !(|cand_valid_q) && !resync_q)
+  else $error("zq_trig_select: restart right after a trigger in range or a resynchronisation");
 
   a_restart_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) restart_i |-> !(|accept) && !resync_i)

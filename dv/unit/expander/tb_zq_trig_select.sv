@@ -71,6 +71,9 @@ module tb_zq_trig_select;
   longint ready_to_enter[2] = '{0, 0};  // of those, the ones accepted two or more cycles ago
   longint accepted_last[2] = '{0, 0};
   longint cyc = 0;
+  zq_round_t last_candidates[$];  // accepted in the cycle before, in range with an enabled tone
+  bit last_resync = 0;
+  zq_round_t last_resync_round;
 
   int errors = 0;
   int accepted = 0;
@@ -82,7 +85,6 @@ module tb_zq_trig_select;
   int resyncs = 0;
   int restarts = 0;
   int wraps = 0;
-  int idle_after_busy = 0;
 
   function automatic void error(string what);
     errors++;
@@ -120,35 +122,19 @@ module tb_zq_trig_select;
         end
       end
 
-      // Highest round: a resynchronisation sets it, then each accepted trigger in range with an
-      // enabled tone takes the later round.
+      // Highest round, as registered: the resynchronisation of the cycle before sets it, then the
+      // triggers accepted in the cycle before (in range, an enabled tone) take the later round.
       want_valid = highest_valid;
       want_round = highest;
-      if (resync) begin
+      if (last_resync) begin
         want_valid = 1;
-        want_round = resync_round;
+        want_round = last_resync_round;
       end
-      for (int f = 0; f < F; f++) begin
-        bit mapped = 0;
-        int d;
-        if (!(trig_valid[f] && trig_ready[f])) continue;
-        any_accept = 1;
-        accepted++;
-        if (bank[f] == active_bank) chose_active = 1;
-        else new_bank_seen++;
-        add[bank[f]] += $countones(trig[f].tone_mask);
-        d = distance(trig[f].round, base);
-        if (d >= Window) far_seen++;
-        if (d < 0) late_seen++;
-        for (int t = 0; t < ZqTones; t++) begin
-          if (trig[f].tone_mask[t] && map[f*ZqTones+t].enable) mapped = 1;
-        end
-        if (d >= 0 && d < Window && mapped) begin
-          if (!want_valid || distance(trig[f].round, want_round) > 0) begin
-            want_valid = 1;
-            want_round = trig[f].round;
-            raises++;
-          end
+      foreach (last_candidates[k]) begin
+        if (!want_valid || distance(last_candidates[k], want_round) > 0) begin
+          want_valid = 1;
+          want_round = last_candidates[k];
+          raises++;
         end
       end
       if (raises != 0) raised++;
@@ -164,6 +150,28 @@ module tb_zq_trig_select;
       end else begin
         highest_valid = want_valid;
         highest = want_round;
+      end
+
+      // Triggers accepted now
+      last_candidates.delete();
+      last_resync = resync && !restart;
+      last_resync_round = resync_round;
+      for (int f = 0; f < F; f++) begin
+        bit mapped = 0;
+        int d;
+        if (!(trig_valid[f] && trig_ready[f])) continue;
+        any_accept = 1;
+        accepted++;
+        if (bank[f] == active_bank) chose_active = 1;
+        else new_bank_seen++;
+        add[bank[f]] += $countones(trig[f].tone_mask);
+        d = distance(trig[f].round, base);
+        if (d >= Window) far_seen++;
+        if (d < 0) late_seen++;
+        for (int t = 0; t < ZqTones; t++) begin
+          if (trig[f].tone_mask[t] && map[f*ZqTones+t].enable) mapped = 1;
+        end
+        if (d >= 0 && d < Window && mapped && !restart) last_candidates.push_back(trig[f].round);
       end
 
       // Bank select
@@ -195,6 +203,7 @@ module tb_zq_trig_select;
   int near_percent = 80;
   int accept_percent = 50;
   int resync_wait = 0;
+  bit restart_next = 0;
   zq_round_t resync_target;
 
   function automatic zq_round_t random_round();
@@ -228,7 +237,7 @@ module tb_zq_trig_select;
       if (resync_wait > 0) begin
         resync_wait--;
         if (resync_wait == 0) base <= resync_target + zq_round_t'(1);
-      end else if ($urandom_range(999) < 3) begin
+      end else if (!restart_next && $urandom_range(999) < 3) begin
         resync_target = base + zq_round_t'($urandom_range(Window, 3000));
         resync <= 1'b1;
         resync_round <= resync_target;
@@ -238,10 +247,15 @@ module tb_zq_trig_select;
         base <= base + zq_round_t'(1);
       end
       if (base == 16'hffff) wraps++;
-      if (resync_wait == 0 && $urandom_range(999) < 3) begin
+      // A restart comes only after a cycle without triggers, as the block is drained then.
+      if (restart_next) begin
         restart <= 1'b1;
         stop = 1;
+        restart_next = 0;
         restarts++;
+      end else if (resync_wait == 0 && $urandom_range(999) < 3) begin
+        restart_next = 1;
+        stop = 1;
       end
 
       // Epoch state
