@@ -566,6 +566,63 @@ module tb_zq_assembler_adc;
     end_round = r;
   endtask
 
+  // A round that does not fit the output blocks the head behind a stalled decoder while a skip,
+  // a round short of a record and a run of tokens one a cycle queue behind it. At 31 entries
+  // the heads are dropped at once, and the short round reaches the head with a gap pending, the
+  // emitter idle and credits left. It must be dropped into that gap, with no gap frame alone.
+  task automatic phase_crowded_gap(string name, int start, ref int end_round);
+    localparam int unsigned Run = 32;
+    int r, slot, t, last, short_round;
+    bit short_dropped;
+    begin_phase(256, 0, 16, start, 1'b0, end_round);
+    tready_mode = 3;
+    r = start;
+    slot = 0;
+    for (int i = 0; i < 2; i++) begin
+      void'(make_round(r, slot, 0, 60 + 40 * i, 50, 0, 90));
+      r++;
+      slot++;
+    end
+    for (int k = 0; k < 2; k++) round_kind[round_key(gen, r+k)] = 2;
+    dut_gen++;
+    add_token(101, ZqCloseSkip, slot, r, r + 1, 1'b0, '0);
+    note_skip(r, r + 1);
+    r += 2;
+    short_round = r;
+    void'(make_round(r, slot, 0, 102, 0, 0, 90, 2000));
+    want_discards++;
+    r++;
+    slot++;
+    t = 102;
+    for (int i = 1; i <= Run; i++) begin
+      t++;
+      if (i % 3 == 0) begin
+        void'(make_round(r, slot, 0, t, 5, 0, 90));
+        r++;
+        slot++;
+      end else begin
+        round_kind[round_key(gen, r)] = 2;
+        dut_gen++;
+        add_token(t, ZqCloseSkip, slot, r, r, 1'b0, '0);
+        note_skip(r, r);
+        r++;
+      end
+    end
+    ready_cycle = 1000;
+    last = place_records();
+    play(last + 10);
+    end_phase(name, r);
+    short_dropped = 1'b0;
+    foreach (out_seq[i]) begin
+      if (out_seq[i].kind == 2 && $signed(16'(short_round - out_seq[i].first)) >= 0 &&
+          $signed(16'(out_seq[i].last - short_round)) >= 0) begin
+        short_dropped = 1'b1;
+      end
+    end
+    if (!short_dropped) fail($sformatf("%s: round %0d was not dropped", name, short_round));
+    end_round = r;
+  endtask
+
   // Random traffic: records early and late, skips with abandoned records, decoder stalls and
   // a small DEPTH. Frames and gaps are checked against the rounds, and no round leaves early.
   task automatic phase_random(string name, int start, int depth, ref int end_round);
@@ -620,6 +677,7 @@ module tb_zq_assembler_adc;
     phase_late_head("late head round, stalled decoder, depth 4", 4, 2000, end_round);
     phase_stale("records of abandoned rounds", 3000, end_round);
     phase_capacity("capacity drop of a round not complete", 5000, end_round);
+    phase_crowded_gap("capacity drop with a gap pending", 6000, end_round);
     phase_early_late("early and late records across the round wrap", 65500, 1'b0, end_round);
     phase_random("random, depth 1", 10000, 1, end_round);
     phase_random("random, depth 4", 20000, 4, end_round);
