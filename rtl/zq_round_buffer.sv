@@ -205,7 +205,14 @@ module zq_round_buffer #(
     logic [Slots-1:0] done_q;
 
     // RECORD CHECK
+    // The owner of the record's slot is read as the record arrives, so that the check starts
+    // from registers. A handover or a leave of that slot in the same cycle is forwarded.
     zq_gen_t record_gen_q;
+    logic look_claim;
+    logic look_leave;
+    logic seen_owned_q;
+    zq_round_t seen_round_q;
+    zq_gen_t seen_gen_q;
     logic owned;
     logic owner_match;
     logic keep;
@@ -213,15 +220,20 @@ module zq_round_buffer #(
     logic claimed;
     logic abandoned_late;
 
+    assign look_claim = claim && token_q.slot == res_i.rec.slot;
+    assign look_leave = leave_valid_i && leave_slot_i == res_i.rec.slot;
+
     always_ff @(posedge clk_i) begin
       if (in_frame) begin
         record_gen_q <= res_i.rec.generation;
+        seen_owned_q <= look_claim || (owned_q[res_i.rec.slot] && !look_leave);
+        seen_round_q <= look_claim ? token_q.round : owner_round_q[res_i.rec.slot];
+        seen_gen_q   <= look_claim ? token_q.generation : owner_gen_q[res_i.rec.slot];
       end
     end
 
-    assign owned = owned_q[record_slot_q];
-    assign owner_match = owner_round_q[record_slot_q] == record_round_q &&
-        owner_gen_q[record_slot_q] == record_gen_q;
+    assign owned = seen_owned_q;
+    assign owner_match = seen_round_q == record_round_q && seen_gen_q == record_gen_q;
     assign keep = !stale && (owned ? owner_match : record_gen_q == generation_q);
     assign leaving = leave_valid_i && leave_slot_i == record_slot_q;
     assign claimed = claim && token_q.slot == record_slot_q;
@@ -271,28 +283,40 @@ module zq_round_buffer #(
     // COUNTS
     // Records written into slots without an owner are held in a running total. A handover
     // takes its slot's count out of it, and a skip adds what is left to the discarded records:
-    // those records belong to rounds that the resynchronisation abandoned.
-    logic [ZqCountW-1:0] count_next;
+    // those records belong to rounds that the resynchronisation abandoned. The count taken by
+    // a handover is registered and subtracted one cycle later, a skip included, which keeps
+    // the slot read out of the adder. A record written into the slot in the handover cycle is
+    // not held at all. The discarded records of a skip are counted one cycle after it.
+    logic held_add;
     logic held_inc;
-    logic [ZqCountW-1:0] claim_count;
+    logic [ZqCountW-1:0] claim_count_q;
     logic [HeldW-1:0] held_q;
+    logic [HeldW-1:0] abandoned_q;
 
-    assign count_next = count_q[put_slot_q] + ZqCountW'(1);
-    assign held_inc = put_q && !put_owned_q;
-    assign claim_count = count_q[token_q.slot] + ZqCountW'(held_inc && put_slot_q == token_q.slot);
+    assign held_add = put_q && !put_owned_q;
+    assign held_inc = held_add && !(claim && put_slot_q == token_q.slot);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         held_q <= '0;
-      end else if (restart_i || skip) begin
+        claim_count_q <= '0;
+        abandoned_q <= '0;
+      end else if (restart_i) begin
         held_q <= '0;
+        claim_count_q <= '0;
+        abandoned_q <= '0;
       end else begin
-        held_q <= held_q + HeldW'(held_inc) - (claim ? HeldW'(claim_count) : '0);
+        // A skip never shares its cycle with a handover.
+        held_q <= skip ? '0 : held_q + HeldW'(held_inc) - HeldW'(claim_count_q);
+        claim_count_q <= claim ? count_q[token_q.slot] : '0;
+        abandoned_q <= skip ? held_q + HeldW'(held_add) - HeldW'(claim_count_q) : '0;
       end
     end
 
-    assign abandoned_o = skip ? held_q + HeldW'(held_inc) : '0;
+    assign abandoned_o = abandoned_q;
 
+    // Every slot increments its own count. A shared incrementer behind the slot read would fan
+    // out to all 128 counts and missed the clock.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         owned_q <= '0;
@@ -316,7 +340,7 @@ module zq_round_buffer #(
           if ((leave_valid_i && leave_slot_i == SlotW'(s)) || (skip && !owned_q[s])) begin
             count_q[s] <= '0;
           end else if (put_q && put_slot_q == SlotW'(s)) begin
-            count_q[s] <= count_next;
+            count_q[s] <= count_q[s] + ZqCountW'(1);
           end
           done_q[s] <= owned_q[s] && count_q[s] == expected_q[s];
         end
@@ -633,6 +657,8 @@ module zq_round_buffer #(
       );
   end else begin : g_adc_checks
     // Messages print sampled values, since the action blocks run after the registers update.
+    localparam int unsigned HeldCheckW = $bits(zq_inc_t) + 1;
+
     logic [Slots-1:0] over;
     zq_round_t put_round_q;
     logic late_put;
@@ -660,11 +686,8 @@ module zq_round_buffer #(
         g_adc.count_q[start_slot_i] == start_arrived_i);
     assign claim_taken = g_adc.claim && g_adc.owned_q[g_adc.token_q.slot];
     assign leave_free = leave_valid_i && !g_adc.owned_q[leave_slot_i];
-    assign held_short = g_adc.claim && $bits(
-        zq_inc_t
-    )'(g_adc.claim_count) > g_adc.held_q + $bits(
-        zq_inc_t
-    )'(g_adc.held_inc);
+    assign held_short = {1'b0, g_adc.held_q} + HeldCheckW'(g_adc.held_inc) <
+        HeldCheckW'(g_adc.claim_count_q);
 
     a_count_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) over == '0)
@@ -713,9 +736,12 @@ module zq_round_buffer #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) !held_short)
     else
       $error(
-          "zq_round_buffer: slot %0d counts more records than are held",
+          "zq_round_buffer: a handover takes %0d records, %0d are held",
           $sampled(
-              g_adc.token_q.slot
+              g_adc.claim_count_q
+          ),
+          $sampled(
+              g_adc.held_q
           )
       );
 
