@@ -136,9 +136,11 @@
   // trigger whenever ready allows, most of them OVERRUN. The other three
   // feedlines run zero-gap windows of 240 samples meanwhile. Every window
   // record keeps its exact feedback cycle, every OVERRUN record comes within
-  // the bound, and every accepted trigger gives one record per tone.
+  // the bound, and every accepted trigger gives one record per tone. Then a
+  // trigger with an empty mask is held for 500 cycles on another feedline.
   task automatic test_adc_stuck_trigger();
     zq_adc_setup_t setup;
+    longint unsigned accepted, records;
     int stuck, round, first;
     setup = env_default_setup();
     all_checks(setup);
@@ -164,5 +166,24 @@
     expect_at_least("OVERRUN triggers of the stuck feedline", longint'(env_overruns[stuck]), 50);
     expect_equal("OVERRUN records", longint'(env_status_count[ZqStOverrun]),
                  8 * longint'(env_overruns[stuck]));
+
+    // With an empty tone mask nothing is queued in the expander, so a stuck
+    // trigger is taken on every one of its cycles and gives no record.
+    stuck = (stuck + 1) % Feedlines;
+    accepted = env_accepted[stuck];
+    records = env_fb_records[stuck];
+    env_enable(1);
+    env_flood(stuck, 500, $urandom_range(3, 0), 0, round, 1'b0, 0);
+    for (int k = 0; k < 10; k++) begin
+      for (int f = 0; f < Feedlines; f++)
+        if (f != stuck) window_after(f, 0, 8'hff, round, 1'b0, $urandom_range(3, 0));
+      round++;
+      pace();
+    end
+    drain_all();
+    expect_equal("triggers taken from a stuck trigger with an empty mask",
+                 longint'(env_accepted[stuck] - accepted), 500);
+    expect_equal("records of a stuck trigger with an empty mask",
+                 longint'(env_fb_records[stuck] - records), 0);
     expect_round_order(16'(first), 16'(round));
   endtask
