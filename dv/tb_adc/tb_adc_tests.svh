@@ -102,7 +102,7 @@
     earliest = 4 * (cycle + LeadCycles) + longint'(cur.align[f]);
     if (planned[f].size() != 0 && 4 * (plan_last[f] + 1) + cur.align[f] > earliest)
       earliest = 4 * (plan_last[f] + 1) + longint'(cur.align[f]);
-    while (s < earliest) s += 4;
+    if (s < earliest) s += 4 * ((earliest - s + 3) / 4);
     at = (s - longint'(cur.align[f])) / 4;
     env_trigger(f, int'((s - longint'(cur.align[f])) % 4), mask, round, final_round, prepared,
                 at);
@@ -133,15 +133,23 @@
       env_fail($sformatf("test: window on feedline %0d planned at lane %0d", f, lane));
   endtask
 
-  // An OVERRUN trigger on feedline f, offset samples into its planned window.
+  // An OVERRUN trigger on feedline f, offset samples into its planned window,
+  // or as early after that as the driver can still reach. None is placed
+  // when the window has passed by then.
   task automatic overrun_into(input int f, input int offset, input int mask, input int round,
-                              input bit final_round, input int prepared);
+                              input bit final_round, input int prepared, output bit placed);
+    longint unsigned earliest;
     longint unsigned s;
-    longint unsigned start;
-    start = plan_end[f] - longint'(window_len(f));
-    place(f, start + longint'(offset), mask, round, final_round, prepared, s);
-    if (s >= plan_end[f])
-      env_fail($sformatf("test: OVERRUN trigger on feedline %0d planned after the window", f));
+    earliest = 4 * (cycle + LeadCycles) + longint'(cur.align[f]);
+    if (planned[f].size() != 0 && 4 * (plan_last[f] + 1) + cur.align[f] > earliest)
+      earliest = 4 * (plan_last[f] + 1) + longint'(cur.align[f]);
+    placed = 0;
+    if (plan_end[f] < longint'(window_len(f)) || plan_end[f] <= earliest) return;
+    s = plan_end[f] - longint'(window_len(f)) + longint'(offset);
+    if (s < earliest) s = earliest + longint'($urandom_range(3, 0));
+    if (s >= plan_end[f]) return;
+    place(f, s, mask, round, final_round, prepared, s);
+    placed = 1;
   endtask
 
   // One round: a window on every feedline of the mask that has tones to send,

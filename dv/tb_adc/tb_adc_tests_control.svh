@@ -305,7 +305,7 @@
         if ($urandom_range(2, 0) == 0) begin
           f_first = $urandom_range(Feedlines - 1, 0);
           overrun_into(f_first, $urandom_range(window_len(f_first) - 1, 4), $urandom_range(255, 0),
-                       round - 1, 1'b0, $urandom_range(3, 0));
+                       round - 1, 1'b0, $urandom_range(3, 0), ok);
         end
       end
       span = plan_last[0];

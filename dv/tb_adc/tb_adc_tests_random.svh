@@ -61,6 +61,7 @@
     longint unsigned latest, placed;
     int mask[Feedlines];
     int pick;
+    bit overrun_placed;
     complete = 1;
     latest = 0;
     for (int f = 0; f < Feedlines; f++) begin
@@ -88,7 +89,7 @@
       place(f, s[f], mask[f], round, final_round, $urandom_range(3, 0), placed);
       if ($urandom_range(24, 0) == 0)
         overrun_into(f, $urandom_range(window_len(f) - 1, 4), $urandom_range(255, 1), round,
-                     final_round, $urandom_range(3, 0));
+                     final_round, $urandom_range(3, 0), overrun_placed);
     end
   endtask
 
@@ -239,6 +240,7 @@
     longint unsigned count[Channels][ZqStates];
     int unsigned words[12];
     int hist_channel, offset_i, offset_q, shift, round, f, overruns;
+    bit overrun_placed;
     setup = env_default_setup();
     all_checks(setup);
     setup.timeout = 5000;
@@ -297,8 +299,8 @@
                      $urandom_range(2, 0));
         if ($urandom_range(99, 0) == 0) begin
           overrun_into(ff, $urandom_range(window_len(ff) - 1, 4), 8'hff, round, 1'b0,
-                       $urandom_range(2, 0));
-          overruns++;
+                       $urandom_range(2, 0), overrun_placed);
+          if (overrun_placed) overruns++;
         end
       end
       round++;

@@ -62,6 +62,7 @@
   task automatic stalled_phase(input int test_f, input int extra_rounds, input bit others,
                                inout int round);
     int head;
+    bit overrun_placed;
     head = round;
     for (int f = 0; f < Feedlines; f++)
       if (others || f == test_f)
@@ -71,7 +72,8 @@
     pace(0);
     for (int k = 0; k < extra_rounds; k++) begin
       overrun_into(test_f, 4 * (k + 2) * 8 + $urandom_range(3, 0), 8'hff, round, 1'b0,
-                   $urandom_range(3, 0));
+                   $urandom_range(3, 0), overrun_placed);
+      if (!overrun_placed) env_fail("test: the head window ended before the OVERRUN rounds");
       if (others)
         for (int f = 0; f < Feedlines; f++)
           if (f != test_f)

@@ -137,6 +137,7 @@
     longint unsigned end_of[int];  // L of each window, by feedline and round
     longint latency, worst;
     int rounds, round, f_over, key;
+    bit overrun_placed;
     setup = env_default_setup();
     all_checks(setup);
     set_window(setup, 0, 4, 60, 0);
@@ -168,7 +169,7 @@
       if ($urandom_range(2, 0) == 0) begin
         f_over = $urandom_range(Feedlines - 1, 0);
         overrun_into(f_over, $urandom_range(window_len(f_over) - 1, 8), $urandom_range(255, 1),
-                     round, 1'b0, $urandom_range(3, 0));
+                     round, 1'b0, $urandom_range(3, 0), overrun_placed);
       end
       round++;
       pace(0);
