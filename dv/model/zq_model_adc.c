@@ -58,6 +58,7 @@ typedef struct {
     int i[2], q[2], llr[2], leak[2];
     int bank_mask;
     int position; /* record p of its window */
+    int timer_meet; /* met its round within the timer's interval */
     int seen;
 } rec_t;
 
@@ -1158,6 +1159,9 @@ static void tag_entry(uint64_t t, trig_t *tr, int tone)
             }
             round_t *rd = &m.rounds[round];
             int bit_arrived = (rd->arrived >> ch) & 1;
+            if ((rd->state == R_OPEN || rd->closed_at + 1 == rd->expiry) &&
+                t >= rd->opened + m.timeout && t <= rd->opened + m.timeout + 24)
+                r->timer_meet = 1;
             if (rd->state != R_OPEN) {
                 status = bit_arrived ? ZQM_ST_DUPLICATE : ZQM_ST_LATE;
             } else {
@@ -1324,7 +1328,12 @@ int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int q
     check_field(where, "round", round, r->round);
     check_field(where, "shot", shot, r->shot);
     check_field(where, "timestamp", (long long)timestamp, (long long)r->ts);
-    check_field(where, "status", status, r->status);
+    if (status != r->status && r->timer_meet)
+        error("%s: status %d, model %d, for an entry that met its round within the timer's "
+              "interval, where the model takes the earliest expiry (the test should avoid it)",
+              where, status, r->status);
+    else
+        check_field(where, "status", status, r->status);
     check_field(where, "bank", bank, b);
     check_field(where, "erasure", erasure, r->erasure);
     check_field(where, "llr", llr, r->llr[b]);
