@@ -167,4 +167,6 @@
     env_enable(0);
     env_wait_drained(100_000);
     if (env_frames + env_gap_frames == 0) env_fail("no frame at all");
+    // moments and histogram of the whole run against the statistics model
+    env_stats_compare();
   endtask
