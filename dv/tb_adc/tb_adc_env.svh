@@ -782,6 +782,8 @@
       counts[b] = data;
     end
     model_errors(zqs_check_hist(counts) == 0 ? 0 : 1, $sformatf("histogram: %s", zqs_last_error()));
+    $display("statistics: moments of %0d channels and %0d bins compared, %0d labelled records",
+             Channels, StatsBins, zqs_labelled());
     if (!was_frozen) env_stats_ctrl(1'b0);
     u_axil.max_delay = saved;
   endtask

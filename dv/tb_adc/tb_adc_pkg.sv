@@ -281,6 +281,7 @@ package tb_adc_pkg;
   import "DPI-C" function longint zqs_counter_lo(input int index);
   import "DPI-C" function longint zqs_counter_hi(input int index);
   import "DPI-C" function int zqs_frozen();
+  import "DPI-C" function longint zqs_labelled();
   import "DPI-C" function int zqs_capture_count();
   import "DPI-C" function int zqs_capture_running();
   import "DPI-C" function int unsigned zqs_capture_word(
