@@ -31,7 +31,8 @@ module zq_trig_select
 
   localparam int unsigned F = ZqFeedlines;
   localparam int unsigned Candidates = F + 1;  // the triggers, then the highest round so far
-  localparam logic signed [ZqRoundW-1:0] Span = ZqRoundW'(Cfg.held_rounds);
+  localparam int unsigned SpanW = $clog2(Cfg.held_rounds);
+  localparam int unsigned HighW = ZqRoundW - SpanW;
   localparam int unsigned Banks = 2;
   localparam int unsigned AddW = $clog2(F * ZqTones + 1);
   localparam int unsigned LeaveW = $clog2(F + 1);
@@ -39,6 +40,10 @@ module zq_trig_select
   typedef logic [ZqInflightW-1:0] inflight_t;
   typedef logic [AddW-1:0] add_t;
   typedef logic [LeaveW-1:0] leave_t;
+
+  if (Cfg.held_rounds != (1 << SpanW)) begin : g_bad_span
+    $error("zq_trig_select: the held rounds must be a power of two");
+  end
 
   if (Cfg.channels < F * ZqTones) begin : g_bad_channels
     $error("zq_trig_select: the channel map must cover every tone of every feedline");
@@ -54,8 +59,17 @@ module zq_trig_select
   logic highest_valid_q;
 
   // PER PORT DECISIONS
+  logic [HighW-1:0] base_high;
+  logic [HighW-1:0] base_high_next;
+
+  assign base_high = base_i[ZqRoundW-1:SpanW];
+  assign base_high_next = base_high + HighW'(1);
+
   for (genvar f = 0; f < F; f++) begin : g_port
-    logic signed [ZqRoundW-1:0] distance;
+    logic borrow;
+    logic [HighW-1:0] high;
+    logic [HighW-1:0] high_step;
+    logic [HighW-1:0] high_step_next;
     logic [ZqTones-1:0] enabled;
 
     for (genvar t = 0; t < ZqTones; t++) begin : g_tone
@@ -63,9 +77,16 @@ module zq_trig_select
     end
 
     assign accept[f] = trig_valid_i[f] && trig_ready_i[f];
-    assign distance = round_diff(trig_i[f].round, base_i);
-    assign in_window[f] = (distance >= 0) && (distance < Span);
-    assign far[f] = distance >= Span;
+    // The round distance is split at the window size: its high part is the high round less the
+    // high base and the low part's borrow. Both candidates are formed while the borrow settles,
+    // which keeps a full 16-bit subtract off the path from the trigger ports.
+    assign borrow = trig_i[f].round[SpanW-1:0] < base_i[SpanW-1:0];
+    assign high = trig_i[f].round[ZqRoundW-1:SpanW];
+    assign high_step = high - base_high;
+    assign high_step_next = high - base_high_next;
+    assign in_window[f] = borrow ? (high == base_high_next) : (high == base_high);
+    assign far[f] = borrow ? (!high_step_next[HighW-1] && (high_step_next != '0)) :
+        (!high_step[HighW-1] && (high_step != '0));
     assign mapped[f] = |(trig_i[f].tone_mask & enabled);
     assign records[f] = ZqToneCountW'($countones(trig_i[f].tone_mask));
 
