@@ -26,6 +26,8 @@ module zq_channel_map #(
   localparam int unsigned HighW = (Groups > 1) ? $clog2(Groups) : 1;
   localparam int unsigned Indices = 1 << ZqIndexW;
   localparam int unsigned Roles = 2;
+  localparam int unsigned IndexGroupSize = 16;
+  localparam int unsigned IndexGroups = Indices / IndexGroupSize;
 
   if ((Channels < GroupSize) || (Channels != (1 << SelectW)) || (Channels > (1 << zq_pkg::ZqChannelW)))
   begin : g_bad_channels
@@ -40,6 +42,8 @@ module zq_channel_map #(
   logic [Roles-1:0][CountW-1:0] count_q;
   logic [Roles-1:0][CountW-1:0] count_d;
   logic [Roles-1:0][Indices-1:0] dense_mask;
+  logic [Roles-1:0][IndexGroups-1:0] group_dense_q;
+  logic checks_mapped_q;
   logic dense_q;
   zq_map_entry_t entry;
   logic [HighW-1:0] group_select;
@@ -132,11 +136,22 @@ module zq_channel_map #(
     end
   end
 
+  // Two stages, as the compare of every index is too long for one cycle. A map write settles here
+  // two cycles later, well before the check of the next transaction.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dense_q <= 1'b0;
+      group_dense_q   <= '0;
+      checks_mapped_q <= 1'b0;
+      dense_q         <= 1'b0;
     end else begin
-      dense_q <= (used_q == dense_mask) && (count_q[ZqRoleCheck] != '0);
+      for (int unsigned r = 0; r < Roles; r++) begin
+        for (int unsigned g = 0; g < IndexGroups; g++) begin
+          group_dense_q[r][g] <= used_q[r][g*IndexGroupSize+:IndexGroupSize] ==
+              dense_mask[r][g*IndexGroupSize+:IndexGroupSize];
+        end
+      end
+      checks_mapped_q <= count_q[ZqRoleCheck] != '0;
+      dense_q <= (&group_dense_q) && checks_mapped_q;
     end
   end
 
@@ -156,6 +171,14 @@ module zq_channel_map #(
       used_q[ZqRoleData]
   ) == int'(count_q[ZqRoleData]))
   else $error("zq_channel_map: data bitmap and DATA_COUNT disagree");
+
+  a_dense_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      wr_i
+  ) && !$past(
+      wr_i, 2
+  ) |-> dense_q == ((used_q == dense_mask) && (count_q[ZqRoleCheck] != '0)))
+  else $error("zq_channel_map: dense flag disagrees with the settled bitmaps");
 
   a_write_read_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_i |-> old_q == map_q[channel_i])
