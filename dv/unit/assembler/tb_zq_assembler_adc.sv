@@ -623,6 +623,59 @@ module tb_zq_assembler_adc;
     end_round = r;
   endtask
 
+  // A round short of records is dropped at once when the 31st token enters the queue, 21
+  // cycles after its handover, while its missing records arrive one a cycle around that time.
+  // Those from the drop on are discarded. The specification does not fix the drop to the cycle,
+  // so records within two cycles of it may go either way; the others must not. The rounds
+  // after it reuse its slot 128 rounds later in the same generation, so a record counted
+  // into the freed slot would complete that round early.
+  task automatic phase_drop_edge(string name, int start, ref int end_round);
+    localparam int unsigned Behind = QueueEntries - 2;
+    localparam int unsigned Spread = 12;
+    localparam int unsigned After = 140;
+    localparam int unsigned Spacing = 20;  // the records of a round fit between handovers
+    int r, t, last, drop_at, sure, unsure, discards_before, seen;
+    logic [Positions-1:0] mask;
+    begin_phase(16, 0, 16, start, 1'b0, end_round);
+    r = start;
+    t = 50;
+    drop_at = t + Spacing * Behind + QueueDelay;
+    round_kind[round_key(gen, r)] = 0;
+    mask = '0;
+    for (int p = 0; p < 16; p++) begin
+      int llr, at;
+      llr = random_llr();
+      mask[p] = 1'b1;
+      measure[position_key(gen, r, p)] = {1'b0, 1'b0, 8'(llr)};
+      at = p < 4 ? t - 20 + p : drop_at - int'(Spread / 2) + p - 4;
+      pin_record(at, adc_result(r, 0, p, ZqStNormal, llr, 1'b0, 1'b0, dut_gen));
+      if (at >= drop_at + 2) sure++;
+      else if (at >= drop_at - 2) unsure++;
+    end
+    add_token(t, ZqCloseRound, 0, r, r, 1'b0, mask);
+    r++;
+    for (int i = 1; i <= Behind + After; i++) begin
+      t += Spacing;
+      void'(make_round(r, i % 128, 0, t, Spacing - 2, 0, 10));
+      r++;
+    end
+    discards_before = dut_discards;
+    last = place_records();
+    play(last + 10);
+    wait_drained();
+    seen = dut_discards - discards_before;
+    if (seen < sure || seen > sure + unsure) begin
+      fail($sformatf("%s: %0d records discarded, expected %0d to %0d", name, seen, sure,
+                     sure + unsure));
+    end
+    want_discards += seen;
+    end_phase(name, r);
+    if (out_seq.size() == 0 || out_seq[0].kind != 2 || out_seq[0].first != (start & 16'hFFFF)) begin
+      fail($sformatf("%s: the head round was not dropped first", name));
+    end
+    end_round = r;
+  endtask
+
   // Random traffic: records early and late, skips with abandoned records, decoder stalls and
   // a small DEPTH. Frames and gaps are checked against the rounds, and no round leaves early.
   task automatic phase_random(string name, int start, int depth, ref int end_round);
@@ -678,6 +731,7 @@ module tb_zq_assembler_adc;
     phase_stale("records of abandoned rounds", 3000, end_round);
     phase_capacity("capacity drop of a round not complete", 5000, end_round);
     phase_crowded_gap("capacity drop with a gap pending", 6000, end_round);
+    phase_drop_edge("capacity drop while the missing records arrive", 7000, end_round);
     phase_early_late("early and late records across the round wrap", 65500, 1'b0, end_round);
     phase_random("random, depth 1", 10000, 1, end_round);
     phase_random("random, depth 4", 20000, 4, end_round);
