@@ -36,12 +36,31 @@
     bank = int'(status[3]);
   endtask
 
+  // Different K, output shifts and tap shapes in the two banks, so that a
+  // window that mixed banks would show in its I and Q. K stays small, since
+  // every tap of every tone is loaded through the register window.
+  function automatic void distinct_banks(ref zq_adc_setup_t setup);
+    int shift, taps;
+    setup.same_banks = 0;
+    setup.kernel_mode = 1;
+    for (int f = 0; f < Feedlines; f++) begin
+      taps = (setup.boxcars[f] < 24) ? setup.boxcars[f] : 24;
+      setup.kernel_len[0][f] = $urandom_range(taps, 1);
+      setup.kernel_len[1][f] = 1 + (setup.kernel_len[0][f] + $urandom_range(taps - 1, 1)) % taps;
+      shift = $clog2(16384 * setup.decim[f] * setup.boxcars[f]) - 3;
+      for (int t = 0; t < Tones; t++) begin
+        setup.out_shift[0][8*f+t] = shift;
+        setup.out_shift[1][8*f+t] = shift + ((t % 2 == 0) ? 1 : -1);
+      end
+    end
+  endfunction
+
   task automatic wait_until(input longint unsigned target);
     while (cycle < target) @(posedge clk);
   endtask
 
   // SWAP IN THE MIDDLE OF A ROUND
-  // The two banks hold different mixtures, kernels, K and shifts. Each round
+  // The two banks hold different mixtures, taps, K and shifts. Each round
   // has its four triggers eight cycles apart, feedline by feedline in a
   // rotating order, and a swap is requested so that it meets the round near
   // one of them, from four cycles before to four after, while the previous
@@ -55,8 +74,8 @@
     int round, first, rounds, order_f, offset, aim, old_bank, from;
     setup = env_default_setup();
     all_checks(setup);
-    setup.same_banks = 0;
     for (int f = 0; f < Feedlines; f++) set_window(setup, f, 4 + f, 60 + 10 * f, 4 * f);
+    distinct_banks(setup);
     setup.timeout = timeout_for(setup, 400);
     begin_run(setup);
     rounds = plusarg_or("rounds", 36);
@@ -105,10 +124,11 @@
   // all disabled raises the highest round, so a swap requested after them
   // takes R_swap one past the last round sent and completes. A far trigger
   // with two mapped tones resynchronises to its round, which then gives
-  // R_swap.
+  // R_swap, and so do two far triggers of neighbouring rounds in one cycle.
   task automatic test_adc_far_trigger();
     zq_adc_setup_t setup;
     logic [31:0] value;
+    longint unsigned at, placed;
     bit ok;
     int round, first, far, old_bank, from, unmapped_f;
     setup = env_default_setup();
@@ -183,6 +203,38 @@
     end
     env_wait_swap_done(5_000);
     expect_bank_split(from, value[15:0], !old_bank);
+
+    // Two far triggers in one cycle, round y on one feedline and y - 1 on
+    // the other, two tones each. The expander interleaves their entries, so
+    // either y - 1 then y or y, y - 1, y resynchronises to y, and the last
+    // entries of y - 1 lie behind the new window base and resynchronise
+    // nothing.
+    env_wait_accepted(-1);
+    wait_cycles(100);
+    far = round + 100 + $urandom_range(1000, 0);
+    at = cycle + LeadCycles + 2;
+    for (int f = 0; f < 2; f++)
+      if ((plan_end[f] + 3) / 4 + 2 > at) at = (plan_end[f] + 3) / 4 + 2;
+    place(0, 4 * at + cur.align[0], 8'h03, far, 1'b0, 0, placed);
+    place(1, 4 * at + cur.align[1], 8'h03, far - 1, 1'b0, 0, placed);
+    env_wait_accepted(-1);
+    if (env_last_accept(0) != env_last_accept(1))
+      env_fail("test: the two far triggers were not accepted in one cycle");
+    wait_cycles(20);
+    env_load_shadow(64'($urandom));
+    active_bank(old_bank);
+    from = env_fb_log.size();
+    env_swap(ok);
+    if (!ok) env_fail("test: swap refused with none pending");
+    reg_read(ZqRegRSwap, value);
+    expect_equal("R_SWAP after two far triggers", longint'(value[15:0]), longint'(16'(far + 1)));
+    round = far + 1;
+    repeat (4) begin
+      send_round(round++, 1'b0, $urandom_range(30, 0));
+      pace();
+    end
+    env_wait_swap_done(5_000);
+    expect_bank_split(from, value[15:0], !old_bank);
     drain_all();
     expect_round_order(16'(first), 16'(round));
     expect_one_bank_per_round();
@@ -205,6 +257,7 @@
     for (int f = 0; f < Feedlines; f++)
       set_window(setup, f, 4 + 4 * f, 4800 / (4 + 4 * f) - $urandom_range(20, 0),
                  $urandom_range(31, 0));
+    distinct_banks(setup);
     setup.timeout = timeout_for(setup, 300);
     begin_run(setup);
 
