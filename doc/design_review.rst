@@ -190,6 +190,63 @@ specification.
        raise the highest round.
      - ``adc_far_trigger``; ``tb_zq_trig_select``
 
+Faults found while building the ADC build
+-----------------------------------------
+
+These came up while the ADC build was designed against its specification,
+from the block model's random tests and from questions on the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 34 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An OVERRUN trigger whose entries the rules make LATE or DUPLICATE wrote
+       its erasures into the round's slot, so the slot held more records than
+       the round counted and the round never became waiting.
+     - high
+     - Records carry an ``in_frame`` flag from the tagger (NORMAL, or OVERRUN
+       where the rules give NORMAL), and only those write a slot.
+     - ``adc_model_random_1``, ``adc_model_random_2``; ``tb_zq_assembler_adc``
+   * - Records of rounds abandoned by a resynchronisation reach the
+       assembler up to a window later and would be counted into a slot that a
+       new round has taken.
+     - high
+     - Records and round tokens carry a generation. A slot has an owner from
+       its handover, counts of unowned slots are cleared at a skip report, and
+       records that match neither the owner nor the current generation are
+       discarded and counted.
+     - ``tb_zq_assembler_adc``; ``adc_model_random_2``
+   * - A far trigger's entry tagged after another resynchronisation moved the
+       window base past its round would resynchronise backwards over about
+       65,000 rounds.
+     - medium
+     - Such an entry stays OUT_OF_RANGE but cannot be the second entry of a
+       resynchronisation.
+     - ``tb_zq_shot_tagger_adc``
+   * - A head round waiting for a 2 us window holds the queue while OVERRUN
+       entries keep completing later rounds, until the 32-entry queue is full.
+     - medium
+     - DEPTH drops still wait for the head, but a queue one entry short of
+       full drops the head at once, waiting or not. Its later records are
+       discarded and counted.
+     - ``adc_stalled_head``; ``tb_zq_assembler_adc``
+   * - A window trigger with an empty tone mask still gives a result, which
+       the record join would have paired with the next window's records.
+     - medium
+     - The expander sends a descriptor for every window trigger, with a
+       record count of 0 for an empty mask.
+     - ``join_1``; ``adc_same_end``
+   * - The highest round taken from four trigger ports fed ``R_swap`` in the
+       same cycle and did not fit 600 MHz.
+     - low
+     - The accepted triggers are registered first, and no trigger is accepted
+       in the cycle a swap request takes effect.
+     - ``adc_swap_mid``; ``tb_zq_trig_select``
+
 Changes made during design
 --------------------------
 
