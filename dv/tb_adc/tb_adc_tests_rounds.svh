@@ -139,7 +139,8 @@
   // feedlines run zero-gap windows of 240 samples meanwhile. Every window
   // record keeps its exact feedback cycle, every OVERRUN record comes within
   // the bound, and every accepted trigger gives one record per tone. Then a
-  // trigger with an empty mask is held for 500 cycles on another feedline.
+  // trigger with an empty mask is held for 500 cycles on another feedline,
+  // and last every feedline is stuck at once.
   task automatic test_adc_stuck_trigger();
     zq_adc_setup_t setup;
     longint unsigned accepted, records;
@@ -187,5 +188,17 @@
                  longint'(env_accepted[stuck] - accepted), 500);
     expect_equal("records of a stuck trigger with an empty mask",
                  longint'(env_fb_records[stuck] - records), 0);
+
+    // every feedline stuck for 1,000 cycles, the case the OVERRUN bound allows for
+    env_enable(1);
+    for (int f = 0; f < Feedlines; f++)
+      env_flood(f, 1000, $urandom_range(3, 0), 8'hff, round, 1'b0, $urandom_range(3, 0));
+    round++;
+    drain_all();
+    expect_equal("window feedback latency", env_max_window_latency, ZqAdcFbLatency);
+    expect_at_most("OVERRUN feedback latency", env_max_overrun_latency, ZqOverrunFbBound);
+    for (int f = 0; f < Feedlines; f++)
+      expect_equal($sformatf("records of feedline %0d", f), longint'(env_fb_records[f]),
+                   8 * (longint'(env_accepted[f]) - ((f == stuck) ? 500 : 0)));
     expect_round_order(16'(first), 16'(round));
   endtask
