@@ -24,6 +24,8 @@
   longint unsigned env_accepted[ZqFeedlines];
   longint unsigned env_overruns[ZqFeedlines];
   longint unsigned env_end[ZqFeedlines];  // E of the accepted triggers
+  longint unsigned env_classified = 0;
+  longint unsigned env_unsaturated = 0;  // classified records with |LLR| under 127
   longint unsigned env_last_acc[ZqFeedlines];
 
   // frame being received
@@ -73,6 +75,10 @@
       env_fail($sformatf("fb_o[%0d] carries channel %0d", f, rec.channel));
     env_fb_records[f]++;
     env_status_count[rec.status]++;
+    if (!rec.erasure) begin
+      env_classified++;
+      if (rec.llr != ZqLlrMax && rec.llr != ZqLlrMin) env_unsaturated++;
+    end
     stats_on_record(c, rec);
     if (zqma_last_timing(overrun, accepted, last_cycle, position) == 0) begin
       if (overrun != 0) begin
@@ -456,6 +462,8 @@
     env_frames = 0;
     env_gap_frames = 0;
     env_gap_rounds = 0;
+    env_classified = 0;
+    env_unsaturated = 0;
     env_max_window_latency = -1;
     env_max_overrun_latency = -1;
     env_refused = 0;
@@ -685,6 +693,8 @@
              env_fb_records[3], env_frames, env_gap_frames, total_cycles, total);
     $display("window record latency %0d, OVERRUN record latency at most %0d",
              env_max_window_latency, env_max_overrun_latency);
+    $display("%0d classified records, %0d of them with an LLR short of saturation",
+             env_classified, env_unsaturated);
     if (total == 0) $display("PASS %s", test_name);
     else $fatal(1, "FAIL %s: %0d errors", test_name, total);
   endtask
