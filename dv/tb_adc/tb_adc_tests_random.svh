@@ -1,6 +1,13 @@
   // RANDOM SET-UP
+  // Knobs, from plusargs of the same names: the share of feedlines with
+  // windows up to 4,800 samples (others up to 800), the share of windows with
+  // an OVERRUN trigger inside, and the largest DEPTH drawn.
+  int long_percent = 17;
+  int overrun_percent = 4;
+  int max_depth = 16;
+
   // D is biased to small values, W to 800 samples or less with one feedline
-  // in six up to 4,800. Channels are checks, data qubits or disabled, with
+  // in six up to 4,800 by default. Channels are checks, data qubits or disabled, with
   // indices in random order. TIMEOUT leaves at least 600 cycles beyond the
   // longest window, because the triggers of one round are kept within 200
   // cycles of each other and the model does not predict an entry that meets
@@ -15,7 +22,7 @@
         default: d = $urandom_range(ZqDecimMax, ZqDecimMin);
       endcase
       lo = (ZqWindowMin + d - 1) / d;
-      hi = (($urandom_range(5, 0) == 0) ? ZqWindowMax : 800) / d;
+      hi = (($urandom_range(99, 0) < long_percent) ? ZqWindowMax : 800) / d;
       if (hi > 1200) hi = 1200;
       if (hi < lo) hi = lo;
       set_window(setup, f, d, $urandom_range(hi, lo),
@@ -33,7 +40,7 @@
     setup.nstates = 0;
     setup.cond_max = 1.0 + real'($urandom_range(99, 0));
     setup.timeout = timeout_for(setup, $urandom_range(2000, 600));
-    setup.depth = $urandom_range(16, 1);
+    setup.depth = $urandom_range(max_depth, 1);
     setup.round_start = $urandom_range(65535, 0);
   endfunction
 
@@ -87,7 +94,7 @@
       if ((s[f] - cur.align[f]) / 4 + 200 < latest)
         s[f] = 4 * (latest - $urandom_range(200, 0)) + (s[f] - cur.align[f]) % 4 + cur.align[f];
       place(f, s[f], mask[f], round, final_round, $urandom_range(3, 0), placed);
-      if ($urandom_range(24, 0) == 0)
+      if ($urandom_range(99, 0) < overrun_percent)
         overrun_into(f, $urandom_range(window_len(f) - 1, 4), $urandom_range(255, 1), round,
                      final_round, $urandom_range(3, 0), overrun_placed);
     end
@@ -106,6 +113,9 @@
     bit complete, ok;
     phases = plusarg_or("phases", 4);
     rounds = plusarg_or("rounds", 40);
+    long_percent = plusarg_or("long_percent", long_percent);
+    overrun_percent = plusarg_or("overrun_percent", overrun_percent);
+    max_depth = plusarg_or("max_depth", max_depth);
     for (int p = 0; p < phases; p++) begin
       setup = env_default_setup();
       random_setup(setup);
