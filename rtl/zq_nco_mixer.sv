@@ -45,17 +45,24 @@ module zq_nco_mixer
   assign ctrl_o = ctrl_q[Latency];
 
   // SAMPLE DELAY LINE
-  zq_adc_word_t word_q[1:NcoLatency];
+  // The last stage is held per tone, so that no register drives the products of all eight tones.
+  zq_adc_word_t word_q[1:NcoLatency-1];
 
   always_ff @(posedge clk_i) begin
     word_q[1] <= word_i;
-    for (int s = 2; s <= NcoLatency; s++) begin
+    for (int s = 2; s < NcoLatency; s++) begin
       word_q[s] <= word_q[s-1];
     end
   end
 
   // TONES
   for (genvar t = 0; t < ZqTones; t++) begin : g_tone
+    (* keep *) zq_adc_word_t tone_word_q;  // own copy of the last sample stage
+
+    always_ff @(posedge clk_i) begin
+      tone_word_q <= word_q[NcoLatency-1];
+    end
+
     zq_mix_tone u_tone (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -63,7 +70,7 @@ module zq_nco_mixer
         .phase_i     (phase_i[t]),
         .start_i     (ctrl_i.start),
         .start_lane_i(ctrl_i.start_lane),
-        .word_i      (word_q[NcoLatency]),
+        .word_i      (tone_word_q),
         .mix_o       (mix_o[t])
     );
   end
