@@ -1,4 +1,5 @@
 rtl/zq_pkg.sv
+rtl/zq_split_add.sv
 rtl/zq_macro_pkg.sv
 rtl/zq_reset_seen.sv
 rtl/zq_sync_cell.sv

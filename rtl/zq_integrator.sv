@@ -40,36 +40,87 @@ module zq_integrator
   assign load = ctrl_i.close || ctrl_i.start || (ctrl_i.lane_valid != '0);
 
   // SUMS
+  // Each sum takes the four lanes and a base. They are reduced to two rows by full adders, and the
+  // two rows are added by a split add, which keeps the carry chain short enough for the late
+  // window control.
+  localparam int unsigned Terms = ZqWordLanes + 1;
+  localparam int unsigned Parts = 2;  // 0 for I, 1 for Q
+  localparam int unsigned LowW = ZqBoxW / 2;
+
+  typedef logic [ZqBoxW-1:0] box_word_t;
+
+  function automatic box_word_t carry_row(box_word_t a, box_word_t b, box_word_t c);
+    return ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
   zq_box_t [ZqTones-1:0] acc_q;
   zq_box_t [ZqTones-1:0] head_sum;
   zq_box_t [ZqTones-1:0] tail_sum;
 
   for (genvar tone = 0; tone < ZqTones; tone++) begin : g_tone
-    logic signed [ZqBoxW-1:0] head_i[ZqWordLanes];
-    logic signed [ZqBoxW-1:0] head_q[ZqWordLanes];
-    logic signed [ZqBoxW-1:0] tail_i[ZqWordLanes];
-    logic signed [ZqBoxW-1:0] tail_q[ZqWordLanes];
-    logic signed [ZqBoxW-1:0] head_base_i;
-    logic signed [ZqBoxW-1:0] head_base_q;
-    logic signed [ZqBoxW-1:0] tail_base_i;
-    logic signed [ZqBoxW-1:0] tail_base_q;
+    box_word_t head[Parts], tail[Parts];
 
-    for (genvar lane = 0; lane < ZqWordLanes; lane++) begin : g_lane
-      assign head_i[lane] = head_lanes[lane] ? ZqBoxW'(mix_i[tone][lane].i) : '0;
-      assign head_q[lane] = head_lanes[lane] ? ZqBoxW'(mix_i[tone][lane].q) : '0;
-      assign tail_i[lane] = tail_lanes[lane] ? ZqBoxW'(mix_i[tone][lane].i) : '0;
-      assign tail_q[lane] = tail_lanes[lane] ? ZqBoxW'(mix_i[tone][lane].q) : '0;
+    for (genvar part = 0; part < Parts; part++) begin : g_part
+      box_word_t head_term[Terms], tail_term[Terms];
+      box_word_t head_sum1, head_carry1, head_sum2, head_carry2, head_sum3, head_carry3;
+      box_word_t tail_sum1, tail_carry1, tail_sum2, tail_carry2, tail_sum3, tail_carry3;
+
+      for (genvar lane = 0; lane < ZqWordLanes; lane++) begin : g_lane
+        logic signed [ZqMixW-1:0] sample;
+
+        assign sample = (part == 0) ? mix_i[tone][lane].i : mix_i[tone][lane].q;
+        assign head_term[lane] = head_lanes[lane] ? ZqBoxW'(sample) : '0;
+        assign tail_term[lane] = tail_lanes[lane] ? ZqBoxW'(sample) : '0;
+      end
+
+      if (part == 0) begin : g_base_i
+        assign head_term[Terms-1] = head_keep ? acc_q[tone].i : '0;
+        assign tail_term[Terms-1] = tail_keep ? acc_q[tone].i : '0;
+      end else begin : g_base_q
+        assign head_term[Terms-1] = head_keep ? acc_q[tone].q : '0;
+        assign tail_term[Terms-1] = tail_keep ? acc_q[tone].q : '0;
+      end
+
+      // five terms to two rows
+      assign head_sum1   = head_term[0] ^ head_term[1] ^ head_term[2];
+      assign head_carry1 = carry_row(head_term[0], head_term[1], head_term[2]);
+      assign head_sum2   = head_sum1 ^ head_carry1 ^ head_term[3];
+      assign head_carry2 = carry_row(head_sum1, head_carry1, head_term[3]);
+      assign head_sum3   = head_sum2 ^ head_carry2 ^ head_term[4];
+      assign head_carry3 = carry_row(head_sum2, head_carry2, head_term[4]);
+
+      assign tail_sum1   = tail_term[0] ^ tail_term[1] ^ tail_term[2];
+      assign tail_carry1 = carry_row(tail_term[0], tail_term[1], tail_term[2]);
+      assign tail_sum2   = tail_sum1 ^ tail_carry1 ^ tail_term[3];
+      assign tail_carry2 = carry_row(tail_sum1, tail_carry1, tail_term[3]);
+      assign tail_sum3   = tail_sum2 ^ tail_carry2 ^ tail_term[4];
+      assign tail_carry3 = carry_row(tail_sum2, tail_carry2, tail_term[4]);
+
+      zq_split_add #(
+          .Width(ZqBoxW),
+          .LowW (LowW)
+      ) u_head_add (
+          .a_i    (head_sum3),
+          .b_i    (head_carry3),
+          .carry_i(1'b0),
+          .sum_o  (head[part])
+      );
+
+      zq_split_add #(
+          .Width(ZqBoxW),
+          .LowW (LowW)
+      ) u_tail_add (
+          .a_i    (tail_sum3),
+          .b_i    (tail_carry3),
+          .carry_i(1'b0),
+          .sum_o  (tail[part])
+      );
     end
 
-    assign head_base_i = head_keep ? acc_q[tone].i : '0;
-    assign head_base_q = head_keep ? acc_q[tone].q : '0;
-    assign tail_base_i = tail_keep ? acc_q[tone].i : '0;
-    assign tail_base_q = tail_keep ? acc_q[tone].q : '0;
-
-    assign head_sum[tone].i = head_base_i + ((head_i[0] + head_i[1]) + (head_i[2] + head_i[3]));
-    assign head_sum[tone].q = head_base_q + ((head_q[0] + head_q[1]) + (head_q[2] + head_q[3]));
-    assign tail_sum[tone].i = tail_base_i + ((tail_i[0] + tail_i[1]) + (tail_i[2] + tail_i[3]));
-    assign tail_sum[tone].q = tail_base_q + ((tail_q[0] + tail_q[1]) + (tail_q[2] + tail_q[3]));
+    assign head_sum[tone].i = head[0];
+    assign head_sum[tone].q = head[1];
+    assign tail_sum[tone].i = tail[0];
+    assign tail_sum[tone].q = tail[1];
   end
 
   // The running sums are not reset: the first boxcar of a window never reads them.
