@@ -50,48 +50,116 @@ module zq_nco
 
   // DERIVED MULTIPLES
   // FREQ and PHASE change only while the feedline is idle. They are registered as they arrive, and
-  // their multiples follow a change three cycles later. The phase offsets of the restart phases
-  // are held too, which keeps the window start out of the offset products.
-  logic [ZqPhaseW-1:0] freq_in_q, phase_in_q;
+  // their multiples follow a change three cycles later. The restart phases of the start word come
+  // first, and those of the word after it take one more add. The phase offsets and table values of
+  // the start word are held too, which keeps the window start out of the lookup and the offset
+  // products.
+  logic [ZqPhaseW-1:0] freq_in_q, phase_in_q, freq4_q;
   logic [ZqPhaseW-1:0] restart_q[Restarts];
   logic signed [OffsetW-1:0] restart_offset_q[Lanes];
+  logic [ValueW-1:0] restart_sin_q[Lanes], restart_cos_q[Lanes];
+  logic [ZqPhaseW-1:0] restart_next[Restarts];
+
+  // PHASE + j FREQ of the start word, 3 FREQ as a carry-save row
+  logic [ZqPhaseW-1:0] triple_sum, triple_carry;
+
+  assign restart_next[0] = phase_in_q;
+  assign triple_sum = phase_in_q ^ freq_in_q ^ (freq_in_q << 1);
+  assign triple_carry = ((phase_in_q & freq_in_q) | (phase_in_q & (freq_in_q << 1)) |
+      (freq_in_q & (freq_in_q << 1))) << 1;
+
+  zq_split_add #(
+      .Width(ZqPhaseW)
+  ) u_restart_1 (
+      .a_i    (phase_in_q),
+      .b_i    (freq_in_q),
+      .carry_i(1'b0),
+      .sum_o  (restart_next[1])
+  );
+
+  zq_split_add #(
+      .Width(ZqPhaseW)
+  ) u_restart_2 (
+      .a_i    (phase_in_q),
+      .b_i    (freq_in_q << 1),
+      .carry_i(1'b0),
+      .sum_o  (restart_next[2])
+  );
+
+  zq_split_add #(
+      .Width(ZqPhaseW)
+  ) u_restart_3 (
+      .a_i    (triple_sum),
+      .b_i    (triple_carry),
+      .carry_i(1'b0),
+      .sum_o  (restart_next[3])
+  );
+
+  // the word after, four steps on
+  for (genvar j = Lanes; j < Restarts; j++) begin : g_restart_far
+    zq_split_add #(
+        .Width(ZqPhaseW)
+    ) u_restart (
+        .a_i    (restart_q[j-Lanes]),
+        .b_i    (freq4_q),
+        .carry_i(1'b0),
+        .sum_o  (restart_next[j])
+    );
+  end
+
+  // table values of the start word
+  logic [ValueW-1:0] restart_sin[Lanes], restart_cos[Lanes];
+
+  for (genvar j = 0; j < Lanes; j++) begin : g_restart_lookup
+    zq_nco_table u_table (
+        .index_i(restart_q[j][IndexLsb+:IndexW]),
+        .sin_o  (restart_sin[j]),
+        .cos_o  (restart_cos[j])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freq_in_q <= '0;
       phase_in_q <= '0;
+      freq4_q <= '0;
       restart_q <= '{default: '0};
       restart_offset_q <= '{default: '0};
+      restart_sin_q <= '{default: '0};
+      restart_cos_q <= '{default: '0};
     end else begin
-      freq_in_q  <= freq_i;
+      freq_in_q <= freq_i;
       phase_in_q <= phase_i;
-      for (int j = 0; j < Restarts; j++) begin
-        restart_q[j] <= phase_in_q + freq_in_q * ZqPhaseW'(j);
-      end
+      freq4_q <= freq_in_q << 2;
+      restart_q <= restart_next;
       for (int j = 0; j < Lanes; j++) begin
         restart_offset_q[j] <= phase_offset(restart_q[j]);
+        restart_sin_q[j] <= restart_sin[j];
+        restart_cos_q[j] <= restart_cos[j];
       end
     end
   end
 
   // PHASE ACCUMULATOR
-  // Each lane runs its own accumulator, which holds the lane's phase for the word at the input, so
-  // a window start costs a multiplexer and no add in front of the lookup. From the start lane on, a
-  // window's first word takes its phases from PHASE, and the lanes before it keep running. Every
-  // lane of the next word lies in the window, so all four accumulators restart.
+  // Each lane runs its own accumulator, which holds the lane's phase for the word at the input. From
+  // the start lane on, a window's first word takes its phases from PHASE, and the lanes before it
+  // keep running. Every lane of the next word lies in the window, so all four accumulators restart.
   logic [ZqPhaseW-1:0] running_q[Lanes];
-  logic [ZqPhaseW-1:0] phase[Lanes];
-  logic signed [OffsetW-1:0] phase_offset_next[Lanes];
   logic [Lanes-1:0] restart;  // lanes from the start lane on
 
   assign restart = start_i ? {Lanes{1'b1}} << start_lane_i : '0;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_phase
-    logic [1:0] step;  // from the start lane
+    logic [ZqPhaseW-1:0] running_next;
 
-    assign step = 2'(l) - start_lane_i;
-    assign phase[l] = restart[l] ? restart_q[3'(step)] : running_q[l];
-    assign phase_offset_next[l] = restart[l] ? restart_offset_q[step] : phase_offset(running_q[l]);
+    zq_split_add #(
+        .Width(ZqPhaseW)
+    ) u_step (
+        .a_i    (running_q[l]),
+        .b_i    (freq4_q),
+        .carry_i(1'b0),
+        .sum_o  (running_next)
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -99,33 +167,39 @@ module zq_nco
       end else if (start_i) begin
         running_q[l] <= restart_q[3'(l)+3'(Lanes)-3'(start_lane_i)];
       end else begin
-        running_q[l] <= running_q[l] + (freq_in_q << 2);
+        running_q[l] <= running_next;
       end
     end
   end
 
   // STAGE 1: TABLE LOOKUP
+  // The table is read at the running phase, and a restarting lane takes the values held for its
+  // restart phase after the lookup. The offset product has a register of its own for each product.
   logic signed [OffsetW-1:0] offset1_q[Lanes];
+  (* keep *) logic signed [OffsetW-1:0] offset1_copy_q[Lanes];
   logic [ValueW-1:0] sin1_q[Lanes], cos1_q[Lanes];
   logic [1:0] quadrant1_q[Lanes];
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lookup
-    logic [IndexW-1:0] index;
+    logic [1:0] step;  // from the start lane
     logic [ValueW-1:0] table_sin, table_cos;
+    logic signed [OffsetW-1:0] offset_next;
 
-    assign index = phase[l][IndexLsb+:IndexW];
+    assign step = 2'(l) - start_lane_i;
+    assign offset_next = restart[l] ? restart_offset_q[step] : phase_offset(running_q[l]);
 
     zq_nco_table u_table (
-        .index_i(index),
+        .index_i(running_q[l][IndexLsb+:IndexW]),
         .sin_o  (table_sin),
         .cos_o  (table_cos)
     );
 
     always_ff @(posedge clk_i) begin
-      offset1_q[l] <= phase_offset_next[l];
-      sin1_q[l] <= table_sin;
-      cos1_q[l] <= table_cos;
-      quadrant1_q[l] <= phase[l][QuadrantLsb+:2];
+      offset1_q[l] <= offset_next;
+      offset1_copy_q[l] <= offset_next;
+      sin1_q[l] <= restart[l] ? restart_sin_q[step] : table_sin;
+      cos1_q[l] <= restart[l] ? restart_cos_q[step] : table_cos;
+      quadrant1_q[l] <= restart[l] ? restart_q[3'(step)][QuadrantLsb+:2] : running_q[l][QuadrantLsb+:2];
     end
   end
 
@@ -138,7 +212,7 @@ module zq_nco
     logic signed [ProductW-1:0] sin_product, cos_product;
 
     assign sin_product = offset1_q[l] * $signed({1'b0, cos1_q[l]});
-    assign cos_product = offset1_q[l] * $signed({1'b0, sin1_q[l]});
+    assign cos_product = offset1_copy_q[l] * $signed({1'b0, sin1_q[l]});
 
     always_ff @(posedge clk_i) begin
       sin_fix2_q[l] <= FixW'((sin_product + ProductRound) >>> ProductShift);
@@ -188,6 +262,12 @@ module zq_nco
   // check while both have stayed put long enough to reach the multiples. The reset only disables
   // the checks here.
   /* verilator lint_off SYNCASYNCNET */
+  logic [ZqPhaseW-1:0] phase[Lanes];  // the phase that each lane's lookup stands for
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_check_phase
+    assign phase[l] = restart[l] ? restart_q[3'(g_lookup[l].step)] : running_q[l];
+  end
+
   logic [2:0] steady_q;
   logic steady, changed, tracking_q;
   logic [ZqPhaseW-1:0] last_phase_q;  // lane 3 of the word before

@@ -1,4 +1,5 @@
 rtl/zq_pkg.sv
+rtl/zq_split_add.sv
 rtl/zq_nco_table.sv
 rtl/zq_nco.sv
 rtl/zq_mix_tone.sv
