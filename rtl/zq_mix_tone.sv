@@ -14,18 +14,23 @@ module zq_mix_tone
 
   localparam int unsigned ProductLatency = 2;
   localparam int unsigned Lanes = ZqWordLanes;
-  localparam int unsigned LowW = 7;  // sample bits below the split
-  localparam int unsigned HighW = ZqAdcW - LowW;
-  localparam int unsigned LowProductW = LowW + 1 + ZqLoW;
-  localparam int unsigned LowKeptW = LowProductW - LowW;
-  localparam int unsigned HighProductW = HighW + ZqLoW;
-  localparam int unsigned SumW = HighProductW + 1;
+  localparam int unsigned SampleLowW = 7;  // sample bits below the split
+  localparam int unsigned SampleHighW = ZqAdcW - SampleLowW;
+  localparam int unsigned LoLowW = 8;  // oscillator bits below the split
+  localparam int unsigned LoHighW = ZqLoW - LoLowW;
+  localparam int unsigned HighHighW = SampleHighW + LoHighW;
+  localparam int unsigned HighLowW = SampleHighW + LoLowW + 1;
+  localparam int unsigned LowHighW = SampleLowW + 1 + LoHighW;
+  localparam int unsigned LowLowW = SampleLowW + LoLowW + 1;
+  localparam int unsigned LowKeptW = LowLowW - SampleLowW;
+  localparam int unsigned SumW = ZqAdcW + ZqLoW - SampleLowW + 1;
+  localparam int unsigned SumLowW = SumW / 2;
   localparam int unsigned MixShift = 13;
-  localparam int unsigned SumShift = MixShift - LowW;
+  localparam int unsigned SumShift = MixShift - SampleLowW;
 
-  localparam logic signed [SumW-1:0] SumRound = 1 <<< (SumShift - 1);
+  localparam logic [LowLowW-1:0] LowRound = 1 << (MixShift - 1);
 
-  if (SumW - SumShift < ZqMixW || LowKeptW > SumW) begin : g_bad_mix_width
+  if (SumW - SumShift < ZqMixW || MixShift - 1 < SampleLowW) begin : g_bad_mix_width
     $error("zq_mix_tone: the mixed sample does not fit the split product");
   end
 
@@ -44,36 +49,74 @@ module zq_mix_tone
   );
 
   // MIXERS
-  // Each mixer product is split at bit 7 of the sample over two stages. The upper part of the
-  // sample and the rounding constant give multiples of 2^7, so the lowest 7 bits of the lower
-  // part's product cannot carry into the result and are dropped after the first stage.
+  // Each mixer product is split into four, at bit 7 of the sample and bit 8 of the oscillator, so
+  // that every part has a short carry chain in the first stage. The other parts and the rounding
+  // constant are multiples of 2^7, so the lowest 7 bits of the low-by-low part cannot carry into the
+  // result and are dropped after the first stage, with the rounding constant added there. The
+  // second stage adds the four parts as two rows and a split add.
   zq_mix_lanes_t mix_q;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    logic signed [LowProductW-1:0] i_low, q_low;
-    logic signed [HighProductW-1:0] i_high, q_high;
-    logic signed [LowKeptW-1:0] i_low_q, q_low_q;
-    logic signed [HighProductW-1:0] i_high_q, q_high_q;
-    logic signed [SumW-1:0] i_sum, q_sum;
+    logic signed [SampleHighW-1:0] sample_high;
+    logic signed [SampleLowW:0] sample_low;  // unsigned, with a zero sign bit
 
-    assign i_low  = $signed({1'b0, word_i[l][LowW-1:0]}) * cos[l];
-    assign q_low  = $signed({1'b0, word_i[l][LowW-1:0]}) * neg_sin[l];
-    assign i_high = $signed(word_i[l][ZqAdcW-1:LowW]) * cos[l];
-    assign q_high = $signed(word_i[l][ZqAdcW-1:LowW]) * neg_sin[l];
+    assign sample_high = word_i[l][ZqAdcW-1:SampleLowW];
+    assign sample_low  = {1'b0, word_i[l][SampleLowW-1:0]};
 
-    always_ff @(posedge clk_i) begin
-      i_low_q  <= LowKeptW'(i_low >>> LowW);
-      q_low_q  <= LowKeptW'(q_low >>> LowW);
-      i_high_q <= i_high;
-      q_high_q <= q_high;
-    end
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      logic signed [ZqLoW-1:0] lo;
+      logic signed [LoHighW-1:0] lo_high;
+      logic signed [LoLowW:0] lo_low;  // unsigned, with a zero sign bit
+      logic signed [LowLowW-1:0] low_low;
+      logic signed [HighHighW-1:0] high_high_q;
+      logic signed [HighLowW-1:0] high_low_q;
+      logic signed [LowHighW-1:0] low_high_q;
+      logic [LowKeptW-1:0] low_low_q;
+      logic [SumW-1:0] high_high_term, high_low_term, low_high_term, low_low_term;
+      logic [SumW-1:0] sum1, carry1, sum2, carry2;
+      logic signed [SumW-1:0] sum;
 
-    assign i_sum = SumW'(i_low_q) + SumW'(i_high_q) + SumRound;
-    assign q_sum = SumW'(q_low_q) + SumW'(q_high_q) + SumRound;
+      assign lo = (part == 0) ? cos[l] : neg_sin[l];
+      assign lo_high = lo[ZqLoW-1:LoLowW];
+      assign lo_low = {1'b0, lo[LoLowW-1:0]};
+      assign low_low = sample_low * lo_low;
 
-    always_ff @(posedge clk_i) begin
-      mix_q[l].i <= ZqMixW'(i_sum >>> SumShift);
-      mix_q[l].q <= ZqMixW'(q_sum >>> SumShift);
+      always_ff @(posedge clk_i) begin
+        high_high_q <= sample_high * lo_high;
+        high_low_q  <= sample_high * lo_low;
+        low_high_q  <= sample_low * lo_high;
+        low_low_q   <= LowKeptW'((low_low + LowRound) >> SampleLowW);
+      end
+
+      // in units of 2^7
+      assign high_high_term = SumW'(high_high_q) << LoLowW;
+      assign high_low_term = SumW'(high_low_q);
+      assign low_high_term = SumW'(low_high_q) << 1;
+      assign low_low_term = SumW'(low_low_q);
+
+      assign sum1 = high_high_term ^ high_low_term ^ low_high_term;
+      assign carry1 = ((high_high_term & high_low_term) | (high_high_term & low_high_term) |
+          (high_low_term & low_high_term)) << 1;
+      assign sum2 = sum1 ^ carry1 ^ low_low_term;
+      assign carry2 = ((sum1 & carry1) | (sum1 & low_low_term) | (carry1 & low_low_term)) << 1;
+
+      zq_split_add #(
+          .Width(SumW),
+          .LowW (SumLowW)
+      ) u_add (
+          .a_i    (sum2),
+          .b_i    (carry2),
+          .carry_i(1'b0),
+          .sum_o  (sum)
+      );
+
+      always_ff @(posedge clk_i) begin
+        if (part == 0) begin
+          mix_q[l].i <= ZqMixW'(sum >>> SumShift);
+        end else begin
+          mix_q[l].q <= ZqMixW'(sum >>> SumShift);
+        end
+      end
     end
   end
 
