@@ -24,15 +24,20 @@ module zq_nco
   localparam int unsigned OffsetProductW = FracW + RadW;
   localparam int unsigned OffsetShift = 14;
   localparam int unsigned OffsetW = 13;  // d, 2^-20 rad
-  localparam int unsigned ProductW = OffsetW + ValueW + 1;
+  localparam int unsigned ValueLowW = 8;  // table value bits below the split
+  localparam int unsigned PartHighW = OffsetW + ValueW - ValueLowW;
+  localparam int unsigned PartLowW = OffsetW + ValueLowW + 1;
+  localparam int unsigned PartLowKeptW = PartLowW - ValueLowW;
   localparam int unsigned ProductShift = 20;
-  localparam int unsigned FixW = ProductW - ProductShift;
-  localparam int unsigned SumW = ZqLoW + 1;
+  localparam int unsigned FixShift = ProductShift - ValueLowW;
+  localparam int unsigned BaseW = ValueW + 1;
+  localparam int unsigned QuadW = BaseW + FixShift + 1;
+  localparam int unsigned QuadLowW = QuadW / 2;
   localparam int unsigned Candidates = 4;
+  localparam int unsigned Outputs = 2;  // 0 for the cosine, 1 for the negated sine
 
   localparam logic signed [RadW-1:0] RadPerStep = 16'sd25736;  // pi 2^13
   localparam logic signed [OffsetProductW-1:0] OffsetRound = 1 <<< (OffsetShift - 1);
-  localparam logic signed [ProductW-1:0] ProductRound = 1 <<< (ProductShift - 1);
 
   if (ZqPhaseW != QuadrantLsb + 2 || IndexLsb + IndexW != QuadrantLsb || FracLsb + FracW != IndexLsb)
   begin : g_bad_phase
@@ -204,49 +209,83 @@ module zq_nco
   end
 
   // STAGE 2: INTERPOLATION PRODUCTS
-  logic signed [FixW-1:0] sin_fix2_q[Lanes], cos_fix2_q[Lanes];
-  logic [ValueW-1:0] sin2_q[Lanes], cos2_q[Lanes];
-  logic [1:0] quadrant2_q[Lanes];
+  // Each product d v is taken in two parts, v = 2^8 vh + vl, so that each has a short carry chain.
+  // The low 8 bits of d vl cannot carry into the kept bits and are dropped. With z = d vh +
+  // (d vl >>> 8) + 2^11, the correction is z >>> 12. The quadrant is resolved here too: each
+  // output is base + fix or base - fix, with base one of s, c, -s, -c.
+  logic signed [PartHighW-1:0] sin_high2_q[Lanes], cos_high2_q[Lanes];  // d vh
+  logic signed [PartLowKeptW-1:0] sin_low2_q[Lanes], cos_low2_q[Lanes];  // d vl >>> 8
+  logic signed [BaseW-1:0] base2_q[Lanes][Outputs];
+  logic [Outputs-1:0] use_cos_fix2_q[Lanes], negate2_q[Lanes];
 
   for (genvar l = 0; l < Lanes; l++) begin : g_product
-    logic signed [ProductW-1:0] sin_product, cos_product;
+    logic signed [PartLowW-1:0] sin_low, cos_low;
+    logic signed [BaseW-1:0] base[Candidates];
 
-    assign sin_product = offset1_q[l] * $signed({1'b0, cos1_q[l]});
-    assign cos_product = offset1_copy_q[l] * $signed({1'b0, sin1_q[l]});
+    assign sin_low = offset1_q[l] * $signed({1'b0, cos1_q[l][ValueLowW-1:0]});
+    assign cos_low = offset1_copy_q[l] * $signed({1'b0, sin1_q[l][ValueLowW-1:0]});
+
+    assign base[0] = BaseW'(sin1_q[l]);
+    assign base[1] = BaseW'(cos1_q[l]);
+    assign base[2] = -BaseW'(sin1_q[l]);
+    assign base[3] = -BaseW'(cos1_q[l]);
 
     always_ff @(posedge clk_i) begin
-      sin_fix2_q[l] <= FixW'((sin_product + ProductRound) >>> ProductShift);
-      cos_fix2_q[l] <= FixW'((cos_product + ProductRound) >>> ProductShift);
-      sin2_q[l] <= sin1_q[l];
-      cos2_q[l] <= cos1_q[l];
-      quadrant2_q[l] <= quadrant1_q[l];
+      sin_high2_q[l] <= offset1_q[l] * $signed({1'b0, cos1_q[l][ValueW-1:ValueLowW]});
+      cos_high2_q[l] <= offset1_copy_q[l] * $signed({1'b0, sin1_q[l][ValueW-1:ValueLowW]});
+      sin_low2_q[l]  <= PartLowKeptW'(sin_low >>> ValueLowW);
+      cos_low2_q[l]  <= PartLowKeptW'(cos_low >>> ValueLowW);
+      for (int o = 0; o < Outputs; o++) begin
+        base2_q[l][o] <= base[quadrant1_q[l]+2'(o+1)];
+        use_cos_fix2_q[l][o] <= quadrant1_q[l][0] ^ (o == 0);
+        negate2_q[l][o] <= (quadrant1_q[l] + 2'(o)) inside {2'd0, 2'd1};
+      end
     end
   end
 
-  // STAGE 3: QUADRANT
+  // STAGE 3: SUMS
   // The candidates sq, cq, -sq, -cq are the sine of quadrants 0 to 3 in turn, so the cosine of
   // quadrant q is candidate q + 1 and the negated sine candidate q + 2. The clamp to +-32767 is
   // left out because sq and cq lie in 0 to 32767 at every table point and offset, which the table
-  // generator checks.
+  // generator checks. With ~z = -z - 1, base - fix is ((base << 12) + ~z + 2^12) >>> 12, so both
+  // signs are one sum of three rows with the rounding bit at bit 11 and the sign as carry.
   logic signed [ZqLoW-1:0] cos3_q[Lanes], neg_sin3_q[Lanes];
 
   for (genvar l = 0; l < Lanes; l++) begin : g_quadrant
-    logic signed [SumW-1:0] sin_value, cos_value;
-    logic signed [SumW-1:0] candidate[Candidates];
-    logic [1:0] cos_pick, neg_sin_pick;
+    logic signed [ZqLoW-1:0] out[Outputs];
 
-    assign sin_value = SumW'($signed({1'b0, sin2_q[l]}));
-    assign cos_value = SumW'($signed({1'b0, cos2_q[l]}));
-    assign candidate[0] = sin_value + SumW'(sin_fix2_q[l]);
-    assign candidate[1] = cos_value - SumW'(cos_fix2_q[l]);
-    assign candidate[2] = -sin_value - SumW'(sin_fix2_q[l]);
-    assign candidate[3] = -cos_value + SumW'(cos_fix2_q[l]);
-    assign cos_pick = quadrant2_q[l] + 2'd1;
-    assign neg_sin_pick = quadrant2_q[l] + 2'd2;
+    for (genvar o = 0; o < Outputs; o++) begin : g_output
+      logic [QuadW-1:0] base_term, high_term, low_term, sum1, carry1;
+      logic signed [QuadW-1:0] sum;
+
+      logic signed [PartHighW-1:0] high;
+      logic signed [PartLowKeptW-1:0] low;
+
+      assign high = use_cos_fix2_q[l][o] ? cos_high2_q[l] : sin_high2_q[l];
+      assign low = use_cos_fix2_q[l][o] ? cos_low2_q[l] : sin_low2_q[l];
+      assign base_term = (QuadW'(base2_q[l][o]) << FixShift) | QuadW'(1 << (FixShift - 1));
+      assign high_term = QuadW'(high) ^ {QuadW{negate2_q[l][o]}};
+      assign low_term = QuadW'(low) ^ {QuadW{negate2_q[l][o]}};
+
+      assign sum1 = base_term ^ high_term ^ low_term;
+      assign carry1 = ((base_term & high_term) | (base_term & low_term) | (high_term & low_term)) << 1;
+
+      zq_split_add #(
+          .Width(QuadW),
+          .LowW (QuadLowW)
+      ) u_add (
+          .a_i    (sum1),
+          .b_i    (carry1),
+          .carry_i(negate2_q[l][o]),
+          .sum_o  (sum)
+      );
+
+      assign out[o] = ZqLoW'(sum >>> FixShift);
+    end
 
     always_ff @(posedge clk_i) begin
-      cos3_q[l] <= ZqLoW'(candidate[cos_pick]);
-      neg_sin3_q[l] <= ZqLoW'(candidate[neg_sin_pick]);
+      cos3_q[l] <= out[0];
+      neg_sin3_q[l] <= out[1];
     end
   end
 
@@ -255,9 +294,6 @@ module zq_nco
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  localparam logic signed [SumW-1:0] LoMax = (1 <<< (ZqLoW - 1)) - 1;
-  localparam logic signed [SumW-1:0] LoMin = -LoMax;
-
   // The phase checks hold from a window start on, until FREQ or PHASE change, and the restart
   // check while both have stayed put long enough to reach the multiples. The reset only disables
   // the checks here.
@@ -312,17 +348,58 @@ module zq_nco
         phase_i)
     else $error("zq_nco: lane %0d did not restart at PHASE", l);
 
+  end
+
+  // Stages 2 and 3 against the candidates formed from the whole products.
+  localparam int unsigned CheckProductW = OffsetW + ValueW + 1;
+  localparam int unsigned CheckFixW = CheckProductW - ProductShift;
+  localparam int unsigned CheckSumW = ZqLoW + 1;
+  localparam logic signed [CheckProductW-1:0] CheckRound = 1 <<< (ProductShift - 1);
+  localparam logic signed [CheckSumW-1:0] LoMax = (1 <<< (ZqLoW - 1)) - 1;
+  localparam logic signed [CheckSumW-1:0] LoMin = -LoMax;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_check_value
+    logic signed [CheckProductW-1:0] sin_product, cos_product;
+    logic signed [CheckFixW-1:0] sin_fix2_q, cos_fix2_q;
+    logic [ValueW-1:0] sin2_q, cos2_q;
+    logic [1:0] quadrant2_q;
+    logic signed [CheckSumW-1:0] sin_value, cos_value;
+    logic signed [CheckSumW-1:0] candidate[Candidates];
+    logic signed [ZqLoW-1:0] expect_cos_q, expect_neg_sin_q;
+
+    assign sin_product = offset1_q[l] * $signed({1'b0, cos1_q[l]});
+    assign cos_product = offset1_q[l] * $signed({1'b0, sin1_q[l]});
+
+    always_ff @(posedge clk_i) begin
+      sin_fix2_q <= CheckFixW'((sin_product + CheckRound) >>> ProductShift);
+      cos_fix2_q <= CheckFixW'((cos_product + CheckRound) >>> ProductShift);
+      sin2_q <= sin1_q[l];
+      cos2_q <= cos1_q[l];
+      quadrant2_q <= quadrant1_q[l];
+      expect_cos_q <= ZqLoW'(candidate[quadrant2_q+2'd1]);
+      expect_neg_sin_q <= ZqLoW'(candidate[quadrant2_q+2'd2]);
+    end
+
+    assign sin_value = CheckSumW'($signed({1'b0, sin2_q}));
+    assign cos_value = CheckSumW'($signed({1'b0, cos2_q}));
+    assign candidate[0] = sin_value + CheckSumW'(sin_fix2_q);
+    assign candidate[1] = cos_value - CheckSumW'(cos_fix2_q);
+    assign candidate[2] = -sin_value - CheckSumW'(sin_fix2_q);
+    assign candidate[3] = -cos_value + CheckSumW'(cos_fix2_q);
+
     for (genvar k = 0; k < Candidates; k++) begin : g_range
-      logic signed [SumW-1:0] value;
-
-      assign value = g_quadrant[l].candidate[k];
-
       in_range_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-          value
-      ) |-> value >= LoMin && value <= LoMax)
+          candidate[k]
+      ) |-> candidate[k] >= LoMin && candidate[k] <= LoMax)
       else $error("zq_nco: lane %0d, candidate %0d outside +-32767", l, k);
     end
+
+    output_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+        {expect_cos_q, expect_neg_sin_q}
+    ) |-> cos_o[l] == expect_cos_q && neg_sin_o[l] == expect_neg_sin_q)
+    else $error("zq_nco: lane %0d, split sums disagree with the whole products", l);
   end
   /* verilator lint_on SYNCASYNCNET */
 `endif
