@@ -8,7 +8,7 @@ module zq_mix_tone
     input  logic          [ZqPhaseW-1:0] phase_i,
     input  logic                         start_i,
     input  logic          [         1:0] start_lane_i,
-    input  zq_adc_word_t                 word_i,        // the word the oscillator output is for
+    input  zq_adc_word_t                 word_i,        // a cycle before the oscillator output
     output zq_mix_lanes_t                mix_o
 );
 
@@ -57,13 +57,16 @@ module zq_mix_tone
   zq_mix_lanes_t mix_q;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    logic signed [SampleHighW-1:0] sample_high;
-    logic signed [SampleLowW:0] sample_low;  // unsigned, with a zero sign bit
+    // Each part has its own copy of the sample, which keeps the load on every register low.
+    (* keep *) zq_adc_t sample_q[2];
 
-    assign sample_high = word_i[l][ZqAdcW-1:SampleLowW];
-    assign sample_low  = {1'b0, word_i[l][SampleLowW-1:0]};
+    always_ff @(posedge clk_i) begin
+      sample_q <= '{default: word_i[l]};
+    end
 
     for (genvar part = 0; part < 2; part++) begin : g_part
+      logic signed [SampleHighW-1:0] sample_high;
+      logic signed [SampleLowW:0] sample_low;  // unsigned, with a zero sign bit
       logic signed [ZqLoW-1:0] lo;
       logic signed [LoHighW-1:0] lo_high;
       logic signed [LoLowW:0] lo_low;  // unsigned, with a zero sign bit
@@ -76,6 +79,8 @@ module zq_mix_tone
       logic [SumW-1:0] sum1, carry1, sum2, carry2;
       logic signed [SumW-1:0] sum;
 
+      assign sample_high = sample_q[part][ZqAdcW-1:SampleLowW];
+      assign sample_low = {1'b0, sample_q[part][SampleLowW-1:0]};
       assign lo = (part == 0) ? cos[l] : neg_sin[l];
       assign lo_high = lo[ZqLoW-1:LoLowW];
       assign lo_low = {1'b0, lo[LoLowW-1:0]};
@@ -134,8 +139,8 @@ module zq_mix_tone
     logic signed [ZqMixW-1:0] i_whole, q_whole;
     logic [2*ZqMixW-1:0] whole_q[ProductLatency];
 
-    assign i_product = $signed(word_i[l]) * cos[l];
-    assign q_product = $signed(word_i[l]) * neg_sin[l];
+    assign i_product = g_lane[l].sample_q[0] * cos[l];
+    assign q_product = g_lane[l].sample_q[1] * neg_sin[l];
     assign i_whole   = ZqMixW'((i_product + WholeRound) >>> MixShift);
     assign q_whole   = ZqMixW'((q_product + WholeRound) >>> MixShift);
 

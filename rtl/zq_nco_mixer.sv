@@ -45,7 +45,7 @@ module zq_nco_mixer
   assign ctrl_o = ctrl_q[Latency];
 
   // SAMPLE DELAY LINE
-  // The last stage is held per tone, so that no register drives the products of all eight tones.
+  // The last stage lies in each tone, which holds its own copies of the word.
   zq_adc_word_t word_q[1:NcoLatency-1];
 
   always_ff @(posedge clk_i) begin
@@ -57,12 +57,6 @@ module zq_nco_mixer
 
   // TONES
   for (genvar t = 0; t < ZqTones; t++) begin : g_tone
-    (* keep *) zq_adc_word_t tone_word_q;  // own copy of the last sample stage
-
-    always_ff @(posedge clk_i) begin
-      tone_word_q <= word_q[NcoLatency-1];
-    end
-
     zq_mix_tone u_tone (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -70,7 +64,7 @@ module zq_nco_mixer
         .phase_i     (phase_i[t]),
         .start_i     (ctrl_i.start),
         .start_lane_i(ctrl_i.start_lane),
-        .word_i      (tone_word_q),
+        .word_i      (word_q[NcoLatency-1]),
         .mix_o       (mix_o[t])
     );
   end
