@@ -24,17 +24,20 @@ module zq_nco
   localparam int unsigned OffsetProductW = FracW + RadW;
   localparam int unsigned OffsetShift = 14;
   localparam int unsigned OffsetW = 13;  // d, 2^-20 rad
+  localparam int unsigned OffsetLowW = 6;  // offset bits below the split
   localparam int unsigned ValueLowW = 8;  // table value bits below the split
-  localparam int unsigned PartHighW = OffsetW + ValueW - ValueLowW;
-  localparam int unsigned PartLowW = OffsetW + ValueLowW + 1;
-  localparam int unsigned PartLowKeptW = PartLowW - ValueLowW;
+  localparam int unsigned HighHighW = OffsetW - OffsetLowW + ValueW - ValueLowW;
+  localparam int unsigned HighLowW = OffsetW - OffsetLowW + ValueLowW;
+  localparam int unsigned LowHighW = OffsetLowW + ValueW - ValueLowW + 1;
+  localparam int unsigned LowLowW = OffsetLowW + ValueLowW + 2;
+  localparam int unsigned LowKeptW = LowLowW - OffsetLowW;
   localparam int unsigned ProductShift = 20;
-  localparam int unsigned FixShift = ProductShift - ValueLowW;
+  localparam int unsigned FixShift = ProductShift - OffsetLowW;
   localparam int unsigned BaseW = ValueW + 1;
-  localparam int unsigned QuadW = BaseW + FixShift + 1;
-  localparam int unsigned QuadLowW = QuadW / 2;
+  localparam int unsigned QuadW = BaseW + FixShift;
+  localparam int unsigned BlockW = QuadW / 3;
   localparam int unsigned Candidates = 4;
-  localparam int unsigned Outputs = 2;  // 0 for the cosine, 1 for the negated sine
+  localparam int unsigned Fixes = 2;  // 0 from the cosine value for sq, 1 from the sine for cq
 
   localparam logic signed [RadW-1:0] RadPerStep = 16'sd25736;  // pi 2^13
   localparam logic signed [OffsetProductW-1:0] OffsetRound = 1 <<< (OffsetShift - 1);
@@ -209,37 +212,59 @@ module zq_nco
   end
 
   // STAGE 2: INTERPOLATION PRODUCTS
-  // Each product d v is taken in two parts, v = 2^8 vh + vl, so that each has a short carry chain.
-  // The low 8 bits of d vl cannot carry into the kept bits and are dropped. With z = d vh +
-  // (d vl >>> 8) + 2^11, the correction is z >>> 12. The quadrant is resolved here too: each
-  // output is base + fix or base - fix, with base one of s, c, -s, -c.
-  logic signed [PartHighW-1:0] sin_high2_q[Lanes], cos_high2_q[Lanes];  // d vh
-  logic signed [PartLowKeptW-1:0] sin_low2_q[Lanes], cos_low2_q[Lanes];  // d vl >>> 8
-  logic signed [BaseW-1:0] base2_q[Lanes][Outputs];
-  logic [Outputs-1:0] use_cos_fix2_q[Lanes], negate2_q[Lanes];
+  // Each product d v is taken in four parts, at bit 6 of d and bit 8 of v, so that each part has
+  // a short carry chain. The low 6 bits of the low-by-low part cannot carry into the kept bits and
+  // are dropped. The sign of each sum and its base, +-s or +-c, follow from the quadrant here.
+  typedef logic signed [HighHighW-1:0] high_high_t;
+  typedef logic signed [HighLowW-1:0] high_low_t;
+  typedef logic signed [LowHighW-1:0] low_high_t;
+  typedef logic [LowKeptW-1:0] low_kept_t;
+  typedef logic signed [BaseW-1:0] base_t;
+
+  high_high_t high_high2_q[Lanes][Fixes];
+  high_low_t high_low2_q[Lanes][Fixes];
+  low_high_t low_high2_q[Lanes][Fixes];
+  low_kept_t low_low2_q[Lanes][Fixes];
+  base_t base2_q[Lanes][Fixes];
+  logic [Fixes-1:0] negate2_q[Lanes];
+  logic swap2_q[Lanes];  // the cosine takes the sum of sq
 
   for (genvar l = 0; l < Lanes; l++) begin : g_product
-    logic signed [PartLowW-1:0] sin_low, cos_low;
-    logic signed [BaseW-1:0] base[Candidates];
+    logic negate_sin, negate_cos;
 
-    assign sin_low = offset1_q[l] * $signed({1'b0, cos1_q[l][ValueLowW-1:0]});
-    assign cos_low = offset1_copy_q[l] * $signed({1'b0, sin1_q[l][ValueLowW-1:0]});
+    assign negate_sin = !quadrant1_q[l][1];
+    assign negate_cos = quadrant1_q[l][1] ~^ quadrant1_q[l][0];
 
-    assign base[0] = BaseW'(sin1_q[l]);
-    assign base[1] = BaseW'(cos1_q[l]);
-    assign base[2] = -BaseW'(sin1_q[l]);
-    assign base[3] = -BaseW'(cos1_q[l]);
+    for (genvar f = 0; f < Fixes; f++) begin : g_fix
+      logic signed [OffsetW-1:0] offset;
+      logic [ValueW-1:0] value;
+      logic signed [OffsetW-OffsetLowW-1:0] offset_high;
+      logic signed [OffsetLowW:0] offset_low;  // unsigned, with a zero sign bit
+      logic signed [ValueW-ValueLowW:0] value_high;  // unsigned, with a zero sign bit
+      logic signed [ValueLowW:0] value_low;  // unsigned, with a zero sign bit
+      logic signed [LowLowW-1:0] low_low;
+
+      assign offset = (f == 0) ? offset1_q[l] : offset1_copy_q[l];
+      assign value = (f == 0) ? cos1_q[l] : sin1_q[l];
+      assign offset_high = offset[OffsetW-1:OffsetLowW];
+      assign offset_low = {1'b0, offset[OffsetLowW-1:0]};
+      assign value_high = {1'b0, value[ValueW-1:ValueLowW]};
+      assign value_low = {1'b0, value[ValueLowW-1:0]};
+      assign low_low = offset_low * value_low;
+
+      always_ff @(posedge clk_i) begin
+        high_high2_q[l][f] <= offset_high * value_high;
+        high_low2_q[l][f]  <= offset_high * value_low;
+        low_high2_q[l][f]  <= offset_low * value_high;
+        low_low2_q[l][f]   <= LowKeptW'(low_low >> OffsetLowW);
+      end
+    end
 
     always_ff @(posedge clk_i) begin
-      sin_high2_q[l] <= offset1_q[l] * $signed({1'b0, cos1_q[l][ValueW-1:ValueLowW]});
-      cos_high2_q[l] <= offset1_copy_q[l] * $signed({1'b0, sin1_q[l][ValueW-1:ValueLowW]});
-      sin_low2_q[l]  <= PartLowKeptW'(sin_low >>> ValueLowW);
-      cos_low2_q[l]  <= PartLowKeptW'(cos_low >>> ValueLowW);
-      for (int o = 0; o < Outputs; o++) begin
-        base2_q[l][o] <= base[quadrant1_q[l]+2'(o+1)];
-        use_cos_fix2_q[l][o] <= quadrant1_q[l][0] ^ (o == 0);
-        negate2_q[l][o] <= (quadrant1_q[l] + 2'(o)) inside {2'd0, 2'd1};
-      end
+      base2_q[l][0] <= negate_sin ? -BaseW'(sin1_q[l]) : BaseW'(sin1_q[l]);
+      base2_q[l][1] <= negate_cos ? BaseW'(cos1_q[l]) : -BaseW'(cos1_q[l]);
+      negate2_q[l] <= {negate_cos, negate_sin};
+      swap2_q[l] <= quadrant1_q[l][0];
     end
   end
 
@@ -247,45 +272,64 @@ module zq_nco
   // The candidates sq, cq, -sq, -cq are the sine of quadrants 0 to 3 in turn, so the cosine of
   // quadrant q is candidate q + 1 and the negated sine candidate q + 2. The clamp to +-32767 is
   // left out because sq and cq lie in 0 to 32767 at every table point and offset, which the table
-  // generator checks. With ~z = -z - 1, base - fix is ((base << 12) + ~z + 2^12) >>> 12, so both
-  // signs are one sum of three rows with the rounding bit at bit 11 and the sign as carry.
+  // generator checks. With z the four parts plus 2^13, base + fix is ((base << 14) + z) >>> 14.
+  // Since -x = ~x + 1 for each part, base - fix is the same sum with the parts inverted and 3
+  // added, which sits below the base and in the carry. The five rows are reduced to two and added
+  // in three blocks, each upper block formed for both carries.
+  typedef logic [QuadW-1:0] quad_word_t;
+
+  function automatic quad_word_t carry_row(quad_word_t a, quad_word_t b, quad_word_t c);
+    return ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
   logic signed [ZqLoW-1:0] cos3_q[Lanes], neg_sin3_q[Lanes];
 
   for (genvar l = 0; l < Lanes; l++) begin : g_quadrant
-    logic signed [ZqLoW-1:0] out[Outputs];
+    logic signed [ZqLoW-1:0] fixed[Fixes];
 
-    for (genvar o = 0; o < Outputs; o++) begin : g_output
-      logic [QuadW-1:0] base_term, high_term, low_term, sum1, carry1;
+    for (genvar f = 0; f < Fixes; f++) begin : g_sum
+      quad_word_t invert, base_term, high_high_term, high_low_term, low_high_term, low_low_term;
+      quad_word_t sum1, carry1, sum2, carry2, sum3, carry3;
+      logic [BlockW:0] low_block;
+      (* keep *) logic [BlockW:0] mid_block[2];
+      (* keep *) logic [QuadW-2*BlockW-1:0] high_block[2];
+      logic [BlockW:0] mid;
       logic signed [QuadW-1:0] sum;
 
-      logic signed [PartHighW-1:0] high;
-      logic signed [PartLowKeptW-1:0] low;
+      assign invert = {QuadW{negate2_q[l][f]}};
+      assign base_term = (QuadW'(base2_q[l][f]) << FixShift) | QuadW'(1 << (FixShift - 1)) |
+          QuadW'({negate2_q[l][f], 1'b0});
+      assign high_high_term = (QuadW'(high_high2_q[l][f]) << (ValueW - ValueLowW + 1)) ^ invert;
+      assign high_low_term = QuadW'(high_low2_q[l][f]) ^ invert;
+      assign low_high_term = (QuadW'(low_high2_q[l][f]) << (ValueLowW - OffsetLowW)) ^ invert;
+      assign low_low_term = QuadW'(low_low2_q[l][f]) ^ invert;
 
-      assign high = use_cos_fix2_q[l][o] ? cos_high2_q[l] : sin_high2_q[l];
-      assign low = use_cos_fix2_q[l][o] ? cos_low2_q[l] : sin_low2_q[l];
-      assign base_term = (QuadW'(base2_q[l][o]) << FixShift) | QuadW'(1 << (FixShift - 1));
-      assign high_term = QuadW'(high) ^ {QuadW{negate2_q[l][o]}};
-      assign low_term = QuadW'(low) ^ {QuadW{negate2_q[l][o]}};
+      assign sum1 = high_high_term ^ high_low_term ^ low_high_term;
+      assign carry1 = carry_row(high_high_term, high_low_term, low_high_term);
+      assign sum2 = sum1 ^ carry1 ^ low_low_term;
+      assign carry2 = carry_row(sum1, carry1, low_low_term);
+      assign sum3 = sum2 ^ carry2 ^ base_term;
+      assign carry3 = carry_row(sum2, carry2, base_term);
 
-      assign sum1 = base_term ^ high_term ^ low_term;
-      assign carry1 = ((base_term & high_term) | (base_term & low_term) | (high_term & low_term)) << 1;
+      assign low_block = (BlockW + 1)'(sum3[BlockW-1:0]) + (BlockW + 1)'(carry3[BlockW-1:0]) +
+          (BlockW + 1)'(negate2_q[l][f]);
+      for (genvar k = 0; k < 2; k++) begin : g_carry
+        assign mid_block[k] = (BlockW + 1)'(sum3[BlockW+:BlockW]) +
+            (BlockW + 1)'(carry3[BlockW+:BlockW]) + (BlockW + 1)'(k);
+        assign high_block[k] = sum3[QuadW-1:2*BlockW] + carry3[QuadW-1:2*BlockW] +
+            (QuadW - 2 * BlockW)'(k);
+      end
+      assign mid = low_block[BlockW] ? mid_block[1] : mid_block[0];
+      assign sum = {
+        mid[BlockW] ? high_block[1] : high_block[0], mid[BlockW-1:0], low_block[BlockW-1:0]
+      };
 
-      zq_split_add #(
-          .Width(QuadW),
-          .LowW (QuadLowW)
-      ) u_add (
-          .a_i    (sum1),
-          .b_i    (carry1),
-          .carry_i(negate2_q[l][o]),
-          .sum_o  (sum)
-      );
-
-      assign out[o] = ZqLoW'(sum >>> FixShift);
+      assign fixed[f] = ZqLoW'(sum >>> FixShift);
     end
 
     always_ff @(posedge clk_i) begin
-      cos3_q[l] <= out[0];
-      neg_sin3_q[l] <= out[1];
+      cos3_q[l] <= swap2_q[l] ? fixed[0] : fixed[1];
+      neg_sin3_q[l] <= swap2_q[l] ? fixed[1] : fixed[0];
     end
   end
 
