@@ -218,7 +218,7 @@ module zq_nco
   typedef logic signed [HighHighW-1:0] high_high_t;
   typedef logic signed [HighLowW-1:0] high_low_t;
   typedef logic signed [LowHighW-1:0] low_high_t;
-  typedef logic [LowKeptW-1:0] low_kept_t;
+  typedef logic signed [LowKeptW-1:0] low_kept_t;
   typedef logic signed [BaseW-1:0] base_t;
 
   high_high_t high_high2_q[Lanes][Fixes];
@@ -244,19 +244,29 @@ module zq_nco
       logic signed [ValueLowW:0] value_low;  // unsigned, with a zero sign bit
       logic signed [LowLowW-1:0] low_low;
 
+      logic negate;
+      logic signed [HighHighW-1:0] high_high;
+      logic signed [HighLowW-1:0] high_low;
+      logic signed [LowHighW-1:0] low_high;
+
+      assign negate = (f == 0) ? negate_sin : negate_cos;
       assign offset = (f == 0) ? offset1_q[l] : offset1_copy_q[l];
       assign value = (f == 0) ? cos1_q[l] : sin1_q[l];
       assign offset_high = offset[OffsetW-1:OffsetLowW];
       assign offset_low = {1'b0, offset[OffsetLowW-1:0]};
       assign value_high = {1'b0, value[ValueW-1:ValueLowW]};
       assign value_low = {1'b0, value[ValueLowW-1:0]};
+      assign high_high = offset_high * value_high;
+      assign high_low = offset_high * value_low;
+      assign low_high = offset_low * value_high;
       assign low_low = offset_low * value_low;
 
+      // parts of a difference are held inverted
       always_ff @(posedge clk_i) begin
-        high_high2_q[l][f] <= offset_high * value_high;
-        high_low2_q[l][f]  <= offset_high * value_low;
-        low_high2_q[l][f]  <= offset_low * value_high;
-        low_low2_q[l][f]   <= LowKeptW'(low_low >> OffsetLowW);
+        high_high2_q[l][f] <= high_high ^ {HighHighW{negate}};
+        high_low2_q[l][f]  <= high_low ^ {HighLowW{negate}};
+        low_high2_q[l][f]  <= low_high ^ {LowHighW{negate}};
+        low_low2_q[l][f]   <= LowKeptW'(low_low >> OffsetLowW) ^ {LowKeptW{negate}};
       end
     end
 
@@ -273,9 +283,12 @@ module zq_nco
   // quadrant q is candidate q + 1 and the negated sine candidate q + 2. The clamp to +-32767 is
   // left out because sq and cq lie in 0 to 32767 at every table point and offset, which the table
   // generator checks. With z the four parts plus 2^13, base + fix is ((base << 14) + z) >>> 14.
-  // Since -x = ~x + 1 for each part, base - fix is the same sum with the parts inverted and 3
-  // added, which sits below the base and in the carry. The five rows are reduced to two and added
-  // in three blocks, each upper block formed for both carries.
+  // Since -x = ~x + 1, base - fix is the same sum with the inverted parts and 261 added: 3 from
+  // the four inversions and the rounding, and 258 for the ones below the two shifted parts. The
+  // constants sit below the base. The five rows are reduced to two and added in three blocks, each
+  // upper block formed for both carries.
+  localparam logic [FixShift-1:0] DifferenceAdd = 261;
+
   typedef logic [QuadW-1:0] quad_word_t;
 
   function automatic quad_word_t carry_row(quad_word_t a, quad_word_t b, quad_word_t c);
@@ -288,7 +301,7 @@ module zq_nco
     logic signed [ZqLoW-1:0] fixed[Fixes];
 
     for (genvar f = 0; f < Fixes; f++) begin : g_sum
-      quad_word_t invert, base_term, high_high_term, high_low_term, low_high_term, low_low_term;
+      quad_word_t base_term, high_high_term, high_low_term, low_high_term, low_low_term;
       quad_word_t sum1, carry1, sum2, carry2, sum3, carry3;
       logic [BlockW:0] low_block;
       (* keep *) logic [BlockW:0] mid_block[2];
@@ -296,13 +309,12 @@ module zq_nco
       logic [BlockW:0] mid;
       logic signed [QuadW-1:0] sum;
 
-      assign invert = {QuadW{negate2_q[l][f]}};
       assign base_term = (QuadW'(base2_q[l][f]) << FixShift) | QuadW'(1 << (FixShift - 1)) |
-          QuadW'({negate2_q[l][f], 1'b0});
-      assign high_high_term = (QuadW'(high_high2_q[l][f]) << (ValueW - ValueLowW + 1)) ^ invert;
-      assign high_low_term = QuadW'(high_low2_q[l][f]) ^ invert;
-      assign low_high_term = (QuadW'(low_high2_q[l][f]) << (ValueLowW - OffsetLowW)) ^ invert;
-      assign low_low_term = QuadW'(low_low2_q[l][f]) ^ invert;
+          (negate2_q[l][f] ? QuadW'(DifferenceAdd) : '0);
+      assign high_high_term = QuadW'(high_high2_q[l][f]) << (ValueW - ValueLowW + 1);
+      assign high_low_term = QuadW'(high_low2_q[l][f]);
+      assign low_high_term = QuadW'(low_high2_q[l][f]) << (ValueLowW - OffsetLowW);
+      assign low_low_term = QuadW'(low_low2_q[l][f]);
 
       assign sum1 = high_high_term ^ high_low_term ^ low_high_term;
       assign carry1 = carry_row(high_high_term, high_low_term, low_high_term);
@@ -311,8 +323,7 @@ module zq_nco
       assign sum3 = sum2 ^ carry2 ^ base_term;
       assign carry3 = carry_row(sum2, carry2, base_term);
 
-      assign low_block = (BlockW + 1)'(sum3[BlockW-1:0]) + (BlockW + 1)'(carry3[BlockW-1:0]) +
-          (BlockW + 1)'(negate2_q[l][f]);
+      assign low_block = (BlockW + 1)'(sum3[BlockW-1:0]) + (BlockW + 1)'(carry3[BlockW-1:0]);
       for (genvar k = 0; k < 2; k++) begin : g_carry
         assign mid_block[k] = (BlockW + 1)'(sum3[BlockW+:BlockW]) +
             (BlockW + 1)'(carry3[BlockW+:BlockW]) + (BlockW + 1)'(k);
