@@ -19,25 +19,27 @@ module zq_integrator
   // LANE SPLIT
   // Lanes up to the close lane finish the closing boxcar and later lanes begin the next one. The
   // closing boxcar leaves out the running sum only when it is the first of a window starting in
-  // this word, and the next boxcar takes it only when nothing starts or closes here.
-  logic [ZqWordLanes-1:0] head_lanes;
-  logic [ZqWordLanes-1:0] tail_lanes;
-  logic head_keep;
-  logic tail_keep;
-  logic load;
+  // this word, and the next boxcar takes it only when nothing starts or closes here. Each tone
+  // decodes the control on its own, which keeps the load on every decoded signal low.
+  typedef struct packed {
+    logic [ZqWordLanes-1:0] head_lanes;
+    logic [ZqWordLanes-1:0] tail_lanes;
+    logic head_keep;
+    logic tail_keep;
+  } lane_split_t;
 
-  always_comb begin
+  function automatic lane_split_t split_lanes(logic [ZqWordLanes-1:0] lane_valid, logic start,
+                                              logic [1:0] start_lane, logic close,
+                                              logic [1:0] close_lane);
+    lane_split_t split;
     for (int unsigned lane = 0; lane < ZqWordLanes; lane++) begin
-      head_lanes[lane] = ctrl_i.lane_valid[lane] && ctrl_i.close &&
-          (lane <= 32'(ctrl_i.close_lane));
-      tail_lanes[lane] = ctrl_i.lane_valid[lane] &&
-          !(ctrl_i.close && (lane <= 32'(ctrl_i.close_lane)));
+      split.head_lanes[lane] = lane_valid[lane] && close && (lane <= 32'(close_lane));
+      split.tail_lanes[lane] = lane_valid[lane] && !(close && (lane <= 32'(close_lane)));
     end
-  end
-
-  assign head_keep = !(ctrl_i.start && (ctrl_i.start_lane <= ctrl_i.close_lane));
-  assign tail_keep = !ctrl_i.close && !ctrl_i.start;
-  assign load = ctrl_i.close || ctrl_i.start || (ctrl_i.lane_valid != '0);
+    split.head_keep = !(start && (start_lane <= close_lane));
+    split.tail_keep = !close && !start;
+    return split;
+  endfunction
 
   // SUMS
   // Each sum takes the four lanes and a base. They are reduced to two rows by full adders, and the
@@ -58,7 +60,12 @@ module zq_integrator
   zq_box_t [ZqTones-1:0] tail_sum;
 
   for (genvar tone = 0; tone < ZqTones; tone++) begin : g_tone
+    (* keep *) lane_split_t split;
     box_word_t head[Parts], tail[Parts];
+
+    assign split = split_lanes(
+        ctrl_i.lane_valid, ctrl_i.start, ctrl_i.start_lane, ctrl_i.close, ctrl_i.close_lane
+    );
 
     for (genvar part = 0; part < Parts; part++) begin : g_part
       box_word_t head_term[Terms], tail_term[Terms];
@@ -69,16 +76,16 @@ module zq_integrator
         logic signed [ZqMixW-1:0] sample;
 
         assign sample = (part == 0) ? mix_i[tone][lane].i : mix_i[tone][lane].q;
-        assign head_term[lane] = head_lanes[lane] ? ZqBoxW'(sample) : '0;
-        assign tail_term[lane] = tail_lanes[lane] ? ZqBoxW'(sample) : '0;
+        assign head_term[lane] = split.head_lanes[lane] ? ZqBoxW'(sample) : '0;
+        assign tail_term[lane] = split.tail_lanes[lane] ? ZqBoxW'(sample) : '0;
       end
 
       if (part == 0) begin : g_base_i
-        assign head_term[Terms-1] = head_keep ? acc_q[tone].i : '0;
-        assign tail_term[Terms-1] = tail_keep ? acc_q[tone].i : '0;
+        assign head_term[Terms-1] = split.head_keep ? acc_q[tone].i : '0;
+        assign tail_term[Terms-1] = split.tail_keep ? acc_q[tone].i : '0;
       end else begin : g_base_q
-        assign head_term[Terms-1] = head_keep ? acc_q[tone].q : '0;
-        assign tail_term[Terms-1] = tail_keep ? acc_q[tone].q : '0;
+        assign head_term[Terms-1] = split.head_keep ? acc_q[tone].q : '0;
+        assign tail_term[Terms-1] = split.tail_keep ? acc_q[tone].q : '0;
       end
 
       // five terms to two rows
@@ -123,11 +130,10 @@ module zq_integrator
     assign tail_sum[tone].q = tail[1];
   end
 
-  // The running sums are not reset: the first boxcar of a window never reads them.
+  // The running sums are not reset: the first boxcar of a window never reads them. They load every
+  // cycle, because a word without window lanes, start or close gives the running sum unchanged.
   always_ff @(posedge clk_i) begin
-    if (load) begin
-      acc_q <= tail_sum;
-    end
+    acc_q <= tail_sum;
   end
 
   // BOXCAR OUTPUT
@@ -154,6 +160,22 @@ module zq_integrator
   end
 
   // Samples summed into the open boxcar, and into the closing one.
+  lane_split_t check_split;
+  logic [ZqWordLanes-1:0] head_lanes;
+  logic [ZqWordLanes-1:0] tail_lanes;
+  logic head_keep;
+  logic tail_keep;
+  logic load;
+
+  assign check_split = split_lanes(
+      ctrl_i.lane_valid, ctrl_i.start, ctrl_i.start_lane, ctrl_i.close, ctrl_i.close_lane
+  );
+  assign head_lanes = check_split.head_lanes;
+  assign tail_lanes = check_split.tail_lanes;
+  assign head_keep = check_split.head_keep;
+  assign tail_keep = check_split.tail_keep;
+  assign load = ctrl_i.close || ctrl_i.start || (ctrl_i.lane_valid != '0);
+
   localparam int unsigned CheckCountW = $clog2(ZqDecimMax + ZqWordLanes + 1);
   logic [CheckCountW-1:0] check_count_q;
   logic [CheckCountW-1:0] check_head_count;
