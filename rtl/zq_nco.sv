@@ -39,12 +39,23 @@ module zq_nco
   localparam int unsigned Candidates = 4;
   localparam int unsigned Fixes = 2;  // 0 from the cosine value for sq, 1 from the sine for cq
 
+  localparam int SignFold = (1 << (FixShift - 1)) -
+      (1 << (HighHighW - 1 + ValueW - ValueLowW + 1)) - (1 << (HighLowW - 1)) -
+      (1 << (LowHighW - 1 + ValueLowW - OffsetLowW)) - (1 << (LowKeptW - 1));
+  localparam int BaseFold = SignFold >>> FixShift;  // added to the base in stage 2
+  localparam int LowFold = SignFold - (BaseFold << FixShift);  // placed below the base
+  localparam int DifferenceAdd = 261;  // for base - fix
+
   localparam logic signed [RadW-1:0] RadPerStep = 16'sd25736;  // pi 2^13
   localparam logic signed [OffsetProductW-1:0] OffsetRound = 1 <<< (OffsetShift - 1);
 
   if (ZqPhaseW != QuadrantLsb + 2 || IndexLsb + IndexW != QuadrantLsb || FracLsb + FracW != IndexLsb)
   begin : g_bad_phase
     $error("zq_nco: phase fields do not tile the phase word");
+  end
+
+  if (LowFold + DifferenceAdd >= (1 << FixShift)) begin : g_bad_fold
+    $error("zq_nco: the constants do not fit below the base");
   end
 
   // Phase offset d from the table point, in 2^-20 rad.
@@ -215,10 +226,10 @@ module zq_nco
   // Each product d v is taken in four parts, at bit 6 of d and bit 8 of v, so that each part has
   // a short carry chain. The low 6 bits of the low-by-low part cannot carry into the kept bits and
   // are dropped. The sign of each sum and its base, +-s or +-c, follow from the quadrant here.
-  typedef logic signed [HighHighW-1:0] high_high_t;
-  typedef logic signed [HighLowW-1:0] high_low_t;
-  typedef logic signed [LowHighW-1:0] low_high_t;
-  typedef logic signed [LowKeptW-1:0] low_kept_t;
+  typedef logic [HighHighW-1:0] high_high_t;
+  typedef logic [HighLowW-1:0] high_low_t;
+  typedef logic [LowHighW-1:0] low_high_t;
+  typedef logic [LowKeptW-1:0] low_kept_t;
   typedef logic signed [BaseW-1:0] base_t;
 
   high_high_t high_high2_q[Lanes][Fixes];
@@ -261,18 +272,21 @@ module zq_nco
       assign low_high = offset_low * value_high;
       assign low_low = offset_low * value_low;
 
-      // parts of a difference are held inverted
+      // Parts of a difference are held inverted, and every part with its sign bit flipped, so that
+      // stage 3 extends them with zeros.
       always_ff @(posedge clk_i) begin
-        high_high2_q[l][f] <= high_high ^ {HighHighW{negate}};
-        high_low2_q[l][f]  <= high_low ^ {HighLowW{negate}};
-        low_high2_q[l][f]  <= low_high ^ {LowHighW{negate}};
-        low_low2_q[l][f]   <= LowKeptW'(low_low >> OffsetLowW) ^ {LowKeptW{negate}};
+        high_high2_q[l][f] <= high_high ^ {!negate, {(HighHighW - 1) {negate}}};
+        high_low2_q[l][f] <= high_low ^ {!negate, {(HighLowW - 1) {negate}}};
+        low_high2_q[l][f] <= low_high ^ {!negate, {(LowHighW - 1) {negate}}};
+        low_low2_q[l][f] <= LowKeptW'(low_low >> OffsetLowW) ^ {!negate, {(LowKeptW - 1) {negate}}};
       end
     end
 
     always_ff @(posedge clk_i) begin
-      base2_q[l][0] <= negate_sin ? -BaseW'(sin1_q[l]) : BaseW'(sin1_q[l]);
-      base2_q[l][1] <= negate_cos ? BaseW'(cos1_q[l]) : -BaseW'(cos1_q[l]);
+      base2_q[l][0] <= (negate_sin ? ~BaseW'(sin1_q[l]) : BaseW'(sin1_q[l])) +
+          (negate_sin ? BaseW'(BaseFold + 1) : BaseW'(BaseFold));
+      base2_q[l][1] <= (negate_cos ? BaseW'(cos1_q[l]) : ~BaseW'(cos1_q[l])) +
+          (negate_cos ? BaseW'(BaseFold) : BaseW'(BaseFold + 1));
       negate2_q[l] <= {negate_cos, negate_sin};
       swap2_q[l] <= quadrant1_q[l][0];
     end
@@ -284,11 +298,10 @@ module zq_nco
   // left out because sq and cq lie in 0 to 32767 at every table point and offset, which the table
   // generator checks. With z the four parts plus 2^13, base + fix is ((base << 14) + z) >>> 14.
   // Since -x = ~x + 1, base - fix is the same sum with the inverted parts and 261 added: 3 from
-  // the four inversions and the rounding, and 258 for the ones below the two shifted parts. The
-  // constants sit below the base. The five rows are reduced to two and added in three blocks, each
-  // upper block formed for both carries.
-  localparam logic [FixShift-1:0] DifferenceAdd = 261;
-
+  // the four inversions and the rounding, and 258 for the ones below the two shifted parts. A part
+  // with its sign bit flipped is 2^p too large, p being the sign bit's place in the sum. These
+  // constants and the rounding are added to the base in stage 2 and below it here. The five rows
+  // are reduced to two and added in three blocks, each upper block formed for both carries.
   typedef logic [QuadW-1:0] quad_word_t;
 
   function automatic quad_word_t carry_row(quad_word_t a, quad_word_t b, quad_word_t c);
@@ -309,8 +322,8 @@ module zq_nco
       logic [BlockW:0] mid;
       logic signed [QuadW-1:0] sum;
 
-      assign base_term = (QuadW'(base2_q[l][f]) << FixShift) | QuadW'(1 << (FixShift - 1)) |
-          (negate2_q[l][f] ? QuadW'(DifferenceAdd) : '0);
+      assign base_term = (QuadW'(base2_q[l][f]) << FixShift) |
+          QuadW'(negate2_q[l][f] ? LowFold + DifferenceAdd : LowFold);
       assign high_high_term = QuadW'(high_high2_q[l][f]) << (ValueW - ValueLowW + 1);
       assign high_low_term = QuadW'(high_low2_q[l][f]);
       assign low_high_term = QuadW'(low_high2_q[l][f]) << (ValueLowW - OffsetLowW);
