@@ -55,6 +55,10 @@ module zq_integrator
     return ((a & b) | (a & c) | (b & c)) << 1;
   endfunction
 
+  function automatic logic [ZqMixW-1:0] lane_term(logic [ZqMixW-1:0] sample, logic taken);
+    return {!(taken && sample[ZqMixW-1]), taken ? sample[ZqMixW-2:0] : '0};
+  endfunction
+
   zq_box_t [ZqTones-1:0] acc_q;
   zq_box_t [ZqTones-1:0] head_sum;
   zq_box_t [ZqTones-1:0] tail_sum;
@@ -72,12 +76,17 @@ module zq_integrator
       box_word_t head_sum1, head_carry1, head_sum2, head_carry2, head_sum3, head_carry3;
       box_word_t tail_sum1, tail_carry1, tail_sum2, tail_carry2, tail_sum3, tail_carry3;
 
+      // A lane enters with its sign bit flipped and no extension, and a lane left out as 2^15, so
+      // that every lane is 2^15 too large. The four excess, -2^17 modulo 2^22, fill the free upper
+      // bits of lane 0.
       for (genvar lane = 0; lane < ZqWordLanes; lane++) begin : g_lane
-        logic signed [ZqMixW-1:0] sample;
+        logic [ZqMixW-1:0] sample;
+        logic [ZqBoxW-1:0] excess;
 
         assign sample = (part == 0) ? mix_i[tone][lane].i : mix_i[tone][lane].q;
-        assign head_term[lane] = split.head_lanes[lane] ? ZqBoxW'(sample) : '0;
-        assign tail_term[lane] = split.tail_lanes[lane] ? ZqBoxW'(sample) : '0;
+        assign excess = (lane == 0) ? ~((ZqBoxW'(1) << (ZqMixW + 1)) - 1'b1) : '0;
+        assign head_term[lane] = excess | ZqBoxW'(lane_term(sample, split.head_lanes[lane]));
+        assign tail_term[lane] = excess | ZqBoxW'(lane_term(sample, split.tail_lanes[lane]));
       end
 
       if (part == 0) begin : g_base_i
