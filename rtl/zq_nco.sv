@@ -38,6 +38,7 @@ module zq_nco
   localparam int unsigned BlockW = QuadW / 3;
   localparam int unsigned Candidates = 4;
   localparam int unsigned Fixes = 2;  // 0 from the cosine value for sq, 1 from the sine for cq
+  localparam int unsigned NegateCopies = 3;
 
   localparam int SignFold = (1 << (FixShift - 1)) -
       (1 << (HighHighW - 1 + ValueW - ValueLowW + 1)) - (1 << (HighLowW - 1)) -
@@ -198,14 +199,22 @@ module zq_nco
   (* keep *) logic signed [OffsetW-1:0] offset1_copy_q[Lanes];
   logic [ValueW-1:0] sin1_q[Lanes], cos1_q[Lanes];
   logic [1:0] quadrant1_q[Lanes];
+  // The signs of the sums of sq and cq in stage 3, a copy each for the high parts, the low parts
+  // and the bases, which keeps the load on every register low.
+  (* keep *) logic [Fixes-1:0] negate1_q[Lanes][NegateCopies];
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lookup
     logic [1:0] step;  // from the start lane
     logic [ValueW-1:0] table_sin, table_cos;
     logic signed [OffsetW-1:0] offset_next;
+    logic [1:0] quadrant;
+    logic [Fixes-1:0] negate;
 
     assign step = 2'(l) - start_lane_i;
     assign offset_next = restart[l] ? restart_offset_q[step] : phase_offset(running_q[l]);
+    assign quadrant = restart[l] ? restart_q[3'(step)][QuadrantLsb+:2] :
+        running_q[l][QuadrantLsb+:2];
+    assign negate = {quadrant[1] ~^ quadrant[0], !quadrant[1]};
 
     zq_nco_table u_table (
         .index_i(running_q[l][IndexLsb+:IndexW]),
@@ -218,14 +227,15 @@ module zq_nco
       offset1_copy_q[l] <= offset_next;
       sin1_q[l] <= restart[l] ? restart_sin_q[step] : table_sin;
       cos1_q[l] <= restart[l] ? restart_cos_q[step] : table_cos;
-      quadrant1_q[l] <= restart[l] ? restart_q[3'(step)][QuadrantLsb+:2] : running_q[l][QuadrantLsb+:2];
+      quadrant1_q[l] <= quadrant;
+      negate1_q[l] <= '{default: negate};
     end
   end
 
   // STAGE 2: INTERPOLATION PRODUCTS
   // Each product d v is taken in four parts, at bit 6 of d and bit 8 of v, so that each part has
   // a short carry chain. The low 6 bits of the low-by-low part cannot carry into the kept bits and
-  // are dropped. The sign of each sum and its base, +-s or +-c, follow from the quadrant here.
+  // are dropped. The base of each sum, +-s or +-c, is formed here from the signs set in stage 1.
   typedef logic [HighHighW-1:0] high_high_t;
   typedef logic [HighLowW-1:0] high_low_t;
   typedef logic [LowHighW-1:0] low_high_t;
@@ -243,8 +253,8 @@ module zq_nco
   for (genvar l = 0; l < Lanes; l++) begin : g_product
     logic negate_sin, negate_cos;
 
-    assign negate_sin = !quadrant1_q[l][1];
-    assign negate_cos = quadrant1_q[l][1] ~^ quadrant1_q[l][0];
+    assign negate_sin = negate1_q[l][2][0];
+    assign negate_cos = negate1_q[l][2][1];
 
     for (genvar f = 0; f < Fixes; f++) begin : g_fix
       logic signed [OffsetW-1:0] offset;
@@ -255,12 +265,13 @@ module zq_nco
       logic signed [ValueLowW:0] value_low;  // unsigned, with a zero sign bit
       logic signed [LowLowW-1:0] low_low;
 
-      logic negate;
+      logic negate_high, negate_low;
       logic signed [HighHighW-1:0] high_high;
-      logic signed [HighLowW-1:0] high_low;
-      logic signed [LowHighW-1:0] low_high;
+      logic signed [ HighLowW-1:0] high_low;
+      logic signed [ LowHighW-1:0] low_high;
 
-      assign negate = (f == 0) ? negate_sin : negate_cos;
+      assign negate_high = negate1_q[l][0][f];
+      assign negate_low = negate1_q[l][1][f];
       assign offset = (f == 0) ? offset1_q[l] : offset1_copy_q[l];
       assign value = (f == 0) ? cos1_q[l] : sin1_q[l];
       assign offset_high = offset[OffsetW-1:OffsetLowW];
@@ -275,10 +286,11 @@ module zq_nco
       // Parts of a difference are held inverted, and every part with its sign bit flipped, so that
       // stage 3 extends them with zeros.
       always_ff @(posedge clk_i) begin
-        high_high2_q[l][f] <= high_high ^ {!negate, {(HighHighW - 1) {negate}}};
-        high_low2_q[l][f] <= high_low ^ {!negate, {(HighLowW - 1) {negate}}};
-        low_high2_q[l][f] <= low_high ^ {!negate, {(LowHighW - 1) {negate}}};
-        low_low2_q[l][f] <= LowKeptW'(low_low >> OffsetLowW) ^ {!negate, {(LowKeptW - 1) {negate}}};
+        high_high2_q[l][f] <= high_high ^ {!negate_high, {(HighHighW - 1) {negate_high}}};
+        high_low2_q[l][f] <= high_low ^ {!negate_high, {(HighLowW - 1) {negate_high}}};
+        low_high2_q[l][f] <= low_high ^ {!negate_low, {(LowHighW - 1) {negate_low}}};
+        low_low2_q[l][f] <= LowKeptW'(low_low >> OffsetLowW) ^
+            {!negate_low, {(LowKeptW - 1) {negate_low}}};
       end
     end
 
