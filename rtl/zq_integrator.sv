@@ -19,64 +19,130 @@ module zq_integrator
   // LANE SPLIT
   // Lanes up to the close lane finish the closing boxcar and later lanes begin the next one. The
   // closing boxcar leaves out the running sum only when it is the first of a window starting in
-  // this word, and the next boxcar takes it only when nothing starts or closes here.
-  logic [ZqWordLanes-1:0] head_lanes;
-  logic [ZqWordLanes-1:0] tail_lanes;
-  logic head_keep;
-  logic tail_keep;
-  logic load;
+  // this word, and the next boxcar takes it only when nothing starts or closes here. Each tone
+  // decodes the control on its own, which keeps the load on every decoded signal low.
+  typedef struct packed {
+    logic [ZqWordLanes-1:0] head_lanes;
+    logic [ZqWordLanes-1:0] tail_lanes;
+    logic head_keep;
+    logic tail_keep;
+  } lane_split_t;
 
-  always_comb begin
+  function automatic lane_split_t split_lanes(logic [ZqWordLanes-1:0] lane_valid, logic start,
+                                              logic [1:0] start_lane, logic close,
+                                              logic [1:0] close_lane);
+    lane_split_t split;
     for (int unsigned lane = 0; lane < ZqWordLanes; lane++) begin
-      head_lanes[lane] = ctrl_i.lane_valid[lane] && ctrl_i.close &&
-          (lane <= 32'(ctrl_i.close_lane));
-      tail_lanes[lane] = ctrl_i.lane_valid[lane] &&
-          !(ctrl_i.close && (lane <= 32'(ctrl_i.close_lane)));
+      split.head_lanes[lane] = lane_valid[lane] && close && (lane <= 32'(close_lane));
+      split.tail_lanes[lane] = lane_valid[lane] && !(close && (lane <= 32'(close_lane)));
     end
-  end
-
-  assign head_keep = !(ctrl_i.start && (ctrl_i.start_lane <= ctrl_i.close_lane));
-  assign tail_keep = !ctrl_i.close && !ctrl_i.start;
-  assign load = ctrl_i.close || ctrl_i.start || (ctrl_i.lane_valid != '0);
+    split.head_keep = !(start && (start_lane <= close_lane));
+    split.tail_keep = !close && !start;
+    return split;
+  endfunction
 
   // SUMS
+  // Each sum takes the four lanes and a base. They are reduced to two rows by full adders, and the
+  // two rows are added by a split add, which keeps the carry chain short enough for the late
+  // window control.
+  localparam int unsigned Terms = ZqWordLanes + 1;
+  localparam int unsigned Parts = 2;  // 0 for I, 1 for Q
+  localparam int unsigned LowW = ZqBoxW / 2;
+
+  typedef logic [ZqBoxW-1:0] box_word_t;
+
+  function automatic box_word_t carry_row(box_word_t a, box_word_t b, box_word_t c);
+    return ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  function automatic logic [ZqMixW-1:0] lane_term(logic [ZqMixW-1:0] sample, logic taken);
+    return {!(taken && sample[ZqMixW-1]), taken ? sample[ZqMixW-2:0] : '0};
+  endfunction
+
   zq_box_t [ZqTones-1:0] acc_q;
   zq_box_t [ZqTones-1:0] head_sum;
   zq_box_t [ZqTones-1:0] tail_sum;
 
   for (genvar tone = 0; tone < ZqTones; tone++) begin : g_tone
-    logic signed [ZqBoxW-1:0] head_i[ZqWordLanes];
-    logic signed [ZqBoxW-1:0] head_q[ZqWordLanes];
-    logic signed [ZqBoxW-1:0] tail_i[ZqWordLanes];
-    logic signed [ZqBoxW-1:0] tail_q[ZqWordLanes];
-    logic signed [ZqBoxW-1:0] head_base_i;
-    logic signed [ZqBoxW-1:0] head_base_q;
-    logic signed [ZqBoxW-1:0] tail_base_i;
-    logic signed [ZqBoxW-1:0] tail_base_q;
+    (* keep *) lane_split_t split;
+    box_word_t head[Parts], tail[Parts];
 
-    for (genvar lane = 0; lane < ZqWordLanes; lane++) begin : g_lane
-      assign head_i[lane] = head_lanes[lane] ? ZqBoxW'(mix_i[tone][lane].i) : '0;
-      assign head_q[lane] = head_lanes[lane] ? ZqBoxW'(mix_i[tone][lane].q) : '0;
-      assign tail_i[lane] = tail_lanes[lane] ? ZqBoxW'(mix_i[tone][lane].i) : '0;
-      assign tail_q[lane] = tail_lanes[lane] ? ZqBoxW'(mix_i[tone][lane].q) : '0;
+    assign split = split_lanes(
+        ctrl_i.lane_valid, ctrl_i.start, ctrl_i.start_lane, ctrl_i.close, ctrl_i.close_lane
+    );
+
+    for (genvar part = 0; part < Parts; part++) begin : g_part
+      box_word_t head_term[Terms], tail_term[Terms];
+      box_word_t head_sum1, head_carry1, head_sum2, head_carry2, head_sum3, head_carry3;
+      box_word_t tail_sum1, tail_carry1, tail_sum2, tail_carry2, tail_sum3, tail_carry3;
+
+      // A lane enters with its sign bit flipped and no extension, and a lane left out as 2^15, so
+      // that every lane is 2^15 too large. The four excess, -2^17 modulo 2^22, fill the free upper
+      // bits of lane 0.
+      for (genvar lane = 0; lane < ZqWordLanes; lane++) begin : g_lane
+        logic [ZqMixW-1:0] sample;
+        logic [ZqBoxW-1:0] excess;
+
+        assign sample = (part == 0) ? mix_i[tone][lane].i : mix_i[tone][lane].q;
+        assign excess = (lane == 0) ? ~((ZqBoxW'(1) << (ZqMixW + 1)) - 1'b1) : '0;
+        assign head_term[lane] = excess | ZqBoxW'(lane_term(sample, split.head_lanes[lane]));
+        assign tail_term[lane] = excess | ZqBoxW'(lane_term(sample, split.tail_lanes[lane]));
+      end
+
+      if (part == 0) begin : g_base_i
+        assign head_term[Terms-1] = split.head_keep ? acc_q[tone].i : '0;
+        assign tail_term[Terms-1] = split.tail_keep ? acc_q[tone].i : '0;
+      end else begin : g_base_q
+        assign head_term[Terms-1] = split.head_keep ? acc_q[tone].q : '0;
+        assign tail_term[Terms-1] = split.tail_keep ? acc_q[tone].q : '0;
+      end
+
+      // five terms to two rows
+      assign head_sum1   = head_term[0] ^ head_term[1] ^ head_term[2];
+      assign head_carry1 = carry_row(head_term[0], head_term[1], head_term[2]);
+      assign head_sum2   = head_sum1 ^ head_carry1 ^ head_term[3];
+      assign head_carry2 = carry_row(head_sum1, head_carry1, head_term[3]);
+      assign head_sum3   = head_sum2 ^ head_carry2 ^ head_term[4];
+      assign head_carry3 = carry_row(head_sum2, head_carry2, head_term[4]);
+
+      assign tail_sum1   = tail_term[0] ^ tail_term[1] ^ tail_term[2];
+      assign tail_carry1 = carry_row(tail_term[0], tail_term[1], tail_term[2]);
+      assign tail_sum2   = tail_sum1 ^ tail_carry1 ^ tail_term[3];
+      assign tail_carry2 = carry_row(tail_sum1, tail_carry1, tail_term[3]);
+      assign tail_sum3   = tail_sum2 ^ tail_carry2 ^ tail_term[4];
+      assign tail_carry3 = carry_row(tail_sum2, tail_carry2, tail_term[4]);
+
+      zq_split_add #(
+          .Width(ZqBoxW),
+          .LowW (LowW)
+      ) u_head_add (
+          .a_i    (head_sum3),
+          .b_i    (head_carry3),
+          .carry_i(1'b0),
+          .sum_o  (head[part])
+      );
+
+      zq_split_add #(
+          .Width(ZqBoxW),
+          .LowW (LowW)
+      ) u_tail_add (
+          .a_i    (tail_sum3),
+          .b_i    (tail_carry3),
+          .carry_i(1'b0),
+          .sum_o  (tail[part])
+      );
     end
 
-    assign head_base_i = head_keep ? acc_q[tone].i : '0;
-    assign head_base_q = head_keep ? acc_q[tone].q : '0;
-    assign tail_base_i = tail_keep ? acc_q[tone].i : '0;
-    assign tail_base_q = tail_keep ? acc_q[tone].q : '0;
-
-    assign head_sum[tone].i = head_base_i + ((head_i[0] + head_i[1]) + (head_i[2] + head_i[3]));
-    assign head_sum[tone].q = head_base_q + ((head_q[0] + head_q[1]) + (head_q[2] + head_q[3]));
-    assign tail_sum[tone].i = tail_base_i + ((tail_i[0] + tail_i[1]) + (tail_i[2] + tail_i[3]));
-    assign tail_sum[tone].q = tail_base_q + ((tail_q[0] + tail_q[1]) + (tail_q[2] + tail_q[3]));
+    assign head_sum[tone].i = head[0];
+    assign head_sum[tone].q = head[1];
+    assign tail_sum[tone].i = tail[0];
+    assign tail_sum[tone].q = tail[1];
   end
 
-  // The running sums are not reset: the first boxcar of a window never reads them.
+  // The running sums are not reset: the first boxcar of a window never reads them. They load every
+  // cycle, because a word without window lanes, start or close gives the running sum unchanged.
   always_ff @(posedge clk_i) begin
-    if (load) begin
-      acc_q <= tail_sum;
-    end
+    acc_q <= tail_sum;
   end
 
   // BOXCAR OUTPUT
@@ -103,6 +169,22 @@ module zq_integrator
   end
 
   // Samples summed into the open boxcar, and into the closing one.
+  lane_split_t check_split;
+  logic [ZqWordLanes-1:0] head_lanes;
+  logic [ZqWordLanes-1:0] tail_lanes;
+  logic head_keep;
+  logic tail_keep;
+  logic load;
+
+  assign check_split = split_lanes(
+      ctrl_i.lane_valid, ctrl_i.start, ctrl_i.start_lane, ctrl_i.close, ctrl_i.close_lane
+  );
+  assign head_lanes = check_split.head_lanes;
+  assign tail_lanes = check_split.tail_lanes;
+  assign head_keep = check_split.head_keep;
+  assign tail_keep = check_split.tail_keep;
+  assign load = ctrl_i.close || ctrl_i.start || (ctrl_i.lane_valid != '0);
+
   localparam int unsigned CheckCountW = $clog2(ZqDecimMax + ZqWordLanes + 1);
   logic [CheckCountW-1:0] check_count_q;
   logic [CheckCountW-1:0] check_head_count;
