@@ -161,7 +161,7 @@ module zq_round_buffer #(
     // TOKENS
     logic token_valid_q;
     /* verilator lint_off UNUSEDSIGNAL */
-    zq_close_t token_q;  // the last round and kind of round are not used
+    zq_close_t token_q;  // its last and final_round fields are not used
     /* verilator lint_on UNUSEDSIGNAL */
     logic claim;
     logic skip;
@@ -315,8 +315,8 @@ module zq_round_buffer #(
 
     assign abandoned_o = abandoned_q;
 
-    // Every slot increments its own count. A shared incrementer behind the slot read would fan
-    // out to all 128 counts and missed the clock.
+    // Every slot increments its own count. One shared incrementer behind the slot read, fanning
+    // out to all 128 counts, did not meet the clock.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         owned_q <= '0;

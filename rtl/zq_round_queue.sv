@@ -278,7 +278,7 @@ module zq_round_queue #(
       ((head_done_i && wait_rounds_q > WaitCntW'(depth_i)) || crowded);
   assign wait_pop = skip || take || drop;
 
-  // A round still short of records lets a pending gap frame go ahead alone.
+  // A pending gap goes alone past a round short of records, unless crowding drops the round now.
   assign head_short = head_round && !head_done_i && !crowded;
 
   assign extend = skip || drop;
