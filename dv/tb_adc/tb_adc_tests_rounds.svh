@@ -62,6 +62,7 @@
   task automatic stalled_phase(input int test_f, input int extra_rounds, input bit others,
                                inout int round);
     int head;
+    bit overrun_placed;
     head = round;
     for (int f = 0; f < Feedlines; f++)
       if (others || f == test_f)
@@ -71,7 +72,8 @@
     pace(0);
     for (int k = 0; k < extra_rounds; k++) begin
       overrun_into(test_f, 4 * (k + 2) * 8 + $urandom_range(3, 0), 8'hff, round, 1'b0,
-                   $urandom_range(3, 0));
+                   $urandom_range(3, 0), overrun_placed);
+      if (!overrun_placed) env_fail("test: the head window ended before the OVERRUN rounds");
       if (others)
         for (int f = 0; f < Feedlines; f++)
           if (f != test_f)
@@ -136,9 +138,12 @@
   // trigger whenever ready allows, most of them OVERRUN. The other three
   // feedlines run zero-gap windows of 240 samples meanwhile. Every window
   // record keeps its exact feedback cycle, every OVERRUN record comes within
-  // the bound, and every accepted trigger gives one record per tone.
+  // the bound, and every accepted trigger gives one record per tone. Then a
+  // trigger with an empty mask is held for 500 cycles on another feedline,
+  // and last every feedline is stuck at once.
   task automatic test_adc_stuck_trigger();
     zq_adc_setup_t setup;
+    longint unsigned accepted, records;
     int stuck, round, first;
     setup = env_default_setup();
     all_checks(setup);
@@ -164,5 +169,36 @@
     expect_at_least("OVERRUN triggers of the stuck feedline", longint'(env_overruns[stuck]), 50);
     expect_equal("OVERRUN records", longint'(env_status_count[ZqStOverrun]),
                  8 * longint'(env_overruns[stuck]));
+
+    // With an empty tone mask nothing is queued in the expander, so a stuck
+    // trigger is taken on every one of its cycles and gives no record.
+    stuck = (stuck + 1) % Feedlines;
+    accepted = env_accepted[stuck];
+    records = env_fb_records[stuck];
+    env_enable(1);
+    env_flood(stuck, 500, $urandom_range(3, 0), 0, round, 1'b0, 0);
+    for (int k = 0; k < 10; k++) begin
+      for (int f = 0; f < Feedlines; f++)
+        if (f != stuck) window_after(f, 0, 8'hff, round, 1'b0, $urandom_range(3, 0));
+      round++;
+      pace();
+    end
+    drain_all();
+    expect_equal("triggers taken from a stuck trigger with an empty mask",
+                 longint'(env_accepted[stuck] - accepted), 500);
+    expect_equal("records of a stuck trigger with an empty mask",
+                 longint'(env_fb_records[stuck] - records), 0);
+
+    // every feedline stuck for 1,000 cycles, the case the OVERRUN bound allows for
+    env_enable(1);
+    for (int f = 0; f < Feedlines; f++)
+      env_flood(f, 1000, $urandom_range(3, 0), 8'hff, round, 1'b0, $urandom_range(3, 0));
+    round++;
+    drain_all();
+    expect_equal("window feedback latency", env_max_window_latency, ZqAdcFbLatency);
+    expect_at_most("OVERRUN feedback latency", env_max_overrun_latency, ZqOverrunFbBound);
+    for (int f = 0; f < Feedlines; f++)
+      expect_equal($sformatf("records of feedline %0d", f), longint'(env_fb_records[f]),
+                   8 * (longint'(env_accepted[f]) - ((f == stuck) ? 500 : 0)));
     expect_round_order(16'(first), 16'(round));
   endtask
