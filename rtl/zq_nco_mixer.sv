@@ -45,11 +45,12 @@ module zq_nco_mixer
   assign ctrl_o = ctrl_q[Latency];
 
   // SAMPLE DELAY LINE
-  zq_adc_word_t word_q[1:NcoLatency];
+  // The last stage lies in each tone, which holds its own copies of the word.
+  zq_adc_word_t word_q[1:NcoLatency-1];
 
   always_ff @(posedge clk_i) begin
     word_q[1] <= word_i;
-    for (int s = 2; s <= NcoLatency; s++) begin
+    for (int s = 2; s < NcoLatency; s++) begin
       word_q[s] <= word_q[s-1];
     end
   end
@@ -63,7 +64,7 @@ module zq_nco_mixer
         .phase_i     (phase_i[t]),
         .start_i     (ctrl_i.start),
         .start_lane_i(ctrl_i.start_lane),
-        .word_i      (word_q[NcoLatency]),
+        .word_i      (word_q[NcoLatency-1]),
         .mix_o       (mix_o[t])
     );
   end
