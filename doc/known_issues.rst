@@ -8,40 +8,48 @@ open; a release closes them.
 Features not built
 ------------------
 
-* The ADC build's top is not built: the trigger expander, the record join,
-  the four lanes with their parameter banks in flops, the lane merge, the
-  resynchronisation generation carried by records, the drain rules of the ADC
-  build, its registers and its 48-cycle feedback bound. The front end of one
-  feedline (``zq_adc_feedline``) is built and tested as a unit of its own, and
-  no top instantiates it yet.
-* The calibration statistics are built and wired in the IQ build only. The
-  ADC build's merged record stream does not exist yet, so the test of a
-  calibration run with 1% OVERRUN records is not written.
-* ``make coverage`` reports line and branch coverage of the top-level tests
-  in Verilator. The test plan's cover points are not written yet, and the
-  feedline and statistics unit testbenches are not part of that run.
+* ``make coverage`` reports line and branch coverage of the IQ build's
+  top-level tests in Verilator. The ADC build's testbench, the unit
+  testbenches and the test plan's cover points are not part of that run, and
+  it has not been rerun since the statistics and the ADC build were added.
 * ``make equiv`` of the whole block has not been run, and CI runs neither
   ``make coverage`` nor ``make pnr``. ``make pnr`` takes the feedline unit by
   unit, and the 357 registers between its units are placed in none of them,
-  so the wires across unit boundaries are timed only by the port delays. No
-  SymbiYosys proof of the round buffer or the swap has been written yet. The
-  properties are written as concurrent assertions in the RTL and run in every
-  simulation.
+  so the wires across unit boundaries are timed only by the port delays. The
+  ADC build's own units (trigger path, record joins, parameter flops, merge)
+  are not taken to a layout. No SymbiYosys proof of the round buffer or the
+  swap has been written yet. The properties are written as concurrent
+  assertions in the RTL and run in every simulation.
+* Now that every unit runs at the top level, CI should also run coverage and
+  formal proofs. It runs lint, elab, the tests, the mutants and the mutant
+  proofs only.
 
 Missed targets
 --------------
 
-* ``make synth`` of the IQ build meets 600 MHz by its layout estimate (+27 ps)
-  but not with an ideal clock and fan-out wires (-31.0 ps, on the low half of
+* ``make synth`` of the IQ build meets 600 MHz by its layout estimate (+34 ps)
+  but not with an ideal clock and fan-out wires (-28.0 ps, on the low half of
   the statistics moments' saturating add, which synthesis built as a ripple
-  chain). Runs on nearly the same RTL while the statistics were pipelined
-  ranged from -245 ps to +21 ps.
-* ``make synth-fe`` of one feedline meets 600 MHz by its layout estimate
-  (+28 ps) but not with an ideal clock and fan-out wires (-89.5 ps, from the
-  mixer's control register to the integrator's sums; the interpolation
-  products come next). Two restructurings of the mixer products were tried
-  and came out at -81 ps and -115 ps, and a two-stage integrator at -152 ps,
-  so neither was kept.
+  chain).
+* ``make synth-adc`` of the ADC build meets 600 MHz by its layout estimate
+  (+52 ps) but not with an ideal clock and fan-out wires (-25.2 ps on three
+  endpoints: a product of a lane's likelihood stage, and two sums of a kernel
+  tone). The first run, before the feedline's mixer, oscillator and
+  integrator were restructured and the trigger path registered, missed by
+  171 ps (layout estimate) and 356 ps (ideal clock). The restructuring added
+  about 13% of area to the ADC build.
+* ``make synth-fe`` of one feedline as a top of its own meets 600 MHz by its
+  layout estimate (+6 ps) but not with an ideal clock (-236.9 ps, from the
+  mixer's window control register to the integrator's sums). The same
+  feedline logic shows at most -10 ps inside the ADC build's run. The window
+  control comes from one register that fans out to every tone's integrator;
+  per-tone copies registered a cycle earlier would need a new port between
+  the mixer and the integrator, which was not done. The feedline's area grew
+  by about 22% with the restructuring above.
+* The lane's likelihood products miss with an ideal clock in both builds
+  (about -25 to -140 ps across runs of the lane alone and of the builds),
+  while the layout estimate and the lane's layout meet. A Booth-digit variant
+  gained about 30 ps in a trial and was not kept.
 
 Failing tests
 -------------
@@ -109,10 +117,6 @@ Weaknesses
   or faster hold it pending for as long as they come, also when no round has
   been opened (seen in ``top_swap_unmapped`` and the tagger unit test, which
   allow it).
-* Reuse of a skipped range's slots relies on records reaching the assembler in
-  order at a fixed latency, which holds for the single lane of the IQ build.
-  The four lanes of the ADC build need another look, and so does the single
-  port of the parameter banks, which four lanes cannot share.
 * A classified record whose channel's parameters were never written gives an
   unknown LLR in simulation. Firmware must load the bank before enabling.
 * The specification leaves open when the emitter takes the oldest waiting
@@ -151,15 +155,17 @@ Weaknesses
   firmware reaches.
 * A firmware access to a kernel bank in use is caught only by an assertion in
   the feedline. No test drives it, because a test cannot expect a failure.
-* The integrator's one-cycle masked sum is near-critical in the feedline,
-  because each lane mask fans out to about 512 loads. Its slack has moved
-  between -33 ps and +22 ps across runs.
+* The integrator's window control still comes from one register of the mixer
+  and fans out to every tone's sums, so the integrator stays near the limit
+  in synthesis. Attributes that keep duplicated registers apart do not stop
+  synthesis from sharing the logic behind them.
 * The carry into the upper half of the ingress's high word count is tested
   only by forcing the counter in the ingress unit testbench, because a natural
   wrap takes 2^39 cycles. That testbench runs in the simulator only, as
   Verilator refuses its force and release.
-* The mixer bank is about half of the feedline's area, and its window start
-  fans out to about 1,800 loads.
+* The mixer bank is about half of the feedline's area. Each tone now holds
+  four extra sine-table copies for the restart phases, its products in four
+  parts, and its own sample registers.
 * Near the end of a statistics clear the model accepts either outcome, within
   16 cycles, for a clear request, a ``MOMENT_SELECT`` write, a bin read, the
   clearing bits of ``STATS_STATUS``, capture reads and ``CAPTURE_STATUS``.
@@ -178,3 +184,54 @@ Weaknesses
   only at quiet points, so their delay bound of 16 cycles is not checked.
 * The statistics add about 24,800 um2, mostly 62 register-file macros.
   Packing two bins per 64-bit word would halve the histogram's macros.
+
+ADC build
+~~~~~~~~~
+
+* Two far triggers of different rounds accepted together on two feedlines
+  give interleaved OUT_OF_RANGE entries, which never form a pair for a
+  resynchronisation. Feedlines that resume after an outage two or more rounds
+  apart may stay out of range until one of them sends alone. The design and
+  the model agree, and no change was made.
+* No test sends an entry that meets its round inside the timer interval
+  (``TIMEOUT`` to ``TIMEOUT + 24`` cycles after opening), because the model
+  takes the earliest expiry. That part of the tagger is tested in the IQ
+  build only.
+* Where the specification leaves a choice the ADC tests check invariants:
+  the cycle of a DEPTH drop only through round order and once-only, the
+  capture as a set within 160 records of the feedback order (the merge order
+  is free), swap completion within 32 cycles of the rule allowing it (the
+  model's bound, not the specification's), and ``CNT_DISCARDED`` and
+  ``CNT_REFUSED`` as ranges near a queue-full drop and raw accesses.
+* In the random ADC tests only about one classified record in eight has an
+  LLR short of saturation, so the double-precision check covers little of
+  the LLR range there. The share under 15 nat in ``adc_accuracy`` was not
+  measured. The swap and restart tests use kernels of at most 24 taps.
+* The model does not check ``trig_ready_o`` against the expander's room rule.
+  It reports only a trigger accepted into a full queue.
+* A record that reaches the assembler one or two cycles before its round is
+  dropped by the queue-full rule is neither written nor counted. The
+  specification does not fix that boundary.
+* A kernel access through ``KERNEL_DATA`` waits for the front end's answer
+  with no timeout, so a lost answer would hang the register interface. Only a
+  simulation assertion bounds it. The register file also reads the ADC range
+  verdict three cycles after the address, by its fixed state sequence, with
+  no assertion on that timing.
+* The expander keeps room in both of a feedline's queues for a trigger whose
+  class is not known yet, and does not count the grants of the same cycle,
+  so a trigger can be held off with only one trigger queued.
+* The highest round that ``R_swap`` is taken from lags the triggers by one
+  cycle. This is correct only because every trigger ready is low in the cycle
+  a swap request takes effect. The tagger's resynchronisation output leaves
+  its decide stage without a register.
+* The ADC lanes hold about 89,000 registers, 24,576 of them parameter flops,
+  and the merge FIFOs take 20 register-file macros. The ADC assembler is about
+  twice the IQ one, with a few picoseconds of margin. The expander holds
+  about 3,900 flops, mostly the timestamps in its OVERRUN queues. The lanes'
+  busy flag is conservative.
+* A firmware write to the parameter flops in the cycle the datapath reads
+  the same bank is dropped, as in the IQ build's banks. It cannot happen while
+  the register file refuses parameter accesses during a swap, and it is
+  asserted against.
+* The mutant rows m033 to m035 and m039 name lines that have moved. The run
+  finds them by their text, which is unique.
