@@ -235,3 +235,11 @@ ADC build
   asserted against.
 * The mutant rows m033 to m035 and m039 name lines that have moved. The run
   finds them by their text, which is unique.
+* The ADC top writes out again the wiring that ``zq_core`` has for the
+  register file, tagger, epoch, assembler, statistics, counter sum and drain
+  flag (about 30 lines alike), and ``zq_param_flops`` repeats the channel-field
+  and firmware read handling of ``zq_param_bank`` (about 40 lines). One core
+  with the lane section as a build choice, and one shared parameter-entry
+  module, would serve both builds. The ADC register testbench, the ADC
+  assembler testbench and the ADC frame sink likewise repeat parts of their IQ
+  counterparts.
