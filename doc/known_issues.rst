@@ -94,6 +94,15 @@ Mutants
   setting, because every window has at least four boxcars of one bank, and it
   is proved so by k-induction in SymbiYosys under those input rules, with the
   tap store and the tone accumulators as black boxes (``m038.sby``).
+* Thirteen rows were drawn for the ADC build (m046 to m057: the trigger path,
+  the record joins and parameter flops, the ADC registers, and the ADC modes
+  of the tagger and the assembler). m053 (the parameter flops' read default,
+  which only a firmware read of state 3 can reach) survived its test. The
+  register file never sends state 3, so it is proved equivalent under that
+  rule by k-induction in SymbiYosys (``m053.sby``). Its firmware read data is
+  compared only once a read has loaded it, as the register has no reset.
+* m037 left the table because its line is gone (the oscillator's phase steps
+  are now split adds), and m058 was drawn for the oscillator in its place.
 
 Weaknesses
 ----------
