@@ -11,6 +11,8 @@ RESET := rst_ni
 IQ_F := rtl/zq_iq.f
 FE_TOP := zq_adc_feedline
 FE_F := rtl/zq_adc_fe.f
+ADC_TOP := zq_adc_top
+ADC_F := rtl/zq_adc.f
 MACROS_F := rtl/zq_macros_sim.f
 SDC := syn/zq_iq.sdc
 VLT := rtl/macros/lint_waivers.vlt $(wildcard rtl/lint_waivers.vlt)
@@ -20,9 +22,12 @@ SYN_DIR := $(B)/synth
 JOBS ?= $(NPROC)
 TEST_TIMEOUT ?= 900
 PNR_TARGET ?= finish
-PNR_UNITS := zq_lane zq_detector_assembler
+PNR_IQ_UNITS := zq_lane zq_detector_assembler
+PNR_FE_UNITS := zq_sample_ingress zq_mix_tone zq_integrator zq_kernel_taps zq_kernel_tone
+PNR_UNITS := $(PNR_IQ_UNITS) $(PNR_FE_UNITS)
 PNR_ROOT := $(B)/pnr
 PNR_WORK = $(PNR_ROOT)/$(PNR_UNIT)
+PNR_F = $(if $(filter $(PNR_UNIT),$(PNR_FE_UNITS)),$(FE_F),$(IQ_F))
 
 # coverage: the top-level testbench in Verilator
 COV_F ?= dv/tb/tb.f
@@ -40,7 +45,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe equiv pnr pnr-unit pnr-flow pnr-equiv test coverage clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv test coverage clean
 
 all: lint elab test
 
@@ -48,16 +53,19 @@ $(B)/macros.txt: $(MACROS_F) $(wildcard rtl/macros/*)
 	mkdir -p $(@D)
 	scripts/macros.sh $(MACROS_F) > $@
 
-# lint: the IQ build and the ADC feedline
+# lint: the IQ build, the ADC build and the feedline as a unit of its own
 lint: lint-verilator lint-slang
 
-lint-verilator: $(IQ_F) $(FE_F) $(MACROS_F)
+lint-verilator: $(IQ_F) $(ADC_F) $(FE_F) $(MACROS_F)
 	verilator --lint-only -Wall --top-module $(TOP) $(VLT) -f $(MACROS_F) -f $(IQ_F)
+	verilator --lint-only -Wall --top-module $(ADC_TOP) $(VLT) -f $(MACROS_F) -f $(ADC_F)
 	verilator --lint-only -Wall --top-module $(FE_TOP) $(VLT) -f $(MACROS_F) -f $(FE_F)
 
-lint-slang: $(IQ_F) $(FE_F) $(MACROS_F)
+lint-slang: $(IQ_F) $(ADC_F) $(FE_F) $(MACROS_F)
 	slang --top $(TOP) -q -Werror --suppress-warnings 'rtl/macros/*' \
 	  $(addprefix -f ,$(SLANG_WAIVERS)) -f $(MACROS_F) -f $(IQ_F)
+	slang --top $(ADC_TOP) -q -Werror --suppress-warnings 'rtl/macros/*' \
+	  $(addprefix -f ,$(SLANG_WAIVERS)) -f $(MACROS_F) -f $(ADC_F)
 	slang --top $(FE_TOP) -q -Werror --suppress-warnings 'rtl/macros/*' \
 	  $(addprefix -f ,$(SLANG_WAIVERS)) -f $(MACROS_F) -f $(FE_F)
 
@@ -65,8 +73,9 @@ format-check:
 	files=$$(ls rtl/*.sv) && verible-verilog-format --verify --inplace $$files
 
 # elaboration check
-elab: $(IQ_F) $(FE_F) $(B)/macros.txt
+elab: $(IQ_F) $(ADC_F) $(FE_F) $(B)/macros.txt
 	$(ELAB_CMD)
+	$(call elab_cmd,$(ADC_TOP),$(ADC_F))
 	$(call elab_cmd,$(FE_TOP),$(FE_F))
 
 # synthesis
@@ -77,17 +86,22 @@ synth: $(IQ_F) $(SDC) $(B)/macros.txt
 	$(SYNTH_CMD) 2>&1 | tee $(SYN_DIR)/synth.log
 	$(SYNTH_SUMMARY) $(SYN_DIR)/synth.log
 
-# synthesis of one ADC feedline as a top of its own
+# synthesis of one ADC feedline as a top of its own, and of the whole ADC build
 synth-fe:
 	$(MAKE) --no-print-directory synth TOP=$(FE_TOP) IQ_F=$(FE_F) SYN_DIR=$(B)/synth_fe
+
+synth-adc:
+	$(MAKE) --no-print-directory synth TOP=$(ADC_TOP) IQ_F=$(ADC_F) SYN_DIR=$(B)/synth_adc
 
 # equivalence of the synthesized netlist to the RTL
 equiv: $(IQ_F) $(B)/macros.txt
 	$(EQUIV_CMD)
 
 # place and route, unit by unit
-# The IQ build is past 40,000 cells, so the classifier lane and the detector
-# assembler are each synthesized as their own top and taken to a routed layout.
+# The IQ build and the feedline are past 40,000 cells, so the classifier lane,
+# the detector assembler and the feedline's units are each synthesized as
+# their own top and taken to a routed layout. A feedline unit that is repeated
+# per tone is taken once.
 pnr: $(B)/macros.txt
 	command -v $(PNR) > /dev/null || { echo "pnr: $(PNR) not found" >&2; exit 1; }
 	status=0; for unit in $(PNR_UNITS); do \
@@ -97,9 +111,9 @@ pnr: $(B)/macros.txt
 pnr-unit: $(B)/macros.txt
 	[[ -n "$(PNR_UNIT)" ]] || { echo "pnr-unit: set PNR_UNIT" >&2; exit 1; }
 	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
-	$(MAKE) --no-print-directory synth TOP=$(PNR_UNIT) SYN_DIR=$(PNR_WORK)/synth
+	$(MAKE) --no-print-directory synth TOP=$(PNR_UNIT) IQ_F=$(PNR_F) SYN_DIR=$(PNR_WORK)/synth
 	$(MAKE) --no-print-directory pnr-flow PNR_UNIT=$(PNR_UNIT)
-	$(MAKE) --no-print-directory pnr-equiv PNR_UNIT=$(PNR_UNIT)
+	$(MAKE) --no-print-directory pnr-equiv PNR_UNIT=$(PNR_UNIT) IQ_F=$(PNR_F)
 
 pnr-flow:
 	start=$$(date +%s); status=0; \

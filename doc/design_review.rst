@@ -49,7 +49,8 @@ Faults found in the plan
      - Timeout erasures are no longer records. Each closed round is handed to
        the assembler with its arrival mask, and missing positions become
        erasures when the frame is read, so nothing enters the lanes.
-     - ``lagging_channel``, ``random`` (IQ build); the ADC build is not built
+     - ``lagging_channel``, ``random`` (IQ build); ``adc_silent_feedline``
+       (ADC build, with merge FIFO overflow assertions)
    * - D 4, B 60. Window A ends at lane 0 of a word and window B starts at lane
        2 or 3, so one split lane puts a gap sample into a window.
      - medium
@@ -63,7 +64,9 @@ Faults found in the plan
      - ``R_swap`` is taken at the entry points from the newest round opened,
        counting an entry of the request cycle, and the bank is a function of
        the round alone.
-     - ``swap_race``; ``tb_zq_shot_tagger``
+     - ``swap_race``; ``tb_zq_shot_tagger``; ``adc_swap_mid`` (ADC build: swap
+       requests in the cycle before, of and after triggers of one round on
+       different feedlines, kernels and shifts included)
    * - With one or two checks per round, a header beat plus a payload beat per
        frame leaves more slowly than one record per clock arrives, so rounds
        are dropped with the decoder ready.
@@ -161,14 +164,14 @@ specification.
        expander, record, lane and merge FIFOs, and every handed-over round
        waiting or gone. RESTART advances a generation that records carry, so
        records from before it never match a slot.
-     - not yet: the ADC top is not built
+     - ``adc_drain_restart``
    * - Stalled decoder, DEPTH 1. Round r's window records are still inside a
        1,200-cycle window while rounds r+1 and r+2 complete from OVERRUN
        erasures, so r+1 is dropped and its gap frame leaves before frame r.
      - high
      - Only the head of the round queue is dropped. While the head is handed
        over but not yet waiting, drops wait until it is.
-     - not yet: the ADC top is not built
+     - ``adc_stalled_head``; ``tb_zq_assembler_adc``
    * - A trigger held high for 1,000 cycles on one feedline makes 8,000
        OVERRUN entries, which delay the other feedlines' window tags past the
        feedback bound and overflow a queue.
@@ -176,8 +179,8 @@ specification.
      - Each trigger port has a ready, low while the feedline's trigger queue
        is full, so no trigger is lost. OVERRUN entries queue behind window
        entries.
-     - trigger ready and queue in the feedline front end (``tb_zq_adc_feedline``);
-       the expander is not built
+     - ``adc_stuck_trigger``; ``tb_zq_trig_expander``; trigger ready and
+       queue in the feedline front end (``tb_zq_adc_feedline``)
    * - A far out-of-range trigger, or one whose tones are all unmapped, raises
        the epoch controller's highest round, so a swap request takes an
        ``R_swap`` far in the future and stays pending.
@@ -185,7 +188,64 @@ specification.
      - The range and map verdict of a trigger is taken at acceptance against
        that cycle's window base, and only in-range triggers with a mapped tone
        raise the highest round.
-     - not yet: the ADC top is not built
+     - ``adc_far_trigger``; ``tb_zq_trig_select``
+
+Faults found while building the ADC build
+-----------------------------------------
+
+These came up while the ADC build was designed against its specification,
+from the block model's random tests and from questions on the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 34 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An OVERRUN trigger whose entries the rules make LATE or DUPLICATE wrote
+       its erasures into the round's slot, so the slot held more records than
+       the round counted and the round never became waiting.
+     - high
+     - Records carry an ``in_frame`` flag from the tagger (NORMAL, or OVERRUN
+       where the rules give NORMAL), and only those write a slot.
+     - ``adc_model_random_1``, ``adc_model_random_2``; ``tb_zq_assembler_adc``
+   * - Records of rounds abandoned by a resynchronisation reach the
+       assembler up to a window later and would be counted into a slot that a
+       new round has taken.
+     - high
+     - Records and round tokens carry a generation. A slot has an owner from
+       its handover, counts of unowned slots are cleared at a skip report, and
+       records that match neither the owner nor the current generation are
+       discarded and counted.
+     - ``tb_zq_assembler_adc``; ``adc_model_random_2``
+   * - A far trigger's entry tagged after another resynchronisation moved the
+       window base past its round would resynchronise backwards over about
+       65,000 rounds.
+     - medium
+     - Such an entry stays OUT_OF_RANGE but cannot be the second entry of a
+       resynchronisation.
+     - ``tb_zq_shot_tagger_adc``
+   * - A head round waiting for a 2 us window holds the queue while OVERRUN
+       entries keep completing later rounds, until the 32-entry queue is full.
+     - medium
+     - DEPTH drops still wait for the head, but a queue one entry short of
+       full drops the head at once, waiting or not. Its later records are
+       discarded and counted.
+     - ``adc_stalled_head``; ``tb_zq_assembler_adc``
+   * - A window trigger with an empty tone mask still gives a result, which
+       the record join would have paired with the next window's records.
+     - medium
+     - The expander sends a descriptor for every window trigger, with a
+       record count of 0 for an empty mask.
+     - ``join_1``; ``adc_same_end``
+   * - The highest round taken from four trigger ports fed ``R_swap`` in the
+       same cycle and did not fit 600 MHz.
+     - low
+     - The accepted triggers are registered first, and no trigger is accepted
+       in the cycle a swap request takes effect.
+     - ``adc_swap_mid``; ``tb_zq_trig_select``
 
 Changes made during design
 --------------------------

@@ -1,4 +1,5 @@
 rtl/zq_pkg.sv
+rtl/zq_split_add.sv
 rtl/zq_macro_pkg.sv
 rtl/zq_reset_seen.sv
 rtl/zq_sync_cell.sv
@@ -9,6 +10,7 @@ rtl/zq_fifo.sv
 rtl/zq_sample_ingress.sv
 rtl/zq_nco_table.sv
 rtl/zq_nco.sv
+rtl/zq_mix_tone.sv
 rtl/zq_nco_mixer.sv
 rtl/zq_integrator.sv
 rtl/zq_kernel_taps.sv

@@ -53,6 +53,9 @@ module zq_core
   logic tagger_busy;
   logic bank_select_valid;
   logic bank_select;
+  logic tagger_resync;
+  zq_round_t tagger_resync_round;
+  logic unused_resync;  // the trigger path of the ADC build takes these
 
   // LANE AND PARAMETERS
   logic param_rd_valid;
@@ -80,6 +83,10 @@ module zq_core
   zq_stat_rd_req_t stats_rd_req;
   zq_stat_rd_rsp_t stats_rd_rsp;
 
+  // ADC SETTINGS, none in the IQ build
+  zq_adc_cfg_t unused_adc_cfg;
+  zq_kernel_fw_req_t unused_kernel_fw_req;
+
   // STATUS AND COUNTERS
   logic drained_q;
   zq_counter_inc_t tagger_inc;
@@ -90,6 +97,7 @@ module zq_core
   zq_counter_inc_t counter_inc;
 
   assign enable_o = enable;
+  assign unused_resync = ^{tagger_resync, tagger_resync_round};
 
   zq_regfile #(
       .Cfg(Cfg),
@@ -125,7 +133,10 @@ module zq_core
       .stats_ctrl_o  (stats_ctrl),
       .stats_status_i(stats_status),
       .stats_rd_req_o(stats_rd_req),
-      .stats_rd_rsp_i(stats_rd_rsp)
+      .stats_rd_rsp_i(stats_rd_rsp),
+      .adc_cfg_o     (unused_adc_cfg),
+      .kernel_fw_o   (unused_kernel_fw_req),
+      .kernel_fw_i   ('0)
   );
 
   zq_shot_tagger #(
@@ -135,6 +146,7 @@ module zq_core
       .rst_ni             (rst_ni),
       .point_valid_i      (point_valid_i),
       .point_i            (point_i),
+      .info_i             ('0),
       .map_i              (channel_map),
       .check_count_i      (check_count),
       .data_count_i       (data_count),
@@ -156,6 +168,8 @@ module zq_core
       .busy_o             (tagger_busy),
       .bank_select_valid_o(bank_select_valid),
       .bank_select_o      (bank_select),
+      .resync_o           (tagger_resync),
+      .resync_round_o     (tagger_resync_round),
       .counter_inc_o      (tagger_inc)
   );
 
