@@ -104,10 +104,11 @@ and their versions, are listed in `tools/README.rst`.
 | the same LLRs checked independently with SciPy | at most 1 LSB | worst 0.56 LSB, no miss | `make test` |
 | hard decision against LLR sign | always agrees | agrees on every record | `make test` |
 | ADC build LLRs against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB | no miss over 19,200 classified records of 2-state and 19,200 of 3-state mixtures (`adc_accuracy_2`, `adc_accuracy_3`); the share under 15 nat was not measured | `make test` |
-| unit and top-level tests | all pass | 72 passed and 1 known failing (`top_random_6`, see known issues) of the unit, feedline and top-level tests, and the model self-tests | `make test` |
+| calibration statistics (moments, histogram bins, capture) against the model | exact | exact at the end of every IQ top-level test, and in `adc_stats` and `adc_model_random` of the ADC build (its capture compared as a set, as the merge order is free), whose calibration run with one OVERRUN trigger in about a hundred windows gives exactly the moments of the real points | `make test` |
+| unit and top-level tests | all pass | 108 passed and 1 known failing (`top_random_6`, see known issues) of the unit, feedline and top-level tests of both builds, and the model self-tests | `make test` |
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
-| mutants, one-line faults across the units | every one killed or proved equivalent, at most two waived | 44 rows: 40 killed, 2 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
+| mutants, one-line faults across the units | every one killed or proved equivalent, at most two waived | 58 rows, 2 removed as their lines are gone: 51 killed, 3 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
 | line and branch coverage of rtl/ by the top-level tests | 90% each | 99.1% of lines (1,162 of 1,172), 98.8% of branches (478 of 484), 30 tests, measured before the statistics, the tagger split and the split adds, not rerun since | `make coverage` |
 | IQ build setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +34 ps | `make synth` |
 | IQ build setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | -28.0 ps, missed (see known issues) | `make synth` |
