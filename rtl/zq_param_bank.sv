@@ -23,11 +23,6 @@ module zq_param_bank
   localparam int unsigned Depth = Cfg.channels;
   localparam int unsigned AddrW = $clog2(Depth);
 
-  // Channel fields in the spare bits of the state entries
-  localparam int unsigned ThreeStatesBit = 0;
-  localparam int unsigned LeakEnableBit = 1;
-  localparam int unsigned BitValueLsb = 2;
-
   logic shadow_bank;
   logic [Banks-1:0] rd_hit, fw_hit;
   logic [ZqParamW-1:0] ram_rdata[Banks][ZqStates];
@@ -83,16 +78,7 @@ module zq_param_bank
     assign state[s] = ram_rdata[rd_bank_q][s];
   end
 
-  always_comb begin
-    rd_param_d.s0 = state[0];
-    rd_param_d.s1 = state[1];
-    rd_param_d.s2 = state[2];
-    rd_param_d.chan.three_states = state[0].field_a[ThreeStatesBit];
-    rd_param_d.chan.leak_enable = state[0].field_a[LeakEnableBit];
-    rd_param_d.chan.bit_value = state[0].field_a[BitValueLsb+:ZqStates];
-    rd_param_d.chan.llr_scale = state[0].field_b[$bits(rd_param_d.chan.llr_scale)-1:0];
-    rd_param_d.chan.leak_threshold = state[2].field_b;
-  end
+  assign rd_param_d = param_set_unpack(state[0], state[1], state[2]);
 
   logic rd_data_valid_q;
 

@@ -25,11 +25,6 @@ module zq_param_flops
     $error("zq_param_flops: the flop banks belong to the ADC build only");
   end
 
-  // Channel fields in the spare bits of the state entries
-  localparam int unsigned ThreeStatesBit = 0;
-  localparam int unsigned LeakEnableBit = 1;
-  localparam int unsigned BitValueLsb = 2;
-
   // The feedline bits of the channel were used to route the access here.
   logic [ZqToneW-1:0] rd_tone, fw_tone;
   logic shadow_bank;
@@ -86,16 +81,7 @@ module zq_param_flops
     end
   end
 
-  always_comb begin
-    rd_param_d.s0 = rd_state_q[0];
-    rd_param_d.s1 = rd_state_q[1];
-    rd_param_d.s2 = rd_state_q[2];
-    rd_param_d.chan.three_states = rd_state_q[0].field_a[ThreeStatesBit];
-    rd_param_d.chan.leak_enable = rd_state_q[0].field_a[LeakEnableBit];
-    rd_param_d.chan.bit_value = rd_state_q[0].field_a[BitValueLsb+:ZqStates];
-    rd_param_d.chan.llr_scale = rd_state_q[0].field_b[$bits(rd_param_d.chan.llr_scale)-1:0];
-    rd_param_d.chan.leak_threshold = rd_state_q[2].field_b;
-  end
+  assign rd_param_d = param_set_unpack(rd_state_q[0], rd_state_q[1], rd_state_q[2]);
 
   always_ff @(posedge clk_i) begin
     if (rd_data_valid_q) begin

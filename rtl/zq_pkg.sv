@@ -174,6 +174,26 @@ package zq_pkg;
     zq_state_param_t s0;
   } zq_param_set_t;
 
+  // Channel fields in the spare bits of the state entries
+  localparam int unsigned ZqThreeStatesBit = 0;
+  localparam int unsigned ZqLeakEnableBit = 1;
+  localparam int unsigned ZqBitValueLsb = 2;
+
+  // parameter set of a channel from its three state entries, as both bank kinds store them
+  function automatic zq_param_set_t param_set_unpack(zq_state_param_t s0, zq_state_param_t s1,
+                                                     zq_state_param_t s2);
+    zq_param_set_t set;
+    set.s0 = s0;
+    set.s1 = s1;
+    set.s2 = s2;
+    set.chan.three_states = s0.field_a[ZqThreeStatesBit];
+    set.chan.leak_enable = s0.field_a[ZqLeakEnableBit];
+    set.chan.bit_value = s0.field_a[ZqBitValueLsb+:ZqStates];
+    set.chan.llr_scale = s0.field_b[$bits(set.chan.llr_scale)-1:0];
+    set.chan.leak_threshold = s2.field_b;
+    return set;
+  endfunction
+
   // SHOT TAGGER: A POINT WITH ITS CHANNEL MAP ENTRY, AND ITS ROUND'S DISTANCES TO THE WINDOW
   typedef struct packed {
     zq_point_t           point;
