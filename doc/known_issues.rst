@@ -246,9 +246,10 @@ ADC build
   finds them by their text, which is unique.
 * The ADC top writes out again the wiring that ``zq_core`` has for the
   register file, tagger, epoch, assembler, statistics, counter sum and drain
-  flag (about 30 lines alike), and ``zq_param_flops`` repeats the channel-field
-  and firmware read handling of ``zq_param_bank`` (about 40 lines). One core
-  with the lane section as a build choice, and one shared parameter-entry
-  module, would serve both builds. The ADC register testbench, the ADC
+  flag (about 30 lines alike), and ``zq_param_flops`` repeats the firmware read
+  register and the assertions of ``zq_param_bank`` (about 40 lines; the
+  channel fields are unpacked by one package function for both). One core
+  with the lane section as a build choice, and one shared firmware read
+  stage, would serve both builds. The ADC register testbench, the ADC
   assembler testbench and the ADC frame sink likewise repeat parts of their IQ
   counterparts.
