@@ -34,6 +34,8 @@ rtl/zq_round_queue.sv
 rtl/zq_frame_emitter.sv
 rtl/zq_axis_skid.sv
 rtl/zq_detector_assembler.sv
+rtl/zq_stat_read.sv
+rtl/zq_stat_store.sv
 rtl/zq_stat_moments.sv
 rtl/zq_stat_hist.sv
 rtl/zq_stat_capture.sv

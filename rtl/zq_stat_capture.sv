@@ -36,10 +36,8 @@ module zq_stat_capture
   logic [AddrW-1:0] wr_addr_q;
   zq_capture_t wr_data_q;
 
-  logic rd_pending_q;
-  logic [AddrW-1:0] rd_index_q;
   logic rd_issue;
-  logic rd_issue_q;
+  logic [AddrW-1:0] rd_index;
 
   logic ram_req;
   logic [AddrW-1:0] ram_addr;
@@ -76,30 +74,24 @@ module zq_stat_capture
 
   // FIRMWARE READ
   // Reads are allowed only while no capture runs, so at most the last store is still waiting.
-  assign rd_issue  = rd_pending_q && !wr_valid_q;
+  zq_stat_read #(
+      .AddrW(AddrW)
+  ) u_read (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (rd_req_i),
+      .addr_i (rd_index_i),
+      .free_i (!wr_valid_q),
+      .issue_o(rd_issue),
+      .addr_o (rd_index),
+      .done_o (rd_done_o)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_pending_q <= 1'b0;
-      rd_index_q   <= '0;
-      rd_issue_q   <= 1'b0;
-    end else begin
-      if (rd_req_i) begin
-        rd_pending_q <= 1'b1;
-        rd_index_q   <= rd_index_i;
-      end else if (rd_issue) begin
-        rd_pending_q <= 1'b0;
-      end
-      rd_issue_q <= rd_issue;
-    end
-  end
-
-  assign rd_done_o = rd_issue_q;
   assign rd_data_o = ram_rdata;
 
   // RAM
   assign ram_req   = wr_valid_q || rd_issue;
-  assign ram_addr  = wr_valid_q ? wr_addr_q : rd_index_q;
+  assign ram_addr  = wr_valid_q ? wr_addr_q : rd_index;
 
   zq_ram_1p #(
       .Depth(ZqCaptureDepth),
@@ -132,10 +124,6 @@ module zq_stat_capture
   a_read_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> !wr_valid_q)
   else $error("zq_stat_capture: firmware read beside a store");
-
-  a_one_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> !rd_pending_q)
-  else $error("zq_stat_capture: second firmware read while one is outstanding");
 
   a_store_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> running)

@@ -35,8 +35,6 @@ module zq_stat_hist
   localparam int unsigned DiffW = ZqSampleW + 1;
   localparam int unsigned CountW = ZqHistCountW;
 
-  localparam int unsigned WalkLag = 2;  // cycles from the clear to its first write
-
   typedef logic [CountW-1:0] count_t;
 
   // (value - offset) >>> shift, clamped to one axis
@@ -76,25 +74,11 @@ module zq_stat_hist
   logic s4_valid_q;
   count_t s4_count_q;
 
-  // Clear and firmware read
-  logic clearing_q;
-  logic waiting_q;
-  logic walking_q;
-  logic [BinW-1:0] walk_bin_q;
-  logic rd_pending_q;
-  logic [BinW-1:0] rd_bin_q;
-  logic rd_issue;
-  logic rd_issue_q;
+  // Clear, firmware read and RAM
+  logic clearing;
   logic pipe_empty;
   logic selected;
   logic take;
-
-  // RAM
-  logic ram_we;
-  logic [BinW-1:0] ram_waddr;
-  count_t ram_wdata;
-  logic ram_re;
-  logic [BinW-1:0] ram_raddr;
   count_t ram_rdata;
 
   count_t forward;
@@ -104,7 +88,7 @@ module zq_stat_hist
   // INPUT
   assign selected = (channel_i == select_channel_i) &&
       ((select_state_i == ZqStateAny) || (state_i == select_state_i));
-  assign take = rec_valid_i && selected && !freeze_i && !clearing_q && !clear_i;
+  assign take = rec_valid_i && selected && !freeze_i && !clearing && !clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,111 +169,44 @@ module zq_stat_hist
 
   assign overflow_o = s3_valid_q && s3_overflow_q;
 
-  // CLEAR
-  // The clear skips the records of exactly its own length in cycles, from its first cycle on. The
-  // walk starts two cycles late, so the last reads of the records taken before the clear still
-  // see the old entries, and ends two cycles after the skipped records. The writes of those
-  // records are dropped, since the walk clears their entries anyway.
+  // STORE
+  // The walk starts two cycles after the clear, because the record reads are a stage later than
+  // in the moments.
   assign pipe_empty = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clearing_q <= 1'b1;
-      waiting_q  <= 1'b1;
-      walking_q  <= 1'b0;
-      walk_bin_q <= '0;
-    end else begin
-      if (clear_i) begin
-        clearing_q <= 1'b1;
-        waiting_q  <= 1'b1;
-        walking_q  <= 1'b0;
-        walk_bin_q <= '0;
-      end else if (waiting_q) begin
-        waiting_q <= 1'b0;
-        walking_q <= 1'b1;
-      end else if (walking_q) begin
-        walk_bin_q <= walk_bin_q + BinW'(1);
-        if (32'(walk_bin_q) == ZqHistBins - WalkLag - 1) begin
-          clearing_q <= 1'b0;
-        end
-        if (32'(walk_bin_q) == ZqHistBins - 1) begin
-          walking_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign clearing_o = clearing_q;
-
-  // FIRMWARE READ
-  assign rd_issue   = rd_pending_q && pipe_empty && !walking_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_pending_q <= 1'b0;
-      rd_bin_q     <= '0;
-      rd_issue_q   <= 1'b0;
-    end else begin
-      if (rd_req_i) begin
-        rd_pending_q <= 1'b1;
-        rd_bin_q     <= rd_bin_i;
-      end else if (rd_issue) begin
-        rd_pending_q <= 1'b0;
-      end
-      rd_issue_q <= rd_issue;
-    end
-  end
-
-  assign rd_done_o = rd_issue_q;
-  assign rd_data_o = ram_rdata;
-
-  // RAM
-  assign ram_re = s1_valid_q || rd_issue;
-  assign ram_raddr = s1_valid_q ? s1_bin_q : rd_bin_q;
-  assign ram_we = (s3_valid_q && !clear_i && !clearing_q && !walking_q) || walking_q;
-  assign ram_waddr = walking_q ? walk_bin_q : s3_bin_q;
-  assign ram_wdata = walking_q ? '0 : s3_count_q;
-
-  zq_ram_1r1w #(
-      .Depth(ZqHistBins),
-      .Width(CountW)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata),
-      .wmask_i('1),
-      .re_i   (ram_re),
-      .raddr_i(ram_raddr),
-      .rdata_o(ram_rdata)
+  zq_stat_store #(
+      .Entries(ZqHistBins),
+      .Width  (CountW),
+      .WalkLag(2)
+  ) u_store (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .clearing_o (clearing),
+      .idle_i     (pipe_empty),
+      .rec_re_i   (s1_valid_q),
+      .rec_raddr_i(s1_bin_q),
+      .rec_we_i   (s3_valid_q),
+      .rec_waddr_i(s3_bin_q),
+      .rec_wdata_i(s3_count_q),
+      .rdata_o    (ram_rdata),
+      .rd_req_i   (rd_req_i),
+      .rd_addr_i  (rd_bin_i),
+      .rd_done_o  (rd_done_o)
   );
+
+  assign clearing_o = clearing;
+  assign rd_data_o  = ram_rdata;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_walk_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walking_q && !clearing_q |-> !s3_valid_q)
-  else $error("zq_stat_hist: clear walk and a record write in one cycle");
-
   a_no_take_while_clearing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clearing_q |-> !take)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clearing |-> !take)
   else $error("zq_stat_hist: record taken while a clear runs");
 
-  a_clear_not_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !clearing_q && !walking_q)
-  else $error("zq_stat_hist: clear started while one runs");
-
-  a_read_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> !s1_valid_q)
-  else $error("zq_stat_hist: firmware read beside a record read");
-
   a_read_frozen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> freeze_i && !clearing_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> freeze_i && !clearing)
   else $error("zq_stat_hist: firmware read while the histogram is updated");
-
-  a_one_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> !rd_pending_q)
-  else $error("zq_stat_hist: second firmware read while one is outstanding");
 
   a_fwd_nearest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

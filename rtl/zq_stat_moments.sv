@@ -30,7 +30,6 @@ module zq_stat_moments
   localparam logic [Fields-1:0] SignedField = 6'b100110;  // SUM_IQ, SUM_Q, SUM_I
 
   localparam int unsigned ByteW = 8;
-  localparam int unsigned WalkLag = 1;  // cycles from the clear to its first write
 
   typedef logic [HalfW-1:0] half_t;
 
@@ -119,23 +118,10 @@ module zq_stat_moments
   logic s6_valid_q;
   zq_moment_entry_t s6_value_q;
 
-  // Clear and firmware read
-  logic clearing_q;
-  logic walking_q;
-  logic [EntryAw-1:0] walk_addr_q;
-  logic rd_pending_q;
-  logic [EntryAw-1:0] rd_entry_q;
-  logic rd_issue;
-  logic rd_issue_q;
+  // Clear, firmware read and RAM
+  logic clearing;
   logic pipe_empty;
   logic take;
-
-  // RAM
-  logic ram_we;
-  logic [EntryAw-1:0] ram_waddr;
-  zq_moment_entry_t ram_wdata;
-  logic ram_re;
-  logic [EntryAw-1:0] ram_raddr;
   zq_moment_entry_t ram_rdata;
 
   // Stage results
@@ -150,7 +136,7 @@ module zq_stat_moments
 
   // INPUT
   // A clear in force this cycle already skips the record.
-  assign take = rec_valid_i && !freeze_i && !clearing_q && !clear_i;
+  assign take = rec_valid_i && !freeze_i && !clearing && !clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,108 +367,44 @@ module zq_stat_moments
 
   assign overflow_o = s4_valid_q && |{s4_sat_max_q, s4_sat_min_q};
 
-  // CLEAR
-  // The clear skips the records of exactly its own length in cycles, from its first cycle on. The
-  // walk starts a cycle late, so the last read of the records taken before the clear still sees
-  // the old entry, and ends a cycle after the skipped records. The writes of those records are
-  // dropped, since the walk clears their entries anyway.
+  // STORE
+  // A firmware read is served once the pipeline is empty, which it becomes because reads are
+  // allowed only while frozen.
   assign pipe_empty = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clearing_q  <= 1'b1;
-      walking_q   <= 1'b1;
-      walk_addr_q <= '0;
-    end else begin
-      if (clear_i) begin
-        clearing_q  <= 1'b1;
-        walking_q   <= 1'b1;
-        walk_addr_q <= '0;
-      end else if (walking_q) begin
-        walk_addr_q <= walk_addr_q + EntryAw'(1);
-        if (32'(walk_addr_q) == Entries - WalkLag - 1) begin
-          clearing_q <= 1'b0;
-        end
-        if (32'(walk_addr_q) == Entries - 1) begin
-          walking_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign clearing_o = clearing_q;
-
-  // FIRMWARE READ
-  // Served once the pipeline is empty, which it becomes because reads are allowed only while
-  // frozen.
-  assign rd_issue   = rd_pending_q && pipe_empty && !walking_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_pending_q <= 1'b0;
-      rd_entry_q   <= '0;
-      rd_issue_q   <= 1'b0;
-    end else begin
-      if (rd_req_i) begin
-        rd_pending_q <= 1'b1;
-        rd_entry_q   <= rd_entry_i;
-      end else if (rd_issue) begin
-        rd_pending_q <= 1'b0;
-      end
-      rd_issue_q <= rd_issue;
-    end
-  end
-
-  assign rd_done_o = rd_issue_q;
-  assign rd_data_o = ram_rdata;
-
-  // RAM
-  assign ram_re = s0_valid_q || rd_issue;
-  assign ram_raddr = s0_valid_q ? s0_addr_q : rd_entry_q;
-  assign ram_we = (s4_valid_q && !clear_i && !clearing_q && !walking_q) || walking_q;
-  assign ram_waddr = walking_q ? walk_addr_q : s4_addr_q;
-  assign ram_wdata = walking_q ? '0 : s4_value_q;
-
-  zq_ram_1r1w #(
-      .Depth(Entries),
-      .Width(ZqMomentEntryW)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata),
-      .wmask_i('1),
-      .re_i   (ram_re),
-      .raddr_i(ram_raddr),
-      .rdata_o(ram_rdata)
+  zq_stat_store #(
+      .Entries(Entries),
+      .Width  (ZqMomentEntryW),
+      .WalkLag(1)
+  ) u_store (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .clearing_o (clearing),
+      .idle_i     (pipe_empty),
+      .rec_re_i   (s0_valid_q),
+      .rec_raddr_i(s0_addr_q),
+      .rec_we_i   (s4_valid_q),
+      .rec_waddr_i(s4_addr_q),
+      .rec_wdata_i(s4_value_q),
+      .rdata_o    (ram_rdata),
+      .rd_req_i   (rd_req_i),
+      .rd_addr_i  (rd_entry_i),
+      .rd_done_o  (rd_done_o)
   );
+
+  assign clearing_o = clearing;
+  assign rd_data_o  = ram_rdata;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_walk_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walking_q && !clearing_q |-> !s4_valid_q)
-  else $error("zq_stat_moments: clear walk and a record write in one cycle");
-
   a_no_take_while_clearing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clearing_q |-> !take)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clearing |-> !take)
   else $error("zq_stat_moments: record taken while a clear runs");
 
-  a_clear_not_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !clearing_q && !walking_q)
-  else $error("zq_stat_moments: clear started while one runs");
-
-  a_read_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> !s0_valid_q)
-  else $error("zq_stat_moments: firmware read beside a record read");
-
   a_read_frozen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> freeze_i && !clearing_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> freeze_i && !clearing)
   else $error("zq_stat_moments: firmware read while the moments are updated");
-
-  a_one_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> !rd_pending_q)
-  else $error("zq_stat_moments: second firmware read while one is outstanding");
 
   // The nearest record ahead on the same entry is the one forwarded.
   a_fwd_nearest :
