@@ -1,11 +1,11 @@
-// Detector frame sink with selectable tready patterns.
+// Detector frame sink with selectable tready patterns, used by the testbenches of both builds.
 module tb_axis_sink (
   input  logic                 clk_i,
   input  logic                 rst_ni,
   input  zq_pkg::zq_axis_req_t req_i,
   output zq_pkg::zq_axis_rsp_t rsp_o
 );
-  import tb_pkg::*;
+  import tb_sink_pkg::*;
 
   sink_mode_e mode = SinkAlways;
   int unsigned ready_percent = 50;  // random mode
@@ -19,8 +19,13 @@ module tb_axis_sink (
 
   initial rsp_o = '0;
 
-  function automatic void set_mode(input sink_mode_e new_mode);
-    mode = new_mode;
+  // The pattern is taken as its number, because the ADC testbench package still declares its own
+  // copy of the enum, in the same order.
+  function automatic void set_mode(input int new_mode);
+    if (new_mode < int'(SinkAlways) || new_mode > int'(SinkNever)) begin
+      $fatal(1, "sink: no ready pattern %0d", new_mode);
+    end
+    mode = sink_mode_e'(new_mode);
     run_left = 0;
   endfunction
 

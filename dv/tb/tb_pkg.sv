@@ -78,15 +78,6 @@ package tb_pkg;
   import "DPI-C" function string zqm_last_error();
   import "DPI-C" function void zqm_set_verbose(input int verbose);
 
-  // SINK READY PATTERNS
-  typedef enum int {
-    SinkAlways,
-    SinkRandom,
-    SinkBursts,
-    SinkStall,
-    SinkNever
-  } sink_mode_e;
-
   // RECEIVED FRAME
   class tb_frame;
     int kind;

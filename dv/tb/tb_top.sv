@@ -2,6 +2,7 @@
 module tb;
   import zq_pkg::*;
   import tb_pkg::*;
+  import tb_sink_pkg::*;
   import tb_stats_pkg::*;
 
   localparam int Channels = ZqCfgIq.channels;

@@ -60,7 +60,7 @@ module tb_adc;
     .rsp_i  (axil_rsp)
   );
 
-  tb_adc_sink u_sink (
+  tb_axis_sink u_sink (
     .clk_i (clk),
     .rst_ni(rst_n),
     .req_i (det_req),
