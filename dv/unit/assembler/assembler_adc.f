@@ -9,5 +9,6 @@ rtl/zq_round_queue.sv
 rtl/zq_frame_emitter.sv
 rtl/zq_axis_skid.sv
 rtl/zq_detector_assembler.sv
++incdir+dv/unit/assembler
 dv/unit/assembler/tb_zq_assembler_pkg.sv
 dv/unit/assembler/tb_zq_assembler_adc.sv

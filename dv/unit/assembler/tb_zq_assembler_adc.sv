@@ -4,56 +4,14 @@ module tb_zq_assembler_adc;
   import zq_pkg::*;
   import tb_zq_assembler_pkg::*;
 
+  localparam zq_cfg_t Cfg = ZqCfgAdc;
   localparam int unsigned WaitLimit = 400000;
   localparam int unsigned QueueDelay = ZqLaneLatency + 2;  // handover to waiting, at the earliest
   localparam int unsigned QueueEntries = 32;
 
-  // DUT
-  logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
-  logic res_valid_i = 1'b0;
-  zq_result_t res_i = '0;
-  logic close_valid_i = 1'b0;
-  zq_close_t close_i = '0;
-  logic [Positions-1:0] close_mask_i = '0;
-  logic [ZqCountW-1:0] check_count_i = '0;
-  logic [ZqCountW-1:0] data_count_i = '0;
-  logic [ZqDepthW-1:0] depth_i = ZqDepthW'(16);
-  zq_round_t round_start_i = '0;
-  logic restart_i = 1'b0;
-  zq_axis_req_t m_axis_det_req_o;
-  zq_axis_rsp_t m_axis_det_rsp_i = '0;
-  zq_round_t emit_round_o;
-  logic busy_o;
-  zq_counter_inc_t counter_inc_o;
-
-  zq_detector_assembler #(
-      .Cfg(ZqCfgAdc)
-  ) dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .res_valid_i     (res_valid_i),
-      .res_i           (res_i),
-      .close_valid_i   (close_valid_i),
-      .close_i         (close_i),
-      .close_mask_i    (close_mask_i),
-      .check_count_i   (check_count_i),
-      .data_count_i    (data_count_i),
-      .depth_i         (depth_i),
-      .round_start_i   (round_start_i),
-      .restart_i       (restart_i),
-      .m_axis_det_req_o(m_axis_det_req_o),
-      .m_axis_det_rsp_i(m_axis_det_rsp_i),
-      .emit_round_o    (emit_round_o),
-      .busy_o          (busy_o),
-      .counter_inc_o   (counter_inc_o)
-  );
-
-  always #1 clk_i = ~clk_i;
+  `include "tb_zq_assembler_dut.svh"
 
   // OUTPUT READY
-  int tready_mode = 0;  // 0 always, 1 random, 3 never
-  int tready_pct = 100;
 
   always @(negedge clk_i) begin
     case (tready_mode)
@@ -254,16 +212,7 @@ module tb_zq_assembler_adc;
           beats.delete();
         end
       end
-      dut_frames += counter_inc_o[ZqCntFrames];
-      dut_gaps += counter_inc_o[ZqCntGapFrames];
-      dut_dropped += counter_inc_o[ZqCntDroppedRounds];
-      dut_discards += counter_inc_o[ZqCntDiscarded];
-      for (int i = 0; i < ZqCounters; i++) begin
-        if (!(i inside {ZqCntFrames, ZqCntGapFrames, ZqCntDroppedRounds, ZqCntDiscarded}) &&
-            counter_inc_o[i] != 0) begin
-          fail($sformatf("counter %0d incremented by the assembler", i));
-        end
-      end
+      count_outputs();
     end else begin
       stalled_q = 1'b0;
     end
@@ -311,39 +260,6 @@ module tb_zq_assembler_adc;
     res_valid_i   = 1'b0;
   endtask
 
-  task automatic wait_drained();
-    int quiet = 0;
-    int n = 0;
-    tready_mode = 0;
-    while (quiet < 8) begin
-      @(posedge clk_i);
-      quiet = (busy_o || m_axis_det_req_o.tvalid) ? 0 : quiet + 1;
-      if (++n > WaitLimit) begin
-        fail("assembler never drained");
-        return;
-      end
-    end
-  endtask
-
-  task automatic compare_counters(string name);
-    if (dut_frames != seen_frames || dut_gaps != seen_gaps || dut_dropped != seen_dropped ||
-        dut_discards != want_discards) begin
-      fail($sformatf(
-           "%s: counters frames %0d/%0d gaps %0d/%0d dropped %0d/%0d discarded %0d/%0d",
-           name,
-           dut_frames,
-           seen_frames,
-           dut_gaps,
-           seen_gaps,
-           dut_dropped,
-           seen_dropped,
-           dut_discards,
-           want_discards
-           ));
-    end
-    checks++;
-  endtask
-
   // Sets the counts and depth, and restarts at start unless this is the first phase after
   // reset. The next generation starts at start.
   task automatic begin_phase(int check_count, int data_count, int depth, int start, bit first,
@@ -375,7 +291,7 @@ module tb_zq_assembler_adc;
   endtask
 
   task automatic end_phase(string name, int rounds_end);
-    wait_drained();
+    wait_output_empty();
     if (exp_next != (rounds_end & 16'hFFFF)) begin
       fail($sformatf("%s: output stopped before round %0d, at %0d", name, rounds_end & 16'hFFFF,
                      exp_next));
@@ -662,7 +578,7 @@ module tb_zq_assembler_adc;
     discards_before = dut_discards;
     last = place_records();
     play(last + 10);
-    wait_drained();
+    wait_output_empty();
     seen = dut_discards - discards_before;
     if (seen < sure || seen > sure + unsure) begin
       fail($sformatf("%s: %0d records discarded, expected %0d to %0d", name, seen, sure,
@@ -737,7 +653,7 @@ module tb_zq_assembler_adc;
     phase_random("random, depth 4", 20000, 4, end_round);
     phase_random("random, depth 16", 30000, 16, end_round);
 
-    wait_drained();
+    wait_output_empty();
     compare_counters("end");
     $display("tb_zq_assembler_adc: %0d passed, %0d failed", checks > errors ? checks - errors : 0,
              errors);
