@@ -139,14 +139,6 @@ module tb_zq_regfile;
   // MONITOR
   // Everything here samples the values before the edge.
   longint cycle = 0;
-  logic aw_hs_q = 1'b0;
-  logic w_hs_q = 1'b0;
-  logic ar_hs_q = 1'b0;
-  logic b_hs_q = 1'b0;
-  logic r_hs_q = 1'b0;
-  logic [1:0] b_resp_q;
-  logic [1:0] r_resp_q;
-  logic [31:0] r_data_q;
   longint aw_hs_cycle;
   longint ar_hs_cycle;
   longint b_hs_cycle;
@@ -191,23 +183,11 @@ module tb_zq_regfile;
   endfunction
 
   always @(posedge clk) begin
-    aw_hs_q <= rst_ni && req.aw_valid && rsp.aw_ready;
-    w_hs_q  <= rst_ni && req.w_valid && rsp.w_ready;
-    ar_hs_q <= rst_ni && req.ar_valid && rsp.ar_ready;
-    b_hs_q  <= rst_ni && rsp.b_valid && req.b_ready;
-    r_hs_q  <= rst_ni && rsp.r_valid && req.r_ready;
     if (rst_ni) begin
       if (req.aw_valid && rsp.aw_ready) aw_hs_cycle = cycle;
       if (req.ar_valid && rsp.ar_ready) ar_hs_cycle = cycle;
-      if (rsp.b_valid && req.b_ready) begin
-        b_hs_cycle = cycle;
-        b_resp_q <= rsp.b_resp;
-      end
-      if (rsp.r_valid && req.r_ready) begin
-        r_hs_cycle = cycle;
-        r_resp_q <= rsp.r_resp;
-        r_data_q <= rsp.r_data;
-      end
+      if (rsp.b_valid && req.b_ready) b_hs_cycle = cycle;
+      if (rsp.r_valid && req.r_ready) r_hs_cycle = cycle;
       if (rsp.b_valid && !b_seen) begin
         b_seen = 1'b1;
         b_first_cycle = cycle;
@@ -750,80 +730,7 @@ module tb_zq_regfile;
     return e;
   endfunction
 
-  // AXI4-LITE MANAGER
-  // Drives at the falling edge, and leaves random payloads on the bus while valid is low. A reset
-  // ends every transaction in flight.
-  int resets = 0;
-
-  task automatic drive_aw(input logic [15:0] addr, input int delay, input int start);
-    repeat (delay) @(negedge clk);
-    if (start != resets) return;
-    req.aw_valid = 1'b1;
-    req.aw_addr  = addr;
-    req.aw_prot  = 3'($urandom);
-    do @(negedge clk); while (!aw_hs_q && start == resets);
-    req.aw_valid = 1'b0;
-    req.aw_addr  = 16'($urandom);
-  endtask
-
-  task automatic drive_w(input logic [31:0] data, input logic [3:0] strb, input int delay,
-                         input int start);
-    repeat (delay) @(negedge clk);
-    if (start != resets) return;
-    req.w_valid = 1'b1;
-    req.w_data  = data;
-    req.w_strb  = strb;
-    do @(negedge clk); while (!w_hs_q && start == resets);
-    req.w_valid = 1'b0;
-    req.w_data  = $urandom;
-    req.w_strb  = 4'($urandom);
-  endtask
-
-  task automatic drive_ar(input logic [15:0] addr, input int delay, input int start);
-    repeat (delay) @(negedge clk);
-    if (start != resets) return;
-    req.ar_valid = 1'b1;
-    req.ar_addr  = addr;
-    req.ar_prot  = 3'($urandom);
-    do @(negedge clk); while (!ar_hs_q && start == resets);
-    req.ar_valid = 1'b0;
-    req.ar_addr  = 16'($urandom);
-  endtask
-
-  task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
-                            input logic [3:0] strb, input int max_delay, output logic [1:0] resp);
-    int start = resets;
-    fork
-      drive_aw(addr, $urandom_range(max_delay, 0), start);
-      drive_w(data, strb, $urandom_range(max_delay, 0), start);
-    join
-    do begin
-      req.b_ready = max_delay == 0 || $urandom_range(2, 0) != 0;
-      @(negedge clk);
-    end while (!b_hs_q && start == resets);
-    req.b_ready = 1'b0;
-    resp = b_resp_q;
-  endtask
-
-  task automatic axil_read(input logic [15:0] addr, input int max_delay, output logic [31:0] data,
-                           output logic [1:0] resp);
-    int start = resets;
-    drive_ar(addr, $urandom_range(max_delay, 0), start);
-    do begin
-      req.r_ready = max_delay == 0 || $urandom_range(2, 0) != 0;
-      @(negedge clk);
-    end while (!r_hs_q && start == resets);
-    req.r_ready = 1'b0;
-    data = r_data_q;
-    resp = r_resp_q;
-  endtask
-
-  function automatic void bus_idle();
-    req = '0;
-    req.aw_addr = 16'($urandom);
-    req.w_data = $urandom;
-    req.ar_addr = 16'($urandom);
-  endfunction
+  `include "tb_zq_regfile_axil.svh"
 
   // CHECKED TRANSACTIONS
   function automatic void check_outputs(input string where);
