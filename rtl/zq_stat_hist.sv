@@ -34,29 +34,28 @@ module zq_stat_hist
   localparam int unsigned BinW = ZqHistBinW;
   localparam int unsigned DiffW = ZqSampleW + 1;
   localparam int unsigned CountW = ZqHistCountW;
+  localparam int unsigned Axes = 2;  // I, then Q
 
   typedef logic [CountW-1:0] count_t;
 
-  // (value - offset) >>> shift, clamped to one axis
-  function automatic logic [AxisW-1:0] axis_bin(input zq_sample_t value, input zq_sample_t offset,
+  // difference scaled to one axis and clamped
+  function automatic logic [AxisW-1:0] axis_bin(input logic [DiffW-1:0] diff,
                                                 input logic [ZqHistShiftW-1:0] shift);
-    logic signed [DiffW-1:0] diff;
     logic signed [DiffW-1:0] scaled;
-    diff   = DiffW'(value) - DiffW'(offset);
-    scaled = diff >>> shift;
+    scaled = $signed(diff) >>> shift;
     if (scaled < 0) return '0;
     if (scaled > DiffW'(2 ** AxisW - 1)) return '1;
     return scaled[AxisW-1:0];
   endfunction
 
   // STAGE REGISTERS
+  zq_sample_t [Axes-1:0] value;
+  zq_sample_t [Axes-1:0] offset;
+  logic [Axes-1:0][DiffW-1:0] diff;  // value - offset
+
   logic s0_valid_q;
-  zq_sample_t s0_i_q;
-  zq_sample_t s0_q_q;
-  zq_sample_t s0_offset_i_q;
-  zq_sample_t s0_offset_q_q;
-  logic [ZqHistShiftW-1:0] s0_shift_i_q;
-  logic [ZqHistShiftW-1:0] s0_shift_q_q;
+  logic [Axes-1:0][DiffW-1:0] s0_diff_q;
+  logic [Axes-1:0][ZqHistShiftW-1:0] s0_shift_q;
 
   logic s1_valid_q;
   logic [BinW-1:0] s1_bin_q;
@@ -98,14 +97,26 @@ module zq_stat_hist
     end
   end
 
-  // The settings travel with the record, so a later change never reaches it.
+  // The settings travel with the record, so a later change never reaches it. The difference is
+  // taken ahead of the stage register, because the record comes from a register and the shift
+  // and the clamp fill the next stage. Its add is split, so its carry chain stays short.
+  assign value  = {q_i, i_i};
+  assign offset = {offset_q_i, offset_i_i};
+
+  for (genvar a = 0; a < Axes; a++) begin : g_axis
+    zq_split_add #(
+        .Width(DiffW)
+    ) u_diff (
+        .a_i    ({value[a][ZqSampleW-1], value[a]}),
+        .b_i    (~{offset[a][ZqSampleW-1], offset[a]}),
+        .carry_i(1'b1),
+        .sum_o  (diff[a])
+    );
+  end
+
   always_ff @(posedge clk_i) begin
-    s0_i_q        <= i_i;
-    s0_q_q        <= q_i;
-    s0_offset_i_q <= offset_i_i;
-    s0_offset_q_q <= offset_q_i;
-    s0_shift_i_q  <= shift_i_i;
-    s0_shift_q_q  <= shift_q_i;
+    s0_diff_q  <= diff;
+    s0_shift_q <= {shift_q_i, shift_i_i};
   end
 
   // BIN
@@ -118,9 +129,7 @@ module zq_stat_hist
   end
 
   always_ff @(posedge clk_i) begin
-    s1_bin_q <= {
-      axis_bin(s0_q_q, s0_offset_q_q, s0_shift_q_q), axis_bin(s0_i_q, s0_offset_i_q, s0_shift_i_q)
-    };
+    s1_bin_q <= {axis_bin(s0_diff_q[1], s0_shift_q[1]), axis_bin(s0_diff_q[0], s0_shift_q[0])};
   end
 
   // HAZARDS

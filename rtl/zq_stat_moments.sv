@@ -31,6 +31,19 @@ module zq_stat_moments
 
   localparam int unsigned ByteW = 8;
 
+  // bases of the low-half adds: the record one ahead before its saturation, on either limit, or
+  // any other source
+  localparam int unsigned LowBases = 4;
+  localparam int unsigned BaseChain = 0;
+  localparam int unsigned BaseMax = 1;
+  localparam int unsigned BaseMin = 2;
+  localparam int unsigned BaseFar = 3;
+
+  // bases of the high-half adds: the record one ahead, or the base staged with the low half
+  localparam int unsigned HighBases = 2;
+  localparam logic BaseNear = 1'b0;
+  localparam logic BaseStaged = 1'b1;
+
   typedef logic [HalfW-1:0] half_t;
 
   typedef struct packed {
@@ -51,9 +64,10 @@ module zq_stat_moments
 
   // byte products of two samples, the low bytes unsigned and the high bytes signed
   typedef struct packed {
-    logic signed [2*ByteW-1:0] high;    // high byte by high byte
-    logic [2*ByteW-1:0]        low;     // low byte by low byte
-    logic signed [2*ByteW+1:0] middle;  // both products of a high and a low byte, summed
+    logic signed [2*ByteW-1:0] high;      // high byte by high byte
+    logic [2*ByteW-1:0]        low;       // low byte by low byte
+    logic signed [2*ByteW:0]   high_low;  // high byte of a by low byte of b
+    logic signed [2*ByteW:0]   low_high;  // low byte of a by high byte of b
   } byte_products_t;
 
   typedef logic [ZqMomentW-1:0] field_t;
@@ -65,6 +79,17 @@ module zq_stat_moments
 
   function automatic field_t limit_min(input logic [2:0] field);
     return SignedField[field] ? {1'b1, {(ZqMomentW - 1) {1'b0}}} : '0;
+  endfunction
+
+  // a high-half sum past the upper or lower limit of a field
+  function automatic logic past_max(input logic [2:0] field, input logic base_sign,
+                                    input logic delta_sign, input logic [HalfW:0] sum);
+    return SignedField[field] ? !base_sign && !delta_sign && sum[HalfW-1] : sum[HalfW];
+  endfunction
+
+  function automatic logic past_min(input logic [2:0] field, input logic base_sign,
+                                    input logic delta_sign, input logic [HalfW:0] sum);
+    return SignedField[field] && base_sign && delta_sign && !sum[HalfW-1];
   endfunction
 
   // STAGE REGISTERS
@@ -129,7 +154,6 @@ module zq_stat_moments
   zq_sample_t [Products-1:0] factor_b;
   byte_products_t [Products-1:0] byte_products;
   logic [Products-1:0][ProductW-1:0] product;
-  half_t [Fields-1:0] s3_lo_sel;
   zq_moment_entry_t s3_value;
   logic [Fields-1:0] s3_sat_max;
   logic [Fields-1:0] s3_sat_min;
@@ -156,7 +180,7 @@ module zq_stat_moments
 
   // PRODUCTS
   // A whole 16 x 16 product in one stage misses the clock at the slow corner once its factors fan
-  // out to three multipliers, so the byte products take one stage and their sum the next.
+  // out to three multipliers, so the four byte products take one stage and their sum the next.
   assign factor_a = {s0_i_q, s0_q_q, s0_i_q};
   assign factor_b = {s0_q_q, s0_q_q, s0_i_q};
 
@@ -173,11 +197,13 @@ module zq_stat_moments
 
     assign byte_products[p].high = a_high * b_high;
     assign byte_products[p].low = factor_a[p][ByteW-1:0] * factor_b[p][ByteW-1:0];
-    assign byte_products[p].middle = a_high * b_low + a_low * b_high;
+    assign byte_products[p].high_low = a_high * b_low;
+    assign byte_products[p].low_high = a_low * b_high;
 
     assign product[p] = $signed(
         {s1_bytes_q[p].high, s1_bytes_q[p].low}
-    ) + (ProductW'(s1_bytes_q[p].middle) <<< ByteW);
+    ) + (ProductW'(s1_bytes_q[p].high_low) <<< ByteW) +
+        (ProductW'(s1_bytes_q[p].low_high) <<< ByteW);
   end
 
   // STAGE 1
@@ -253,18 +279,26 @@ module zq_stat_moments
   // The base of the low half comes from the nearest record ahead on the same entry. The record
   // one ahead is still in the high-half stage, so its low half is taken before its own
   // saturation, and the sums on both limits are kept in case that saturation happens.
+  // That record feeds back in one cycle, so the delta is added to its three low halves and to
+  // the base from the other sources in parallel, and the sum is picked after the adds, while the
+  // selects fan out. Each add is split with its upper part formed for both carries.
   for (genvar f = 0; f < Fields; f++) begin : g_low
-    half_t  base_lo;
-    half_t  base_hi;
-    half_t  delta_lo;
+    half_t [LowBases-1:0] base;
+    logic [LowBases-1:0][HalfW:0] sum;
+    half_t base_hi;
+    half_t delta_lo;
     field_t delta;
+    logic [HalfW:0] near_sum;
 
     assign delta = s2_delta_q[f];
     assign delta_lo = delta[HalfW-1:0];
 
+    assign base[BaseChain] = s3_lo_chain_q[f][HalfW-1:0];
+    assign base[BaseMax] = s3_lo_max_q[f][HalfW-1:0];
+    assign base[BaseMin] = s3_lo_min_q[f][HalfW-1:0];
+
     // One-hot selects straight from flops, because each drives a whole entry of read data.
-    assign base_lo = ({HalfW{s2_lo_sel_q.stage3}} & s3_lo_sel[f]) |
-        ({HalfW{s2_lo_sel_q.stage4}} & s4_value_q[f][HalfW-1:0]) |
+    assign base[BaseFar] = ({HalfW{s2_lo_sel_q.stage4}} & s4_value_q[f][HalfW-1:0]) |
         ({HalfW{s2_lo_sel_q.stage5}} & s5_value_q[f][HalfW-1:0]) |
         ({HalfW{s2_lo_sel_q.stage6}} & s6_value_q[f][HalfW-1:0]) |
         ({HalfW{s2_lo_sel_q.ram}} & s2_ram_q[f][HalfW-1:0]);
@@ -273,8 +307,23 @@ module zq_stat_moments
         ({HalfW{s2_hi_sel_q.stage6}} & s6_value_q[f][ZqMomentW-1:HalfW]) |
         ({HalfW{s2_hi_sel_q.ram}} & s2_ram_q[f][ZqMomentW-1:HalfW]);
 
+    for (genvar b = 0; b < LowBases; b++) begin : g_add
+      zq_split_add #(
+          .Width(HalfW + 1)
+      ) u_add (
+          .a_i    ({1'b0, base[b]}),
+          .b_i    ({1'b0, delta_lo}),
+          .carry_i(1'b0),
+          .sum_o  (sum[b])
+      );
+    end
+
+    assign near_sum = ({(HalfW + 1) {s3_lo_pick_q[f].chain}} & sum[BaseChain]) |
+        ({(HalfW + 1) {s3_lo_pick_q[f].max}} & sum[BaseMax]) |
+        ({(HalfW + 1) {s3_lo_pick_q[f].min}} & sum[BaseMin]);
+
     always_ff @(posedge clk_i) begin
-      s3_lo_chain_q[f] <= {1'b0, base_lo} + {1'b0, delta_lo};
+      s3_lo_chain_q[f] <= s2_lo_sel_q.stage3 ? near_sum : sum[BaseFar];
       s3_lo_max_q[f]   <= {1'b0, limit_max(3'(f)) [HalfW-1:0]} + {1'b0, delta_lo};
       s3_lo_min_q[f]   <= {1'b0, limit_min(3'(f)) [HalfW-1:0]} + {1'b0, delta_lo};
       s3_hi_base_q[f]  <= base_hi;
@@ -307,30 +356,53 @@ module zq_stat_moments
   end
 
   // HIGH HALF AND SATURATION
+  // The record one ahead comes back from stage 4 and the carry from the low half, so the high half
+  // is added for both bases and both carries, each with its own limit check, and picked last.
   for (genvar f = 0; f < Fields; f++) begin : g_high
     logic [HalfW:0] lo;
-    half_t base_hi;
-    logic [HalfW:0] hi_sum;
+    logic carry;
+    half_t [HighBases-1:0] base;
+    logic [HighBases-1:0][1:0][HalfW:0] sum;  // by base and carry
+    logic [HighBases-1:0][1:0] sum_over;
+    logic [HighBases-1:0][1:0] sum_under;
+    logic pick;
+    half_t hi_sum;
     logic over;
     logic under;
 
-    always_comb begin
-      lo = ({(HalfW + 1) {s3_lo_pick_q[f].chain}} & s3_lo_chain_q[f]) |
-          ({(HalfW + 1) {s3_lo_pick_q[f].max}} & s3_lo_max_q[f]) |
-          ({(HalfW + 1) {s3_lo_pick_q[f].min}} & s3_lo_min_q[f]);
-      base_hi = s3_fwd1_q ? s4_value_q[f][ZqMomentW-1:HalfW] : s3_hi_base_q[f];
+    assign lo = ({(HalfW + 1) {s3_lo_pick_q[f].chain}} & s3_lo_chain_q[f]) |
+        ({(HalfW + 1) {s3_lo_pick_q[f].max}} & s3_lo_max_q[f]) |
+        ({(HalfW + 1) {s3_lo_pick_q[f].min}} & s3_lo_min_q[f]);
+    assign carry = lo[HalfW];
+    assign base[BaseNear] = s4_value_q[f][ZqMomentW-1:HalfW];
+    assign base[BaseStaged] = s3_hi_base_q[f];
 
-      hi_sum = {1'b0, base_hi} + {1'b0, s3_hi_delta_q[f]} + (HalfW + 1)'(lo[HalfW]);
+    for (genvar b = 0; b < HighBases; b++) begin : g_base
+      for (genvar c = 0; c < 2; c++) begin : g_carry
+        zq_split_add #(
+            .Width(HalfW + 1)
+        ) u_add (
+            .a_i    ({1'b0, base[b]}),
+            .b_i    ({1'b0, s3_hi_delta_q[f]}),
+            .carry_i(1'(c)),
+            .sum_o  (sum[b][c])
+        );
 
-      if (SignedField[f]) begin
-        over  = !base_hi[HalfW-1] && !s3_hi_delta_q[f][HalfW-1] && hi_sum[HalfW-1];
-        under = base_hi[HalfW-1] && s3_hi_delta_q[f][HalfW-1] && !hi_sum[HalfW-1];
-      end else begin
-        over  = hi_sum[HalfW];
-        under = 1'b0;
+        assign sum_over[b][c] = past_max(
+            3'(f), base[b][HalfW-1], s3_hi_delta_q[f][HalfW-1], sum[b][c]
+        );
+        assign sum_under[b][c] = past_min(
+            3'(f), base[b][HalfW-1], s3_hi_delta_q[f][HalfW-1], sum[b][c]
+        );
       end
+    end
 
-      s3_lo_sel[f]  = lo[HalfW-1:0];
+    assign pick   = s3_fwd1_q ? BaseNear : BaseStaged;
+    assign hi_sum = sum[pick][carry][HalfW-1:0];
+    assign over   = sum_over[pick][carry];
+    assign under  = sum_under[pick][carry];
+
+    always_comb begin
       s3_sat_max[f] = over;
       s3_sat_min[f] = under;
       if (over) begin
@@ -338,7 +410,7 @@ module zq_stat_moments
       end else if (under) begin
         s3_value[f] = limit_min(3'(f));
       end else begin
-        s3_value[f] = {hi_sum[HalfW-1:0], lo[HalfW-1:0]};
+        s3_value[f] = {hi_sum, lo[HalfW-1:0]};
       end
     end
   end

@@ -1,5 +1,6 @@
 -f rtl/zq_macros_sim.f
 rtl/zq_pkg.sv
+rtl/zq_split_add.sv
 rtl/zq_macro_pkg.sv
 rtl/zq_ram_1p.sv
 rtl/zq_ram_1r1w.sv
