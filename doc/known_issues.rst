@@ -27,10 +27,14 @@ Features not built
 Missed targets
 --------------
 
-* ``make synth`` of the IQ build meets 600 MHz by its layout estimate (+34 ps)
-  but not with an ideal clock and fan-out wires (-28.0 ps, on the low half of
-  the statistics moments' saturating add, which synthesis built as a ripple
-  chain).
+* ``make synth`` of the IQ build meets 600 MHz by its layout estimate (+3 ps)
+  but not with an ideal clock and fan-out wires (-93.7 ps, on the byte
+  products of the statistics moments, whose sample registers drive three
+  multipliers, then -62.8 ps on the lane's likelihood products). An earlier
+  run with the same byte products and adds gave +67.1 ps on the byte products
+  and -51.1 ps worst, on the lane. The moments' saturating add, which missed by
+  28.0 ps before it was restructured, has +92.7 ps (low half) and +49.6 ps
+  (high half) in the latest run.
 * ``make synth-adc`` of the ADC build meets 600 MHz by its layout estimate
   (+52 ps) but not with an ideal clock and fan-out wires (-25.2 ps on three
   endpoints: a product of a lane's likelihood stage, and two sums of a kernel
@@ -101,6 +105,8 @@ Mutants
   register file never sends state 3, so it is proved equivalent under that
   rule by k-induction in SymbiYosys (``m053.sby``). Its firmware read data is
   compared only once a read has loaded it, as the register has no reset.
+* m042 and m043 name lines of the statistics store, to which the clear walk
+  moved from the moments.
 * m037 left the table because its line is gone (the oscillator's phase steps
   are now split adds), and m058 was drawn for the oscillator in its place.
 
@@ -186,9 +192,18 @@ Weaknesses
 * The statistics clear's RAM walk runs one cycle (moments) or two cycles
   (histogram) past the window that ``STATS_STATUS`` shows. Firmware reads
   wait for it, so it is not visible at the ports.
-* The clear walk, the firmware read port and the RAM hook-up of the moments
-  and of the histogram are written out twice, once in each module. One shared
-  store module would serve both.
+* Synthesis of the statistics as a top of their own (``make synth
+  TOP=zq_cal_stats SYN_DIR=build/synth_stats``) meets 600 MHz by its layout
+  estimate (+2 ps) but not with an ideal clock (-53.9 ps on the moments' byte
+  products, and -10.3 ps from the histogram's RAM read data to its
+  increment). The saturating add has +55.2 ps (low half) and +2.5 ps (high
+  half) there. Copies of the sample registers for the squares, tried to cut
+  the fan-out of the byte products, gave -127.4 ps in one run and were not
+  kept. A third stage for the products would take their final adds out of
+  the first, but it adds a cycle to the moments and to their forwarding.
+* The histogram and the moments each keep two assertions on their own record
+  take and freeze inputs (no record taken during a clear, firmware reads only
+  while frozen), which read alike.
 * ``CNT_STAT_OVERFLOW`` and ``CNT_STAT_SKIPPED`` are read by the testbench
   only at quiet points, so their delay bound of 16 cycles is not checked.
 * The statistics add about 24,800 um2, mostly 62 register-file macros.
@@ -250,6 +265,11 @@ ADC build
   register and the assertions of ``zq_param_bank`` (about 40 lines; the
   channel fields are unpacked by one package function for both). One core
   with the lane section as a build choice, and one shared firmware read
-  stage, would serve both builds. The ADC register testbench, the ADC
-  assembler testbench and the ADC frame sink likewise repeat parts of their IQ
-  counterparts.
+  stage, would serve both builds.
+* Both builds' testbenches use one frame sink, whose ready patterns are
+  declared in ``dv/tb/tb_sink_pkg.sv``. The ADC testbench package still
+  declares its own copy of that enum, in the same order, and the sink takes
+  the pattern as a number so that both enums can be passed. The register
+  file and assembler testbenches of the two builds share their AXI4-Lite
+  manager and their DUT harness, and keep their own register models,
+  stimulus and monitors.
