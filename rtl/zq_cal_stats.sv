@@ -29,8 +29,8 @@ module zq_cal_stats
   logic capture_rd_done;
 
   // LABELLED RECORDS
-  assign labelled = res_valid_i && (res_i.rec.status != ZqStUnmapped) &&
-      (res_i.rec.status != ZqStOverrun) && (res_i.rec.prepared != ZqStateAny);
+  // The erasure bit is set exactly for the records that were not classified.
+  assign labelled = res_valid_i && !res_i.erasure && (res_i.rec.prepared != ZqStateAny);
 
   // MOMENTS
   zq_stat_moments #(
