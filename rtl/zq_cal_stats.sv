@@ -16,6 +16,7 @@ module zq_cal_stats
 );
 
   localparam int unsigned EntryAw = $clog2(Cfg.channels * ZqStates);
+  localparam int unsigned HistLead = 2;  // cycles from a histogram result to its moments result
 
   logic labelled;
   zq_capture_t capture_rec;
@@ -23,7 +24,7 @@ module zq_cal_stats
   logic moment_skipped;
   logic moment_overflow;
   logic hist_overflow;
-  logic hist_overflow_q;
+  logic [HistLead-1:0] hist_overflow_q;  // delay line, oldest in the top bit
   logic moment_rd_done;
   logic hist_rd_done;
   logic capture_rd_done;
@@ -119,19 +120,19 @@ module zq_cal_stats
   assign rd_rsp_o.done = moment_rd_done || hist_rd_done || capture_rd_done;
 
   // COUNTERS
-  // The histogram result is one stage ahead of the moments, so its flag is delayed to meet the
+  // The histogram result is two stages ahead of the moments, so its flag is delayed to meet the
   // same record and a record that saturates both counts once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_overflow_q <= 1'b0;
+      hist_overflow_q <= '0;
     end else begin
-      hist_overflow_q <= hist_overflow;
+      hist_overflow_q <= {hist_overflow_q[HistLead-2:0], hist_overflow};
     end
   end
 
   always_comb begin
     counter_inc_o = '0;
-    counter_inc_o[ZqCntStatOverflow] = zq_inc_t'(moment_overflow || hist_overflow_q);
+    counter_inc_o[ZqCntStatOverflow] = zq_inc_t'(moment_overflow || hist_overflow_q[HistLead-1]);
     counter_inc_o[ZqCntStatSkipped] = zq_inc_t'(moment_skipped);
   end
 

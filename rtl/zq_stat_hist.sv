@@ -179,8 +179,7 @@ module zq_stat_hist
   assign overflow_o = s3_valid_q && s3_overflow_q;
 
   // STORE
-  // The walk starts two cycles after the clear, because the record reads are a stage later than
-  // in the moments.
+  // The record reads are in the second stage, so the walk starts two cycles after the clear.
   assign pipe_empty = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q;
 
   zq_stat_store #(

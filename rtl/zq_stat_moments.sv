@@ -30,6 +30,17 @@ module zq_stat_moments
   localparam logic [Fields-1:0] SignedField = 6'b100110;  // SUM_IQ, SUM_Q, SUM_I
 
   localparam int unsigned ByteW = 8;
+  localparam int unsigned NibbleW = 4;
+  localparam int unsigned PartW = ByteW + NibbleW + 2;  // a byte by a nibble, both signed
+  localparam int unsigned JoinW = PartW + NibbleW;
+
+  // byte products, and the nibble of b that halves each
+  localparam int unsigned BytePairs = 4;
+  localparam int unsigned PairHigh = 0;  // high byte by high byte
+  localparam int unsigned PairLow = 1;  // low byte by low byte
+  localparam int unsigned PairHighLow = 2;  // high byte of a by low byte of b
+  localparam int unsigned PairLowHigh = 3;  // low byte of a by high byte of b
+  localparam int unsigned Halves = 2;  // low nibble of b, then high nibble
 
   // bases of the low-half adds: the record one ahead before its saturation, on either limit, or
   // any other source
@@ -71,6 +82,7 @@ module zq_stat_moments
   } byte_products_t;
 
   typedef logic [ZqMomentW-1:0] field_t;
+  typedef logic [BytePairs-1:0][Halves-1:0][PartW-1:0] parts_t;
 
   // saturation limits of a field
   function automatic field_t limit_max(input logic [2:0] field);
@@ -87,6 +99,11 @@ module zq_stat_moments
     return SignedField[field] ? !base_sign && !delta_sign && sum[HalfW-1] : sum[HalfW];
   endfunction
 
+  // a byte product from its halves by the low and the high nibble of b
+  function automatic logic signed [JoinW-1:0] join_halves(input logic [Halves-1:0][PartW-1:0] half);
+    return JoinW'($signed(half[0])) + (JoinW'($signed(half[1])) <<< NibbleW);
+  endfunction
+
   function automatic logic past_min(input logic [2:0] field, input logic base_sign,
                                     input logic delta_sign, input logic [HalfW:0] sum);
     return SignedField[field] && base_sign && delta_sign && !sum[HalfW-1];
@@ -97,6 +114,12 @@ module zq_stat_moments
   logic [EntryAw-1:0] s0_addr_q;
   zq_sample_t s0_i_q;
   zq_sample_t s0_q_q;
+
+  logic sn_valid_q;  // byte-by-nibble products
+  logic [EntryAw-1:0] sn_addr_q;
+  zq_sample_t sn_i_q;
+  zq_sample_t sn_q_q;
+  parts_t [Products-1:0] sn_parts_q;
 
   logic s1_valid_q;
   logic [EntryAw-1:0] s1_addr_q;
@@ -152,6 +175,7 @@ module zq_stat_moments
   // Stage results
   zq_sample_t [Products-1:0] factor_a;
   zq_sample_t [Products-1:0] factor_b;
+  parts_t [Products-1:0] parts;
   byte_products_t [Products-1:0] byte_products;
   logic [Products-1:0][ProductW-1:0] product;
   zq_moment_entry_t s3_value;
@@ -179,26 +203,40 @@ module zq_stat_moments
   end
 
   // PRODUCTS
-  // A whole 16 x 16 product in one stage misses the clock at the slow corner once its factors fan
-  // out to three multipliers, so the four byte products take one stage and their sum the next.
+  // A 16 x 16 product takes three stages: byte-by-nibble products, their joins into the four byte
+  // products, and the sum of those. Whole byte products in one stage missed the clock at the slow
+  // corner in some synthesis runs, once their factors fan out to three multipliers.
   assign factor_a = {s0_i_q, s0_q_q, s0_i_q};
   assign factor_b = {s0_q_q, s0_q_q, s0_i_q};
 
   for (genvar p = 0; p < Products; p++) begin : g_product
-    logic signed [  ByteW:0] a_low;
-    logic signed [  ByteW:0] b_low;
+    logic signed [ByteW:0] a_low;
     logic signed [ByteW-1:0] a_high;
-    logic signed [ByteW-1:0] b_high;
+    logic signed [NibbleW:0] b_low_lo;  // nibbles of b, zero-extended but for the sign nibble
+    logic signed [NibbleW:0] b_low_hi;
+    logic signed [NibbleW:0] b_high_lo;
+    logic signed [NibbleW-1:0] b_high_hi;
 
     assign a_low = $signed({1'b0, factor_a[p][ByteW-1:0]});
-    assign b_low = $signed({1'b0, factor_b[p][ByteW-1:0]});
     assign a_high = factor_a[p][ZqSampleW-1:ByteW];
-    assign b_high = factor_b[p][ZqSampleW-1:ByteW];
+    assign b_low_lo = $signed({1'b0, factor_b[p][NibbleW-1:0]});
+    assign b_low_hi = $signed({1'b0, factor_b[p][ByteW-1:NibbleW]});
+    assign b_high_lo = $signed({1'b0, factor_b[p][ByteW+NibbleW-1:ByteW]});
+    assign b_high_hi = factor_b[p][ZqSampleW-1:ByteW+NibbleW];
 
-    assign byte_products[p].high = a_high * b_high;
-    assign byte_products[p].low = factor_a[p][ByteW-1:0] * factor_b[p][ByteW-1:0];
-    assign byte_products[p].high_low = a_high * b_low;
-    assign byte_products[p].low_high = a_low * b_high;
+    assign parts[p][PairHigh][0] = PartW'(a_high * b_high_lo);
+    assign parts[p][PairHigh][1] = PartW'(a_high * b_high_hi);
+    assign parts[p][PairLow][0] = PartW'(a_low * b_low_lo);
+    assign parts[p][PairLow][1] = PartW'(a_low * b_low_hi);
+    assign parts[p][PairHighLow][0] = PartW'(a_high * b_low_lo);
+    assign parts[p][PairHighLow][1] = PartW'(a_high * b_low_hi);
+    assign parts[p][PairLowHigh][0] = PartW'(a_low * b_high_lo);
+    assign parts[p][PairLowHigh][1] = PartW'(a_low * b_high_hi);
+
+    assign byte_products[p].high = (2 * ByteW)'(join_halves(sn_parts_q[p][PairHigh]));
+    assign byte_products[p].low = (2 * ByteW)'(join_halves(sn_parts_q[p][PairLow]));
+    assign byte_products[p].high_low = (2 * ByteW + 1)'(join_halves(sn_parts_q[p][PairHighLow]));
+    assign byte_products[p].low_high = (2 * ByteW + 1)'(join_halves(sn_parts_q[p][PairLowHigh]));
 
     assign product[p] = $signed(
         {s1_bytes_q[p].high, s1_bytes_q[p].low}
@@ -206,19 +244,35 @@ module zq_stat_moments
         (ProductW'(s1_bytes_q[p].low_high) <<< ByteW);
   end
 
+  // STAGE N
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sn_valid_q <= 1'b0;
+    end else begin
+      sn_valid_q <= s0_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sn_addr_q  <= s0_addr_q;
+    sn_i_q     <= s0_i_q;
+    sn_q_q     <= s0_q_q;
+    sn_parts_q <= parts;
+  end
+
   // STAGE 1
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= s0_valid_q;
+      s1_valid_q <= sn_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s1_addr_q <= s0_addr_q;
-    s1_i_q    <= s0_i_q;
-    s1_q_q    <= s0_q_q;
+    s1_addr_q <= sn_addr_q;
+    s1_i_q    <= sn_i_q;
+    s1_q_q    <= sn_q_q;
     s1_bytes_q <= byte_products;
   end
 
@@ -442,20 +496,21 @@ module zq_stat_moments
   // STORE
   // A firmware read is served once the pipeline is empty, which it becomes because reads are
   // allowed only while frozen.
-  assign pipe_empty = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
+  assign pipe_empty = !s0_valid_q && !sn_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
+      !s4_valid_q;
 
   zq_stat_store #(
       .Entries(Entries),
       .Width  (ZqMomentEntryW),
-      .WalkLag(1)
+      .WalkLag(2)
   ) u_store (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
       .clearing_o (clearing),
       .idle_i     (pipe_empty),
-      .rec_re_i   (s0_valid_q),
-      .rec_raddr_i(s0_addr_q),
+      .rec_re_i   (sn_valid_q),
+      .rec_raddr_i(sn_addr_q),
       .rec_we_i   (s4_valid_q),
       .rec_waddr_i(s4_addr_q),
       .rec_wdata_i(s4_value_q),
