@@ -27,14 +27,13 @@ Features not built
 Missed targets
 --------------
 
-* ``make synth`` of the IQ build meets 600 MHz by its layout estimate (+3 ps)
-  but not with an ideal clock and fan-out wires (-93.7 ps, on the byte
-  products of the statistics moments, whose sample registers drive three
-  multipliers, then -62.8 ps on the lane's likelihood products). An earlier
-  run with the same byte products and adds gave +67.1 ps on the byte products
-  and -51.1 ps worst, on the lane. The moments' saturating add, which missed by
-  28.0 ps before it was restructured, has +92.7 ps (low half) and +49.6 ps
-  (high half) in the latest run.
+* ``make synth`` of the IQ build meets 600 MHz by its layout estimate (+18 ps)
+  but not with an ideal clock and fan-out wires (-40.6 ps, on the lane's
+  likelihood products, below). The statistics' worst path there is +48.5 ps,
+  on the high half of the moments' saturating add, which missed by 28.0 ps
+  before the add was restructured. The moments' products now take three
+  stages, because whole byte products in one stage missed by up to 93.7 ps in
+  one run.
 * ``make synth-adc`` of the ADC build meets 600 MHz by its layout estimate
   (+52 ps) but not with an ideal clock and fan-out wires (-25.2 ps on three
   endpoints: a product of a lane's likelihood stage, and two sums of a kernel
@@ -189,18 +188,17 @@ Weaknesses
 * Saturation of ``COUNT``, ``SUM_I``, ``SUM_Q`` and of a histogram bin cannot
   be reached in simulation time and is not tested. ``SUM_II``, ``SUM_QQ`` and
   ``SUM_IQ`` saturate in ``stats_saturation``.
-* The statistics clear's RAM walk runs one cycle (moments) or two cycles
-  (histogram) past the window that ``STATS_STATUS`` shows. Firmware reads
+* The statistics clear's RAM walk runs two cycles past the window that
+  ``STATS_STATUS`` shows, in the moments and in the histogram. Firmware reads
   wait for it, so it is not visible at the ports.
 * Synthesis of the statistics as a top of their own (``make synth
   TOP=zq_cal_stats SYN_DIR=build/synth_stats``) meets 600 MHz by its layout
-  estimate (+2 ps) but not with an ideal clock (-53.9 ps on the moments' byte
-  products, and -10.3 ps from the histogram's RAM read data to its
-  increment). The saturating add has +55.2 ps (low half) and +2.5 ps (high
-  half) there. Copies of the sample registers for the squares, tried to cut
-  the fan-out of the byte products, gave -127.4 ps in one run and were not
-  kept. A third stage for the products would take their final adds out of
-  the first, but it adds a cycle to the moments and to their forwarding.
+  estimate (+9 ps) but not with an ideal clock (-37.4 ps, on the high half of
+  the moments' saturating add, where the limit check selects every bit of a
+  field). The same high-half logic had +2.5 ps in an earlier run of this top
+  and +48.5 ps in the IQ build's latest run. A further stage in that add would
+  lengthen the loop that forwards a record's result to the next record of the
+  same entry.
 * The histogram and the moments each keep two assertions on their own record
   take and freeze inputs (no record taken during a clear, firmware reads only
   while frozen), which read alike.

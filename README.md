@@ -110,9 +110,9 @@ and their versions, are listed in `tools/README.rst`.
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
 | mutants, one-line faults across the units | every one killed or proved equivalent, at most two waived | 58 rows, 2 removed as their lines are gone: 51 killed, 3 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
 | line and branch coverage of rtl/ by the top-level tests | 90% each | 99.1% of lines (1,162 of 1,172), 98.8% of branches (478 of 484), 30 tests, measured before the statistics, the tagger split and the split adds, not rerun since | `make coverage` |
-| IQ build setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +3 ps | `make synth` |
-| IQ build setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | -93.7 ps, missed (see known issues) | `make synth` |
-| IQ build cells, registers, area | none set | 152,578 cells, 37,514 registers, 73,283.9 um2 | `make synth` |
+| IQ build setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +18 ps | `make synth` |
+| IQ build setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | -40.6 ps, missed (see known issues) | `make synth` |
+| IQ build cells, registers, area | none set | 154,300 cells, 37,920 registers, 73,574.3 um2 | `make synth` |
 | ADC build setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +52 ps | `make synth-adc` |
 | ADC build setup slack, ideal clock and fan-out wires | no negative slack | -25.2 ps on three endpoints (a lane product and two kernel sums), missed (see known issues) | `make synth-adc` |
 | ADC build cells, registers, area | none set | 1,418,430 cells, 228,372 registers, 257,599.2 um2 | `make synth-adc` |
