@@ -27,6 +27,8 @@ void zqs_set_channels(int channels)
         moment_channels = channels;
 }
 
+#define ST_UNMAPPED 4
+#define ST_OVERRUN  6
 #define RESP_OKAY   0
 #define RESP_SLVERR 2
 
@@ -527,7 +529,7 @@ void zqs_record(unsigned long long fb_cycle, int channel, int i, int q, int prep
                 unsigned long long timestamp)
 {
     long long cycle = (long long)fb_cycle;
-    int labelled = !erasure && prepared >= 0 && prepared <= 2;
+    int labelled = status != ST_UNMAPPED && status != ST_OVERRUN && prepared >= 0 && prepared <= 2;
     ensure_ready();
     apply_events_before(cycle);
     if (cycle < s.last_record)
