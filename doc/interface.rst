@@ -1044,9 +1044,11 @@ unit                     inputs                                  outputs
                                                                  state for ``busy_o`` and ``bank_busy_o``
 ``zq_nco_mixer``         ``word_i``, ``ctrl_i``, ``freq_i``,     ``mix_o`` (``zq_mix_word_t``, tone and
                          ``phase_i``                             lane), ``ctrl_o``, exactly
-                                                                 ``ZqMixerLatency`` cycles later
-``zq_integrator``        ``mix_i``, ``ctrl_i``                   ``box_valid_o``, ``box_o``
-                                                                 (``zq_boxcar_t``), exactly
+                                                                 ``ZqMixerLatency`` cycles later;
+                                                                 ``ctrl_early_o``, the same control one
+                                                                 cycle ahead of ``ctrl_o``
+``zq_integrator``        ``mix_i``, ``ctrl_i``,                  ``box_valid_o``, ``box_o``
+                         ``ctrl_early_i``                        (``zq_boxcar_t``), exactly
                                                                  ``ZqIntegratorLatency`` cycles after the
                                                                  word in which the boxcar closes
 ``zq_kernel_filter``     ``ctrl_i`` from the ingress (to fetch   ``res_valid_o``, ``res_o``, firmware
@@ -1054,6 +1056,12 @@ unit                     inputs                                  outputs
                          ``box_i``, ``kernel_len_i``,
                          ``out_shift_i``, firmware port
 =======================  ======================================  ==========================================
+
+The integrator decodes which lanes of a word finish the closing boxcar and
+which begin the next one from ``ctrl_early_i`` and registers the result once for
+every tone and for I and Q, so that the window control reaches each tone's sums
+from a register of its own. ``ctrl_early_i`` must therefore be the control of
+the word that ``mix_i`` and ``ctrl_i`` carry one cycle later.
 
 The ingress ``ctrl_o`` reaches the kernel filter ``ZqMixerLatency +
 ZqIntegratorLatency`` cycles before the matching boxcar sum, so the filter can

@@ -91,19 +91,21 @@ module zq_adc_feedline
 
   // NCO AND MIXERS
   zq_mix_word_t  mix;
+  zq_word_ctrl_t mix_ctrl_early;
   zq_word_ctrl_t mix_ctrl;
 
   zq_nco_mixer #(
       .Cfg(Cfg)
   ) u_mixer (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .word_i (word),
-      .ctrl_i (word_ctrl),
-      .freq_i (freq_i),
-      .phase_i(phase_i),
-      .mix_o  (mix),
-      .ctrl_o (mix_ctrl)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .word_i      (word),
+      .ctrl_i      (word_ctrl),
+      .freq_i      (freq_i),
+      .phase_i     (phase_i),
+      .mix_o       (mix),
+      .ctrl_early_o(mix_ctrl_early),
+      .ctrl_o      (mix_ctrl)
   );
 
   // INTEGRATOR
@@ -113,12 +115,13 @@ module zq_adc_feedline
   zq_integrator #(
       .Cfg(Cfg)
   ) u_integrator (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .mix_i      (mix),
-      .ctrl_i     (mix_ctrl),
-      .box_valid_o(box_valid),
-      .box_o      (box)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .mix_i       (mix),
+      .ctrl_early_i(mix_ctrl_early),
+      .ctrl_i      (mix_ctrl),
+      .box_valid_o (box_valid),
+      .box_o       (box)
   );
 
   // KERNEL FILTER

@@ -7,6 +7,7 @@ module zq_integrator
     input  logic          clk_i,
     input  logic          rst_ni,
     input  zq_mix_word_t  mix_i,
+    input  zq_word_ctrl_t ctrl_early_i,  // control of the word a cycle ahead of mix_i
     input  zq_word_ctrl_t ctrl_i,
     output logic          box_valid_o,
     output zq_boxcar_t    box_o
@@ -19,13 +20,13 @@ module zq_integrator
   // LANE SPLIT
   // Lanes up to the close lane finish the closing boxcar and later lanes begin the next one. The
   // closing boxcar leaves out the running sum only when it is the first of a window starting in
-  // this word, and the next boxcar takes it only when nothing starts or closes here. Each tone
-  // decodes the control on its own, which keeps the load on every decoded signal low.
+  // this word, and the next boxcar takes it only when nothing starts or closes here.
   typedef struct packed {
     logic [ZqWordLanes-1:0] head_lanes;
     logic [ZqWordLanes-1:0] tail_lanes;
     logic head_keep;
     logic tail_keep;
+    logic close;
   } lane_split_t;
 
   function automatic lane_split_t split_lanes(logic [ZqWordLanes-1:0] lane_valid, logic start,
@@ -38,15 +39,47 @@ module zq_integrator
     end
     split.head_keep = !(start && (start_lane <= close_lane));
     split.tail_keep = !close && !start;
+    split.close = close;
     return split;
   endfunction
+
+  // The split is decoded a cycle ahead, and every tone and part registers a copy of its own, which
+  // synthesis must not join. One shared register drove all eight tones' sums and missed the clock.
+  localparam int unsigned Parts = 2;  // 0 for I, 1 for Q
+
+  localparam lane_split_t SplitIdle = split_lanes(
+      '0, 1'b0, '0, 1'b0, '0
+  );  // as the reset control decodes
+
+  // The boxcar fields are taken from ctrl_i, with the sums.
+  logic unused_early;
+  assign unused_early = ^{ctrl_early_i.boxcar, ctrl_early_i.last, ctrl_early_i.bank};
+
+  lane_split_t split_next;
+
+  assign split_next = split_lanes(
+      ctrl_early_i.lane_valid,
+      ctrl_early_i.start,
+      ctrl_early_i.start_lane,
+      ctrl_early_i.close,
+      ctrl_early_i.close_lane
+  );
+
+  (* keep *) lane_split_t [ZqTones-1:0][Parts-1:0] split_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_q <= {(ZqTones * Parts) {SplitIdle}};
+    end else begin
+      split_q <= {(ZqTones * Parts) {split_next}};
+    end
+  end
 
   // SUMS
   // Each sum takes the four lanes and a base. They are reduced to two rows by full adders, and the
   // two rows are added by a split add, which keeps the carry chain short enough for the late
   // window control.
   localparam int unsigned Terms = ZqWordLanes + 1;
-  localparam int unsigned Parts = 2;  // 0 for I, 1 for Q
   localparam int unsigned LowW = ZqBoxW / 2;
 
   typedef logic [ZqBoxW-1:0] box_word_t;
@@ -60,21 +93,20 @@ module zq_integrator
   endfunction
 
   zq_box_t [ZqTones-1:0] acc_q;
-  zq_box_t [ZqTones-1:0] head_sum;
+  zq_box_t [ZqTones-1:0] box_sum;
   zq_box_t [ZqTones-1:0] tail_sum;
 
   for (genvar tone = 0; tone < ZqTones; tone++) begin : g_tone
-    (* keep *) lane_split_t split;
     box_word_t head[Parts], tail[Parts];
-
-    assign split = split_lanes(
-        ctrl_i.lane_valid, ctrl_i.start, ctrl_i.start_lane, ctrl_i.close, ctrl_i.close_lane
-    );
+    box_word_t box_q[Parts];
 
     for (genvar part = 0; part < Parts; part++) begin : g_part
+      lane_split_t split;
       box_word_t head_term[Terms], tail_term[Terms];
       box_word_t head_sum1, head_carry1, head_sum2, head_carry2, head_sum3, head_carry3;
       box_word_t tail_sum1, tail_carry1, tail_sum2, tail_carry2, tail_sum3, tail_carry3;
+
+      assign split = split_q[tone][part];
 
       // A lane enters with its sign bit flipped and no extension, and a lane left out as 2^15, so
       // that every lane is 2^15 too large. The four excess, -2^17 modulo 2^22, fill the free upper
@@ -131,10 +163,17 @@ module zq_integrator
           .carry_i(1'b0),
           .sum_o  (tail[part])
       );
+
+      // Each part of the closing boxcar loads by the close of its own copy.
+      always_ff @(posedge clk_i) begin
+        if (split.close) begin
+          box_q[part] <= head[part];
+        end
+      end
     end
 
-    assign head_sum[tone].i = head[0];
-    assign head_sum[tone].q = head[1];
+    assign box_sum[tone].i  = box_q[0];
+    assign box_sum[tone].q  = box_q[1];
     assign tail_sum[tone].i = tail[0];
     assign tail_sum[tone].q = tail[1];
   end
@@ -154,12 +193,19 @@ module zq_integrator
     end
   end
 
-  // Fields in declaration order: boxcar, last, bank, sums.
+  logic [ZqBoxcarsW-1:0] boxcar_q;
+  logic last_q;
+  logic bank_q;
+
   always_ff @(posedge clk_i) begin
     if (ctrl_i.close) begin
-      box_o <= {ctrl_i.boxcar, ctrl_i.last, ctrl_i.bank, head_sum};
+      boxcar_q <= ctrl_i.boxcar;
+      last_q   <= ctrl_i.last;
+      bank_q   <= ctrl_i.bank;
     end
   end
+
+  assign box_o = '{boxcar: boxcar_q, last: last_q, bank: bank_q, sum: box_sum};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -183,7 +229,7 @@ module zq_integrator
   assign tail_lanes = check_split.tail_lanes;
   assign head_keep = check_split.head_keep;
   assign tail_keep = check_split.tail_keep;
-  assign load = ctrl_i.close || ctrl_i.start || (ctrl_i.lane_valid != '0);
+  assign load = check_split.close || ctrl_i.start || (ctrl_i.lane_valid != '0);
 
   localparam int unsigned CheckCountW = $clog2(ZqDecimMax + ZqWordLanes + 1);
   logic [CheckCountW-1:0] check_count_q;
@@ -208,6 +254,11 @@ module zq_integrator
   end
 
   /* verilator lint_off SYNCASYNCNET */
+  a_split_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      split_q == {(ZqTones * Parts) {check_split}})
+  else $error("zq_integrator: a split copy disagrees with the word control");
+
   a_start_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctrl_i.start |-> ctrl_i.lane_valid[ctrl_i.start_lane])

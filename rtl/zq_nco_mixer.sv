@@ -14,6 +14,7 @@ module zq_nco_mixer
     input  logic          [ZqTones-1:0][ZqPhaseW-1:0] freq_i,
     input  logic          [ZqTones-1:0][ZqPhaseW-1:0] phase_i,
     output zq_mix_word_t                              mix_o,
+    output zq_word_ctrl_t                             ctrl_early_o,  // a cycle ahead of ctrl_o
     output zq_word_ctrl_t                             ctrl_o
 );
 
@@ -42,6 +43,7 @@ module zq_nco_mixer
     end
   end
 
+  assign ctrl_early_o = ctrl_q[Latency-1];
   assign ctrl_o = ctrl_q[Latency];
 
   // SAMPLE DELAY LINE

@@ -74,6 +74,7 @@ module tb_zq_sample_ingress;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .mix_i      (mix),
+      .ctrl_early_i(ctrl_pipe[ZqMixerLatency-2]),
       .ctrl_i     (ctrl_pipe[ZqMixerLatency-1]),
       .box_valid_o(box_valid),
       .box_o      (box)

@@ -32,6 +32,7 @@ module tb_zq_nco_mixer;
   logic [Tones-1:0][ZqPhaseW-1:0] freq = '0;
   logic [Tones-1:0][ZqPhaseW-1:0] phase = '0;
   zq_mix_word_t mix;
+  zq_word_ctrl_t ctrl_early_out;
   zq_word_ctrl_t ctrl_out;
 
   always #1 clk = !clk;
@@ -44,6 +45,7 @@ module tb_zq_nco_mixer;
       .freq_i (freq),
       .phase_i(phase),
       .mix_o  (mix),
+      .ctrl_early_o(ctrl_early_out),
       .ctrl_o (ctrl_out)
   );
 
@@ -163,6 +165,12 @@ module tb_zq_nco_mixer;
       errors++;
       if (errors <= MaxErrors)
         $display("ctrl out %h, expected %h at %0t", ctrl_out, entry.ctrl, $time);
+    end
+    // The early control is that of the next word out.
+    if (ctrl_early_out !== expected[0].ctrl) begin
+      errors++;
+      if (errors <= MaxErrors)
+        $display("early ctrl out %h, expected %h at %0t", ctrl_early_out, expected[0].ctrl, $time);
     end
     for (int l = 0; l < Lanes; l++) begin
       if (!entry.ctrl.lane_valid[l]) continue;
