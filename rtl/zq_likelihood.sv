@@ -49,61 +49,72 @@ module zq_likelihood
   assign unused_fields = ^{param_i.field_a, param_i.field_b};
 
   // STAGE 1: DISTANCE FROM THE MEAN
-  logic signed [DiffW-1:0] d1_q, d2_q;
-  logic signed [MantW-1:0] m11_q, m21_q, m22_q;
+  // m and d are each split into a signed high and an unsigned low part, so that every product is
+  // at most 8 x 9. Every piece reads its own copy of both parts, which synthesis must not join with
+  // the others, so that no register drives more than one piece.
+  localparam int unsigned Products = 3;  // m11 d1, m21 d2, m22 d2
+  localparam int unsigned MPartW = MantW - LowW;
+
+  typedef struct packed {
+    logic [MPartW-1:0]  m;
+    logic [FactorW-1:0] d;  // the low part with a zero top bit
+  } operands_t;
+
+  logic signed [DiffW-1:0] d1, d2;
+  logic signed [MantW-1:0] m[Products];
+  logic signed [DiffW-1:0] d[Products];
   logic [ShiftW-1:0] shift1_q;
   logic signed [KW-1:0] k1_q;
   logic signed [RawW-1:0] rnd1_q;
 
-  // y2 reads a copy of d2 that synthesis must not join with d2_q, so that the products of m21
-  // and m22 do not share the load of one register and of its Booth digits.
-  (* keep *) logic signed [DiffW-1:0] d2_copy_q;
+  assign d1 = DiffW'(i_i) - DiffW'(param_i.mu_i);
+  assign d2 = DiffW'(q_i) - DiffW'(param_i.mu_q);
+  assign m  = '{param_i.m11, param_i.m21, param_i.m22};
+  assign d  = '{d1, d2, d2};
 
-  // Products with the high part of m read copies of m of their own, for the same reason.
-  (* keep *) logic signed [MantW-1:0] m11_copy_q, m21_copy_q, m22_copy_q;
+  // Bit 1 of the piece index takes the high part of m, bit 0 the high part of d.
+  (* keep *) operands_t operands1_q[Products][Pieces];
 
   always_ff @(posedge clk_i) begin
-    d1_q <= DiffW'(i_i) - DiffW'(param_i.mu_i);
-    d2_q <= DiffW'(q_i) - DiffW'(param_i.mu_q);
-    d2_copy_q <= DiffW'(q_i) - DiffW'(param_i.mu_q);
-    m11_q <= param_i.m11;
-    m21_q <= param_i.m21;
-    m22_q <= param_i.m22;
-    m11_copy_q <= param_i.m11;
-    m21_copy_q <= param_i.m21;
-    m22_copy_q <= param_i.m22;
+    for (int product = 0; product < Products; product++) begin
+      for (int n = 0; n < Pieces; n++) begin
+        operands1_q[product][n].m <= n[1] ? m[product][MantW-1:LowW] : m[product][LowW-1:0];
+        operands1_q[product][n].d <= n[0] ? d[product][DiffW-1:LowW] : {1'b0, d[product][LowW-1:0]};
+      end
+    end
     shift1_q <= param_i.shift;
     k1_q <= param_i.k;
     rnd1_q <= (param_i.shift == '0) ? '0 : RawW'(1) << (param_i.shift - 1'b1);
   end
 
   // STAGE 2: PARTIAL PRODUCTS
-  // m and d are each split into a signed high and an unsigned low part, so that every product
-  // is at most 9 x 9 and its carry chain stays short.
+  // The rows of each piece are written out, one for each bit of the m part, because synthesis
+  // builds a shorter tree from them than from a multiply operator. The top row of a high m part
+  // has negative weight.
   logic signed [PieceW-1:0] p11_q[Pieces], p21_q[Pieces], p22_q[Pieces];
   logic [ShiftW-1:0] shift2_q;
   logic signed [KW-1:0] k2_q;
   logic signed [RawW-1:0] rnd2_q;
 
-  function automatic logic signed [FactorW-1:0] mant_part(logic signed [MantW-1:0] m, logic high);
-    return high ? FactorW'($signed(m[MantW-1:LowW])) : $signed({1'b0, m[LowW-1:0]});
-  endfunction
-
-  function automatic logic signed [FactorW-1:0] diff_part(logic signed [DiffW-1:0] d, logic high);
-    return high ? d[DiffW-1:LowW] : $signed({1'b0, d[LowW-1:0]});
-  endfunction
-
-  // Bit 1 of the select takes the high part of m, bit 0 the high part of d.
-  function automatic logic signed [PieceW-1:0] piece(
-      logic signed [MantW-1:0] m, logic signed [DiffW-1:0] d, logic [1:0] select);
-    return mant_part(m, select[1]) * diff_part(d, select[0]);
+  function automatic logic signed [PieceW-1:0] piece(operands_t operands, logic [1:0] select);
+    logic signed [PieceW-1:0] d_ext, sum;
+    d_ext = select[0] ? PieceW'($signed(operands.d)) : PieceW'(operands.d);
+    sum   = '0;
+    for (int j = 0; j < MPartW; j++) begin
+      if (select[1] && j == MPartW - 1) begin
+        sum -= operands.m[j] ? (d_ext <<< j) : '0;
+      end else begin
+        sum += operands.m[j] ? (d_ext <<< j) : '0;
+      end
+    end
+    return sum;
   endfunction
 
   always_ff @(posedge clk_i) begin
     for (int n = 0; n < Pieces; n++) begin
-      p11_q[n] <= piece((n < 2) ? m11_q : m11_copy_q, d1_q, 2'(n));
-      p21_q[n] <= piece((n < 2) ? m21_q : m21_copy_q, d2_q, 2'(n));
-      p22_q[n] <= piece((n < 2) ? m22_q : m22_copy_q, d2_copy_q, 2'(n));
+      p11_q[n] <= piece(operands1_q[0][n], 2'(n));
+      p21_q[n] <= piece(operands1_q[1][n], 2'(n));
+      p22_q[n] <= piece(operands1_q[2][n], 2'(n));
     end
     shift2_q <= shift1_q;
     k2_q <= k1_q;
@@ -195,13 +206,17 @@ module zq_likelihood
   assign y1 = scale_y(y1_raw_q, shift4_q);
   assign y2 = scale_y(y2_raw_q, shift4_q);
 
-  // Each cross product reads a copy of y of its own, which synthesis must not join with the
-  // others, to keep the load on each register and on the Booth digits low.
+  // Each cross product reads a copy of y of its own, and the squares take their rows from one
+  // more copy, none of which synthesis may join with the others, to keep the load on each
+  // register low.
+  (* keep *) logic signed [YW-1:0] y1_rows_q, y2_rows_q;
   (* keep *) logic signed [YW-1:0] y1_cross_q[Crosses], y2_cross_q[Crosses];
 
   always_ff @(posedge clk_i) begin
     y1_q <= y1;
     y2_q <= y2;
+    y1_rows_q <= y1;
+    y2_rows_q <= y2;
     for (int n = 0; n < Crosses; n++) begin
       y1_cross_q[n] <= y1;
       y2_cross_q[n] <= y2;
@@ -219,19 +234,53 @@ module zq_likelihood
     logic signed [CrossW-1:0] high_mid;
   } square_parts_t;
 
-  function automatic square_parts_t square_parts(logic signed [YW-1:0] y,
-                                                 logic signed [YW-1:0] copy[Crosses]);
-    logic signed [YHighW-1:0] high;
-    logic [YMidW-1:0] mid;
-    logic [YLowW-1:0] low;
+  // The rows of each product are written out, one for each bit of the first factor, as in stage
+  // 2. Unsigned parts enter with a zero sign bit, so their top row is empty.
+  localparam int unsigned FactorMaxW = YHighW;
+  localparam int unsigned RowProductW = 2 * FactorMaxW;
+
+  typedef logic signed [FactorMaxW-1:0] factor_t;
+
+  function automatic logic signed [RowProductW-1:0] row_product(factor_t rows,
+                                                                factor_t multiplicand);
+    logic signed [RowProductW-1:0] extended, sum;
+    extended = RowProductW'(multiplicand);
+    sum = '0;
+    for (int j = 0; j < FactorMaxW; j++) begin
+      if (j == FactorMaxW - 1) begin
+        sum -= rows[j] ? (extended <<< j) : '0;
+      end else begin
+        sum += rows[j] ? (extended <<< j) : '0;
+      end
+    end
+    return sum;
+  endfunction
+
+  typedef enum logic [1:0] {
+    PartLow,
+    PartMid,
+    PartHigh
+  } y_part_e;
+
+  function automatic factor_t y_part(logic signed [YW-1:0] y, y_part_e part);
+    case (part)
+      PartHigh: return y[YW-1:YMidW+YLowW];
+      PartMid:  return $signed(FactorMaxW'(y[YMidW+YLowW-1:YLowW]));
+      default:  return $signed(FactorMaxW'(y[YLowW-1:0]));
+    endcase
+  endfunction
+
+  function automatic square_parts_t square_parts(
+      logic signed [YW-1:0] y, logic signed [YW-1:0] rows, logic signed [YW-1:0] copy[Crosses]);
     square_parts_t parts;
-    {high, mid, low} = y;
-    parts.diag = {(2 * YHighW - 1)'(high * high), (2 * YMidW)'(mid * mid), (2 * YLowW)'(low * low)};
-    parts.mid_low = CrossW'(copy[0][YMidW+YLowW-1:YLowW] * copy[0][YLowW-1:0]);
-    parts.high_low =
-        CrossW'($signed(copy[1][YW-1:YMidW+YLowW]) * $signed({1'b0, copy[1][YLowW-1:0]}));
-    parts.high_mid =
-        CrossW'($signed(copy[2][YW-1:YMidW+YLowW]) * $signed({1'b0, copy[2][YMidW+YLowW-1:YLowW]}));
+    parts.diag = {
+      (2 * YHighW - 1)'(row_product(y_part(rows, PartHigh), y_part(y, PartHigh))),
+      (2 * YMidW)'(row_product(y_part(rows, PartMid), y_part(y, PartMid))),
+      (2 * YLowW)'(row_product(y_part(rows, PartLow), y_part(y, PartLow)))
+    };
+    parts.mid_low = CrossW'(row_product(y_part(copy[0], PartLow), y_part(copy[0], PartMid)));
+    parts.high_low = CrossW'(row_product(y_part(copy[1], PartLow), y_part(copy[1], PartHigh)));
+    parts.high_mid = CrossW'(row_product(y_part(copy[2], PartMid), y_part(copy[2], PartHigh)));
     return parts;
   endfunction
 
@@ -239,8 +288,8 @@ module zq_likelihood
   logic signed [KW-1:0] k6_q;
 
   always_ff @(posedge clk_i) begin
-    sq1_q <= square_parts(y1_q, y1_cross_q);
-    sq2_q <= square_parts(y2_q, y2_cross_q);
+    sq1_q <= square_parts(y1_q, y1_rows_q, y1_cross_q);
+    sq2_q <= square_parts(y2_q, y2_rows_q, y2_cross_q);
     k6_q  <= k5_q;
   end
 
@@ -323,20 +372,40 @@ module zq_likelihood
   // down the stages.
   localparam int unsigned Stages = 9;
 
-  // Copies load from the same inputs as their originals.
+  // Copies load from the same inputs as their originals. The whole m and d of each product are
+  // joined again from pieces 0 and 3.
   logic m_copies_equal;
   logic y_copies_equal;
   logic copied_known;
+  logic signed [MantW-1:0] m11_q, m21_q, m22_q;
+  logic signed [DiffW-1:0] d1_q, d2_q;
 
-  assign m_copies_equal = (m11_copy_q == m11_q) && (m21_copy_q == m21_q) &&
-      (m22_copy_q == m22_q) && (d2_copy_q == d2_q);
-  assign copied_known = !$isunknown({param_i.m11, param_i.m21, param_i.m22, q_i, param_i.mu_q});
+  always_comb begin
+    m_copies_equal = (operands1_q[1][0].d == operands1_q[2][0].d) &&
+        (operands1_q[1][1].d == operands1_q[2][1].d);
+    for (int product = 0; product < Products; product++) begin
+      m_copies_equal &= (operands1_q[product][0].m == operands1_q[product][1].m) &&
+          (operands1_q[product][2].m == operands1_q[product][3].m) &&
+          (operands1_q[product][0].d == operands1_q[product][2].d) &&
+          (operands1_q[product][1].d == operands1_q[product][3].d);
+    end
+  end
+
+  assign m11_q = {operands1_q[0][3].m, operands1_q[0][0].m};
+  assign m21_q = {operands1_q[1][3].m, operands1_q[1][0].m};
+  assign m22_q = {operands1_q[2][3].m, operands1_q[2][0].m};
+  assign d1_q = {operands1_q[0][3].d, operands1_q[0][0].d[LowW-1:0]};
+  assign d2_q = {operands1_q[1][3].d, operands1_q[1][0].d[LowW-1:0]};
+  assign copied_known = !$isunknown(
+      {param_i.m11, param_i.m21, param_i.m22, i_i, q_i, param_i.mu_i, param_i.mu_q}
+  );
 
   always_comb begin
     y_copies_equal = 1'b1;
     for (int n = 0; n < Crosses; n++) begin
       y_copies_equal &= (y1_cross_q[n] == y1_q) && (y2_cross_q[n] == y2_q);
     end
+    y_copies_equal &= (y1_rows_q == y1_q) && (y2_rows_q == y2_q);
   end
 
   a_m_copies :
