@@ -43,13 +43,16 @@ module zq_integrator
     return split;
   endfunction
 
-  // The split is decoded a cycle ahead, and every tone and part registers a copy of its own, which
-  // synthesis must not join. One shared register drove all eight tones' sums and missed the clock.
+  // The split is decoded a cycle ahead, and the low and high half of every tone's I and Q sums
+  // register a copy of their own, which synthesis must not join. One shared register drove all
+  // eight tones' sums and missed the clock.
   localparam int unsigned Parts = 2;  // 0 for I, 1 for Q
+  localparam int unsigned Halves = 2;  // bits below LowW, and the rest
+  localparam int unsigned Copies = ZqTones * Parts * Halves;
+  localparam int unsigned LowW = ZqBoxW / 2;
 
-  localparam lane_split_t SplitIdle = split_lanes(
-      '0, 1'b0, '0, 1'b0, '0
-  );  // as the reset control decodes
+  // as the reset control decodes
+  localparam lane_split_t SplitIdle = split_lanes('0, 1'b0, '0, 1'b0, '0);
 
   // The boxcar fields are taken from ctrl_i, with the sums.
   logic unused_early;
@@ -65,13 +68,13 @@ module zq_integrator
       ctrl_early_i.close_lane
   );
 
-  (* keep *) lane_split_t [ZqTones-1:0][Parts-1:0] split_q;
+  (* keep *) lane_split_t [ZqTones-1:0][Parts-1:0][Halves-1:0] split_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      split_q <= {(ZqTones * Parts) {SplitIdle}};
+      split_q <= {Copies{SplitIdle}};
     end else begin
-      split_q <= {(ZqTones * Parts) {split_next}};
+      split_q <= {Copies{split_next}};
     end
   end
 
@@ -80,7 +83,6 @@ module zq_integrator
   // two rows are added by a split add, which keeps the carry chain short enough for the late
   // window control.
   localparam int unsigned Terms = ZqWordLanes + 1;
-  localparam int unsigned LowW = ZqBoxW / 2;
 
   typedef logic [ZqBoxW-1:0] box_word_t;
 
@@ -88,8 +90,23 @@ module zq_integrator
     return ((a & b) | (a & c) | (b & c)) << 1;
   endfunction
 
-  function automatic logic [ZqMixW-1:0] lane_term(logic [ZqMixW-1:0] sample, logic taken);
-    return {!(taken && sample[ZqMixW-1]), taken ? sample[ZqMixW-2:0] : '0};
+  // Bit b of a term is taken by the copy of its half.
+  function automatic box_word_t lane_term(logic [ZqMixW-1:0] sample, logic [Halves-1:0] taken);
+    box_word_t term;
+    term = '0;
+    for (int unsigned b = 0; b < ZqMixW; b++) begin
+      term[b] = taken[b>=LowW] && sample[b];
+    end
+    term[ZqMixW-1] = !term[ZqMixW-1];
+    return term;
+  endfunction
+
+  function automatic box_word_t base_term(box_word_t acc, logic [Halves-1:0] keep);
+    box_word_t term;
+    for (int unsigned b = 0; b < ZqBoxW; b++) begin
+      term[b] = keep[b>=LowW] && acc[b];
+    end
+    return term;
   endfunction
 
   zq_box_t [ZqTones-1:0] acc_q;
@@ -101,12 +118,19 @@ module zq_integrator
     box_word_t box_q[Parts];
 
     for (genvar part = 0; part < Parts; part++) begin : g_part
-      lane_split_t split;
+      lane_split_t [Halves-1:0] split;
+      logic [Halves-1:0] head_keep, tail_keep, close;
       box_word_t head_term[Terms], tail_term[Terms];
       box_word_t head_sum1, head_carry1, head_sum2, head_carry2, head_sum3, head_carry3;
       box_word_t tail_sum1, tail_carry1, tail_sum2, tail_carry2, tail_sum3, tail_carry3;
 
       assign split = split_q[tone][part];
+
+      for (genvar half = 0; half < Halves; half++) begin : g_half
+        assign head_keep[half] = split[half].head_keep;
+        assign tail_keep[half] = split[half].tail_keep;
+        assign close[half] = split[half].close;
+      end
 
       // A lane enters with its sign bit flipped and no extension, and a lane left out as 2^15, so
       // that every lane is 2^15 too large. The four excess, -2^17 modulo 2^22, fill the free upper
@@ -114,19 +138,26 @@ module zq_integrator
       for (genvar lane = 0; lane < ZqWordLanes; lane++) begin : g_lane
         logic [ZqMixW-1:0] sample;
         logic [ZqBoxW-1:0] excess;
+        logic [Halves-1:0] head_taken, tail_taken;
 
         assign sample = (part == 0) ? mix_i[tone][lane].i : mix_i[tone][lane].q;
         assign excess = (lane == 0) ? ~((ZqBoxW'(1) << (ZqMixW + 1)) - 1'b1) : '0;
-        assign head_term[lane] = excess | ZqBoxW'(lane_term(sample, split.head_lanes[lane]));
-        assign tail_term[lane] = excess | ZqBoxW'(lane_term(sample, split.tail_lanes[lane]));
+
+        for (genvar half = 0; half < Halves; half++) begin : g_half
+          assign head_taken[half] = split[half].head_lanes[lane];
+          assign tail_taken[half] = split[half].tail_lanes[lane];
+        end
+
+        assign head_term[lane] = excess | lane_term(sample, head_taken);
+        assign tail_term[lane] = excess | lane_term(sample, tail_taken);
       end
 
       if (part == 0) begin : g_base_i
-        assign head_term[Terms-1] = split.head_keep ? acc_q[tone].i : '0;
-        assign tail_term[Terms-1] = split.tail_keep ? acc_q[tone].i : '0;
+        assign head_term[Terms-1] = base_term(acc_q[tone].i, head_keep);
+        assign tail_term[Terms-1] = base_term(acc_q[tone].i, tail_keep);
       end else begin : g_base_q
-        assign head_term[Terms-1] = split.head_keep ? acc_q[tone].q : '0;
-        assign tail_term[Terms-1] = split.tail_keep ? acc_q[tone].q : '0;
+        assign head_term[Terms-1] = base_term(acc_q[tone].q, head_keep);
+        assign tail_term[Terms-1] = base_term(acc_q[tone].q, tail_keep);
       end
 
       // five terms to two rows
@@ -164,10 +195,13 @@ module zq_integrator
           .sum_o  (tail[part])
       );
 
-      // Each part of the closing boxcar loads by the close of its own copy.
+      // Each half of the closing boxcar loads by the close of its own copy.
       always_ff @(posedge clk_i) begin
-        if (split.close) begin
-          box_q[part] <= head[part];
+        if (close[0]) begin
+          box_q[part][LowW-1:0] <= head[part][LowW-1:0];
+        end
+        if (close[1]) begin
+          box_q[part][ZqBoxW-1:LowW] <= head[part][ZqBoxW-1:LowW];
         end
       end
     end
@@ -255,8 +289,7 @@ module zq_integrator
 
   /* verilator lint_off SYNCASYNCNET */
   a_split_copies :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      split_q == {(ZqTones * Parts) {check_split}})
+  assert property (@(posedge clk_i) disable iff (!rst_ni) split_q == {Copies{check_split}})
   else $error("zq_integrator: a split copy disagrees with the word control");
 
   a_start_in_window :
