@@ -54,22 +54,50 @@ module zq_mix_tone
   // constant are multiples of 2^7, so the lowest 7 bits of the low-by-low part cannot carry into the
   // result and are dropped after the first stage, with the rounding constant added there. The
   // second stage adds the four parts as two rows and a split add.
+  localparam int unsigned SubProducts = 4;  // high-high, high-low, low-high, low-low
+  localparam int unsigned RowW = SampleHighW + 1;  // a sample part with its sign
+  localparam int unsigned MultiplicandW = LoHighW + 1;  // an oscillator part with its sign
+  localparam int unsigned RowProductW = RowW + MultiplicandW;
+
+  // The rows of each part are written out, one for each bit of the sample part, because synthesis
+  // builds a shorter tree from them than from a multiply operator. Unsigned parts enter with a zero
+  // sign bit, so their top row is empty.
+  function automatic logic signed [RowProductW-1:0] row_product(
+      logic signed [RowW-1:0] rows, logic signed [MultiplicandW-1:0] multiplicand);
+    logic signed [RowProductW-1:0] extended, sum;
+    extended = RowProductW'(multiplicand);
+    sum = '0;
+    for (int j = 0; j < RowW; j++) begin
+      if (j == RowW - 1) begin
+        sum -= rows[j] ? (extended <<< j) : '0;
+      end else begin
+        sum += rows[j] ? (extended <<< j) : '0;
+      end
+    end
+    return sum;
+  endfunction
+
   zq_mix_lanes_t mix_q;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    // Each part has its own copy of the sample, which keeps the load on every register low.
-    (* keep *) zq_adc_t sample_q[2];
+    // Each part of each product reads its own copy of its sample part, which keeps the load on
+    // every register low. Parts 0 and 1 take the high sample bits, parts 2 and 3 the low ones.
+    (* keep *) logic [SampleLowW-1:0] sample_q[2][SubProducts];
 
     always_ff @(posedge clk_i) begin
-      sample_q <= '{default: word_i[l]};
+      for (int part = 0; part < 2; part++) begin
+        for (int k = 0; k < SubProducts; k++) begin
+          sample_q[part][k] <= (k < 2) ? word_i[l][ZqAdcW-1:SampleLowW] : word_i[l][SampleLowW-1:0];
+        end
+      end
     end
 
     for (genvar part = 0; part < 2; part++) begin : g_part
-      logic signed [SampleHighW-1:0] sample_high;
-      logic signed [SampleLowW:0] sample_low;  // unsigned, with a zero sign bit
+      logic signed [RowW-1:0] sample_high[2];
+      logic signed [RowW-1:0] sample_low[2];  // unsigned, with a zero sign bit
       logic signed [ZqLoW-1:0] lo;
-      logic signed [LoHighW-1:0] lo_high;
-      logic signed [LoLowW:0] lo_low;  // unsigned, with a zero sign bit
+      logic signed [MultiplicandW-1:0] lo_high;
+      logic signed [MultiplicandW-1:0] lo_low;  // unsigned, with a zero sign bit
       logic signed [LowLowW-1:0] low_low;
       logic signed [HighHighW-1:0] high_high_q;
       logic signed [HighLowW-1:0] high_low_q;
@@ -79,17 +107,20 @@ module zq_mix_tone
       logic [SumW-1:0] sum1, carry1, sum2, carry2;
       logic signed [SumW-1:0] sum;
 
-      assign sample_high = sample_q[part][ZqAdcW-1:SampleLowW];
-      assign sample_low = {1'b0, sample_q[part][SampleLowW-1:0]};
+      for (genvar k = 0; k < 2; k++) begin : g_copy
+        assign sample_high[k] = RowW'($signed(sample_q[part][k]));
+        assign sample_low[k]  = $signed({1'b0, sample_q[part][2+k]});
+      end
+
       assign lo = (part == 0) ? cos[l] : neg_sin[l];
-      assign lo_high = lo[ZqLoW-1:LoLowW];
-      assign lo_low = {1'b0, lo[LoLowW-1:0]};
-      assign low_low = sample_low * lo_low;
+      assign lo_high = MultiplicandW'($signed(lo[ZqLoW-1:LoLowW]));
+      assign lo_low = $signed({1'b0, lo[LoLowW-1:0]});
+      assign low_low = LowLowW'(row_product(sample_low[1], lo_low));
 
       always_ff @(posedge clk_i) begin
-        high_high_q <= sample_high * lo_high;
-        high_low_q  <= sample_high * lo_low;
-        low_high_q  <= sample_low * lo_high;
+        high_high_q <= HighHighW'(row_product(sample_high[0], lo_high));
+        high_low_q  <= HighLowW'(row_product(sample_high[1], lo_low));
+        low_high_q  <= LowHighW'(row_product(sample_low[0], lo_high));
         low_low_q   <= LowKeptW'((low_low + LowRound) >> SampleLowW);
       end
 
@@ -139,8 +170,8 @@ module zq_mix_tone
     logic signed [ZqMixW-1:0] i_whole, q_whole;
     logic [2*ZqMixW-1:0] whole_q[ProductLatency];
 
-    assign i_product = g_lane[l].sample_q[0] * cos[l];
-    assign q_product = g_lane[l].sample_q[1] * neg_sin[l];
+    assign i_product = $signed({g_lane[l].sample_q[0][0], g_lane[l].sample_q[0][2]}) * cos[l];
+    assign q_product = $signed({g_lane[l].sample_q[1][0], g_lane[l].sample_q[1][2]}) * neg_sin[l];
     assign i_whole   = ZqMixW'((i_product + WholeRound) >>> MixShift);
     assign q_whole   = ZqMixW'((q_product + WholeRound) >>> MixShift);
 

@@ -194,9 +194,12 @@ module zq_nco
 
   // STAGE 1: TABLE LOOKUP
   // The table is read at the running phase, and a restarting lane takes the values held for its
-  // restart phase after the lookup. The offset product has a register of its own for each product.
-  logic signed [OffsetW-1:0] offset1_q[Lanes];
-  (* keep *) logic signed [OffsetW-1:0] offset1_copy_q[Lanes];
+  // restart phase after the lookup. Each part of each offset product reads a copy of its offset
+  // part of its own, which synthesis must not join: parts 0 and 1 the high bits, 2 and 3 the low.
+  localparam int unsigned SubProducts = 4;  // high-high, high-low, low-high, low-low
+  localparam int unsigned OffsetHighW = OffsetW - OffsetLowW;
+
+  (* keep *) logic [OffsetHighW-1:0] offset1_q[Lanes][Fixes][SubProducts];
   logic [ValueW-1:0] sin1_q[Lanes], cos1_q[Lanes];
   logic [1:0] quadrant1_q[Lanes];
   // The signs of the sums of sq and cq in stage 3, a copy each for the high parts, the low parts
@@ -223,8 +226,12 @@ module zq_nco
     );
 
     always_ff @(posedge clk_i) begin
-      offset1_q[l] <= offset_next;
-      offset1_copy_q[l] <= offset_next;
+      for (int f = 0; f < Fixes; f++) begin
+        for (int k = 0; k < SubProducts; k++) begin
+          offset1_q[l][f][k] <= (k < 2) ? offset_next[OffsetW-1:OffsetLowW] :
+              OffsetHighW'(offset_next[OffsetLowW-1:0]);
+        end
+      end
       sin1_q[l] <= restart[l] ? restart_sin_q[step] : table_sin;
       cos1_q[l] <= restart[l] ? restart_cos_q[step] : table_cos;
       quadrant1_q[l] <= quadrant;
@@ -242,6 +249,28 @@ module zq_nco
   typedef logic [LowKeptW-1:0] low_kept_t;
   typedef logic signed [BaseW-1:0] base_t;
 
+  // The rows of each part are written out, one for each bit of the offset part, because synthesis
+  // builds a shorter tree from them than from a multiply operator. Unsigned parts enter with a zero
+  // sign bit, so their top row is empty.
+  localparam int unsigned RowW = OffsetHighW + 1;  // an offset part with its sign
+  localparam int unsigned MultiplicandW = ValueLowW + 1;  // a value part with a zero sign
+  localparam int unsigned RowProductW = RowW + MultiplicandW;
+
+  function automatic logic signed [RowProductW-1:0] offset_product(
+      logic signed [RowW-1:0] rows, logic signed [MultiplicandW-1:0] multiplicand);
+    logic signed [RowProductW-1:0] extended, sum;
+    extended = RowProductW'(multiplicand);
+    sum = '0;
+    for (int j = 0; j < RowW; j++) begin
+      if (j == RowW - 1) begin
+        sum -= rows[j] ? (extended <<< j) : '0;
+      end else begin
+        sum += rows[j] ? (extended <<< j) : '0;
+      end
+    end
+    return sum;
+  endfunction
+
   high_high_t high_high2_q[Lanes][Fixes];
   high_low_t high_low2_q[Lanes][Fixes];
   low_high_t low_high2_q[Lanes][Fixes];
@@ -257,12 +286,11 @@ module zq_nco
     assign negate_cos = negate1_q[l][2][1];
 
     for (genvar f = 0; f < Fixes; f++) begin : g_fix
-      logic signed [OffsetW-1:0] offset;
       logic [ValueW-1:0] value;
-      logic signed [OffsetW-OffsetLowW-1:0] offset_high;
-      logic signed [OffsetLowW:0] offset_low;  // unsigned, with a zero sign bit
-      logic signed [ValueW-ValueLowW:0] value_high;  // unsigned, with a zero sign bit
-      logic signed [ValueLowW:0] value_low;  // unsigned, with a zero sign bit
+      logic signed [RowW-1:0] offset_high[2];
+      logic signed [RowW-1:0] offset_low[2];  // unsigned, with a zero sign bit
+      logic signed [MultiplicandW-1:0] value_high;  // unsigned, with a zero sign bit
+      logic signed [MultiplicandW-1:0] value_low;  // unsigned, with a zero sign bit
       logic signed [LowLowW-1:0] low_low;
 
       logic negate_high, negate_low;
@@ -270,18 +298,20 @@ module zq_nco
       logic signed [ HighLowW-1:0] high_low;
       logic signed [ LowHighW-1:0] low_high;
 
+      for (genvar k = 0; k < 2; k++) begin : g_copy
+        assign offset_high[k] = RowW'($signed(offset1_q[l][f][k]));
+        assign offset_low[k]  = $signed(RowW'(offset1_q[l][f][2+k][OffsetLowW-1:0]));
+      end
+
       assign negate_high = negate1_q[l][0][f];
       assign negate_low = negate1_q[l][1][f];
-      assign offset = (f == 0) ? offset1_q[l] : offset1_copy_q[l];
       assign value = (f == 0) ? cos1_q[l] : sin1_q[l];
-      assign offset_high = offset[OffsetW-1:OffsetLowW];
-      assign offset_low = {1'b0, offset[OffsetLowW-1:0]};
-      assign value_high = {1'b0, value[ValueW-1:ValueLowW]};
-      assign value_low = {1'b0, value[ValueLowW-1:0]};
-      assign high_high = offset_high * value_high;
-      assign high_low = offset_high * value_low;
-      assign low_high = offset_low * value_high;
-      assign low_low = offset_low * value_low;
+      assign value_high = MultiplicandW'({1'b0, value[ValueW-1:ValueLowW]});
+      assign value_low = $signed({1'b0, value[ValueLowW-1:0]});
+      assign high_high = HighHighW'(offset_product(offset_high[0], value_high));
+      assign high_low = HighLowW'(offset_product(offset_high[1], value_low));
+      assign low_high = LowHighW'(offset_product(offset_low[0], value_high));
+      assign low_low = LowLowW'(offset_product(offset_low[1], value_low));
 
       // Parts of a difference are held inverted, and every part with its sign bit flipped, so that
       // stage 3 extends them with zeros.
@@ -447,8 +477,11 @@ module zq_nco
     logic signed [CheckSumW-1:0] candidate[Candidates];
     logic signed [ZqLoW-1:0] expect_cos_q, expect_neg_sin_q;
 
-    assign sin_product = offset1_q[l] * $signed({1'b0, cos1_q[l]});
-    assign cos_product = offset1_q[l] * $signed({1'b0, sin1_q[l]});
+    logic signed [OffsetW-1:0] offset;
+
+    assign offset = {offset1_q[l][0][0], offset1_q[l][0][2][OffsetLowW-1:0]};
+    assign sin_product = offset * $signed({1'b0, cos1_q[l]});
+    assign cos_product = offset * $signed({1'b0, sin1_q[l]});
 
     always_ff @(posedge clk_i) begin
       sin_fix2_q <= CheckFixW'((sin_product + CheckRound) >>> ProductShift);
