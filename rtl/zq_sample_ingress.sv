@@ -82,12 +82,29 @@ module zq_sample_ingress
 
   // STATIC SETTINGS
   // The window length W is ready two cycles after the settings, the other values one cycle after.
-  // W is the sum of two partial products, by the low and high bits of D.
-  localparam int unsigned DecimLoW = 3;
-  localparam int unsigned DecimHiW = ZqDecimW - DecimLoW;
+  // The rows of D B are reduced to a sum and a carry row in the first cycle, with no carry chain,
+  // because the settings arrive late at the feedline's ports. The second cycle adds the two rows.
+  typedef struct packed {
+    logic [WindowW-1:0] sum;
+    logic [WindowW-1:0] carry;
+  } window_rows_t;
 
-  logic [DecimLoW+ZqBoxcarsW-1:0] window_lo_q;
-  logic [DecimHiW+ZqBoxcarsW-1:0] window_hi_q;
+  function automatic window_rows_t window_rows(logic [ZqDecimW-1:0] decim,
+                                               logic [ZqBoxcarsW-1:0] boxcars);
+    window_rows_t rows;
+    logic [WindowW-1:0] row, sum, carry;
+    rows = '0;
+    for (int j = 0; j < ZqDecimW; j++) begin
+      row = decim[j] ? WindowW'(boxcars) << j : '0;
+      sum = rows.sum ^ rows.carry ^ row;
+      carry = ((rows.sum & rows.carry) | (rows.sum & row) | (rows.carry & row)) << 1;
+      rows.sum = sum;
+      rows.carry = carry;
+    end
+    return rows;
+  endfunction
+
+  window_rows_t window_rows_q;
   logic [ZqDecimW-1:0] decim_m1_q;
   logic [ZqDecimW-1:0] decim_m4_q;
   logic [ZqBoxcarsW-1:0] boxcars_m1_q;
@@ -95,21 +112,17 @@ module zq_sample_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_lo_q <= '0;
-      window_hi_q <= '0;
+      window_rows_q <= '0;
       decim_m1_q <= '0;
       decim_m4_q <= '0;
       boxcars_m1_q <= '0;
       window_q <= '0;
     end else begin
-      window_lo_q <= (DecimLoW + ZqBoxcarsW)'(decim_i[DecimLoW-1:0]) *
-          (DecimLoW + ZqBoxcarsW)'(boxcars_i);
-      window_hi_q <= (DecimHiW + ZqBoxcarsW)'(decim_i[ZqDecimW-1:DecimLoW]) *
-          (DecimHiW + ZqBoxcarsW)'(boxcars_i);
+      window_rows_q <= window_rows(decim_i, boxcars_i);
       decim_m1_q <= decim_i - ZqDecimW'(1);
       decim_m4_q <= decim_i - ZqDecimW'(4);
       boxcars_m1_q <= boxcars_i - ZqBoxcarsW'(1);
-      window_q <= (WindowW'(window_hi_q) << DecimLoW) + WindowW'(window_lo_q);
+      window_q <= window_rows_q.sum + window_rows_q.carry;
     end
   end
 
