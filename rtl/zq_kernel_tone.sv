@@ -19,9 +19,8 @@ module zq_kernel_tone
   localparam int unsigned PartW = 8;
   localparam int unsigned BoxParts = 3;
   localparam int unsigned TapParts = 2;
-  localparam int unsigned PieceW = 2 * PartW + 2;
+  localparam int unsigned PieceW = 2 * PartW + 3;  // the sum or difference of two part products
   localparam int unsigned Pieces = BoxParts * TapParts;
-  localparam int unsigned Terms = 2 * Pieces;  // two products in each of Re and Im
 
   // Columns of the accumulator, each with the carries it hands to the next.
   localparam int unsigned ProductW = ZqBoxW + ZqTapW + 1;  // Re or Im of b * w
@@ -30,8 +29,8 @@ module zq_kernel_tone
   localparam int unsigned MidW = 14;
   localparam int unsigned HighW = AccW - LowW - MidW;
   localparam int unsigned TermHighW = ProductW - LowW - MidW;
-  localparam int unsigned LowSumW = LowW + 4;  // up to 13 terms
-  localparam int unsigned MidSumW = MidW + 4;  // up to 12 terms
+  localparam int unsigned LowSumW = LowW + 3;  // up to 7 terms
+  localparam int unsigned MidSumW = MidW + 3;  // up to 6 terms
   localparam int unsigned MidAccW = MidW + 5;  // mid sum, running mid column, low carries
   localparam int unsigned HighSumW = TermHighW + 2;  // signed, lower columns' carries not yet in
 
@@ -103,11 +102,14 @@ module zq_kernel_tone
   end
 
   // STAGE 2: PIECES
+  // A piece of Re is the difference of the part products of bi wi and bq wq at the same place, and
+  // a piece of Im the sum of those of bi wq and bq wi, so that the column sums of stage 3 take half
+  // as many terms.
   typedef logic signed [Pieces-1:0][PieceW-1:0] pieces_t;
 
-  // The rows of each piece are written out, because synthesis builds a much shorter tree from them
-  // than from a multiply operator of the same size. A signed part has its top bit of negative
-  // weight, and its rows are sign-extended.
+  // The rows of each part product are written out, because synthesis builds a much shorter tree
+  // from them than from a multiply operator of the same size. A signed part has its top bit of
+  // negative weight, and its rows are sign-extended.
   function automatic logic signed [PieceW-1:0] part_product(logic [PartW-1:0] b, logic b_signed,
                                                             logic [PartW-1:0] w, logic w_signed);
     logic signed [PieceW-1:0] b_ext, sum;
@@ -123,49 +125,49 @@ module zq_kernel_tone
     return sum;
   endfunction
 
-  function automatic pieces_t pieces(logic signed [ZqBoxW-1:0] b, logic signed [ZqTapW-1:0] w);
+  function automatic logic [PartW-1:0] box_part(logic signed [ZqBoxW-1:0] b, int m);
+    return (m == BoxParts - 1) ? PartW'($signed(b[ZqBoxW-1:2*PartW])) : b[m*PartW+:PartW];
+  endfunction
+
+  function automatic pieces_t pieces(logic signed [ZqBoxW-1:0] b1, logic signed [ZqTapW-1:0] w1,
+                                     logic signed [ZqBoxW-1:0] b2, logic signed [ZqTapW-1:0] w2,
+                                     logic subtract);
     pieces_t p;
-    logic [PartW-1:0] b_part, w_part;
+    logic signed [PieceW-1:0] first, second;
     for (int m = 0; m < BoxParts; m++) begin
       for (int n = 0; n < TapParts; n++) begin
-        b_part = (m == BoxParts - 1) ? PartW'($signed(b[ZqBoxW-1:2*PartW])) : b[m*PartW+:PartW];
-        w_part = w[n*PartW+:PartW];
-        p[m*TapParts+n] = part_product(b_part, m == BoxParts - 1, w_part, n == TapParts - 1);
+        first =
+            part_product(box_part(b1, m), m == BoxParts - 1, w1[n*PartW+:PartW], n == TapParts - 1);
+        second =
+            part_product(box_part(b2, m), m == BoxParts - 1, w2[n*PartW+:PartW], n == TapParts - 1);
+        p[m*TapParts+n] = subtract ? first - second : first + second;
       end
     end
     return p;
   endfunction
 
-  pieces_t ii_q, qq_q, iq_q, qi_q;
+  pieces_t re_q, im_q;
 
   always_ff @(posedge clk_i) begin
-    ii_q <= pieces(bi_ii_q, wi_ii_q);
-    qq_q <= pieces(bq_qq_q, wq_qq_q);
-    iq_q <= pieces(bi_iq_q, wq_iq_q);
-    qi_q <= pieces(bq_qi_q, wi_qi_q);
+    re_q <= pieces(bi_ii_q, wi_ii_q, bq_qq_q, wq_qq_q, 1'b1);
+    im_q <= pieces(bi_iq_q, wq_iq_q, bq_qi_q, wi_qi_q, 1'b0);
   end
 
   // STAGE 3: COLUMN SUMS AND LOW COLUMN
-  // A subtracted piece enters as its complement, and the low column adds the missing ones.
   typedef struct packed {
     logic [LowSumW-1:0]         low;
     logic [MidSumW-1:0]         mid;
     logic signed [HighSumW-1:0] high;
   } columns_t;
 
-  function automatic columns_t columns(pieces_t plus, pieces_t other, logic subtract,
-                                       logic [LowW-1:0] low_acc);
+  function automatic columns_t columns(pieces_t piece, logic [LowW-1:0] low_acc);
     logic [ProductW-1:0] term;
     columns_t sum;
-    sum.low  = LowSumW'(low_acc) + (subtract ? LowSumW'(Pieces) : '0);
+    sum.low  = LowSumW'(low_acc);
     sum.mid  = '0;
     sum.high = '0;
-    for (int n = 0; n < Terms; n++) begin
-      int piece;
-      piece = n % Pieces;
-      term  = (n < Pieces) ? ProductW'($signed(plus[piece])) : ProductW'($signed(other[piece]));
-      term  = term << (PartW * (piece / TapParts + piece % TapParts));
-      if (subtract && n >= Pieces) term = ~term;
+    for (int n = 0; n < Pieces; n++) begin
+      term = ProductW'($signed(piece[n])) << (PartW * (n / TapParts + n % TapParts));
       sum.low += LowSumW'(term[LowW-1:0]);
       sum.mid += MidSumW'(term[LowW+MidW-1:LowW]);
       sum.high += HighSumW'($signed(term[ProductW-1:LowW+MidW]));
@@ -183,8 +185,8 @@ module zq_kernel_tone
   assign im_low_acc = LowW'(start_or_sum(
       low_first_q[3:2], LowW, AccW'(low_round_q), AccW'(im_col_q.low[LowW-1:0])
   ));
-  assign re_col = columns(ii_q, qq_q, 1'b1, re_low_acc);
-  assign im_col = columns(iq_q, qi_q, 1'b0, im_low_acc);
+  assign re_col = columns(re_q, re_low_acc);
+  assign im_col = columns(im_q, im_low_acc);
 
   always_ff @(posedge clk_i) begin
     if (low_valid_i) begin
