@@ -55,11 +55,6 @@ module zq_likelihood
   localparam int unsigned Products = 3;  // m11 d1, m21 d2, m22 d2
   localparam int unsigned MPartW = MantW - LowW;
 
-  typedef struct packed {
-    logic [MPartW-1:0]  m;
-    logic [FactorW-1:0] d;  // the low part with a zero top bit
-  } operands_t;
-
   logic signed [DiffW-1:0] d1, d2;
   logic signed [MantW-1:0] m[Products];
   logic signed [DiffW-1:0] d[Products];
@@ -72,14 +67,20 @@ module zq_likelihood
   assign m  = '{param_i.m11, param_i.m21, param_i.m22};
   assign d  = '{d1, d2, d2};
 
-  // Bit 1 of the piece index takes the high part of m, bit 0 the high part of d.
-  (* keep *) operands_t operands1_q[Products][Pieces];
+  // Bit 1 of the piece index takes the high part of m, bit 0 the high part of d. Pieces 0 and 2
+  // read the low d copies, pieces 1 and 3 the high ones.
+  (* keep *) logic [MPartW-1:0] m1_q[Products][Pieces];
+  (* keep *) logic [FactorW-1:0] d_high1_q[Products][2];
+  (* keep *) logic [LowW-1:0] d_low1_q[Products][2];
 
   always_ff @(posedge clk_i) begin
     for (int product = 0; product < Products; product++) begin
       for (int n = 0; n < Pieces; n++) begin
-        operands1_q[product][n].m <= n[1] ? m[product][MantW-1:LowW] : m[product][LowW-1:0];
-        operands1_q[product][n].d <= n[0] ? d[product][DiffW-1:LowW] : {1'b0, d[product][LowW-1:0]};
+        m1_q[product][n] <= n[1] ? m[product][MantW-1:LowW] : m[product][LowW-1:0];
+      end
+      for (int k = 0; k < 2; k++) begin
+        d_high1_q[product][k] <= d[product][DiffW-1:LowW];
+        d_low1_q[product][k]  <= d[product][LowW-1:0];
       end
     end
     shift1_q <= param_i.shift;
@@ -96,25 +97,37 @@ module zq_likelihood
   logic signed [KW-1:0] k2_q;
   logic signed [RawW-1:0] rnd2_q;
 
-  function automatic logic signed [PieceW-1:0] piece(operands_t operands, logic [1:0] select);
-    logic signed [PieceW-1:0] d_ext, sum;
-    d_ext = select[0] ? PieceW'($signed(operands.d)) : PieceW'(operands.d);
-    sum   = '0;
+  // d enters sign-extended from its high part, or as an unsigned low part.
+  function automatic logic signed [PieceW-1:0] piece(logic [MPartW-1:0] m_part,
+                                                     logic signed [PieceW-1:0] d_ext, logic high);
+    logic signed [PieceW-1:0] sum;
+    sum = '0;
     for (int j = 0; j < MPartW; j++) begin
-      if (select[1] && j == MPartW - 1) begin
-        sum -= operands.m[j] ? (d_ext <<< j) : '0;
+      if (high && j == MPartW - 1) begin
+        sum -= m_part[j] ? (d_ext <<< j) : '0;
       end else begin
-        sum += operands.m[j] ? (d_ext <<< j) : '0;
+        sum += m_part[j] ? (d_ext <<< j) : '0;
       end
     end
     return sum;
   endfunction
 
+  logic signed [PieceW-1:0] d_ext[Products][Pieces];
+
+  always_comb begin
+    for (int product = 0; product < Products; product++) begin
+      for (int n = 0; n < Pieces; n++) begin
+        d_ext[product][n] = n[0] ? PieceW'($signed(d_high1_q[product][n/2])) :
+            PieceW'(d_low1_q[product][n/2]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int n = 0; n < Pieces; n++) begin
-      p11_q[n] <= piece(operands1_q[0][n], 2'(n));
-      p21_q[n] <= piece(operands1_q[1][n], 2'(n));
-      p22_q[n] <= piece(operands1_q[2][n], 2'(n));
+      p11_q[n] <= piece(m1_q[0][n], d_ext[0][n], n[1]);
+      p21_q[n] <= piece(m1_q[1][n], d_ext[1][n], n[1]);
+      p22_q[n] <= piece(m1_q[2][n], d_ext[2][n], n[1]);
     end
     shift2_q <= shift1_q;
     k2_q <= k1_q;
@@ -381,21 +394,21 @@ module zq_likelihood
   logic signed [DiffW-1:0] d1_q, d2_q;
 
   always_comb begin
-    m_copies_equal = (operands1_q[1][0].d == operands1_q[2][0].d) &&
-        (operands1_q[1][1].d == operands1_q[2][1].d);
+    m_copies_equal = 1'b1;
     for (int product = 0; product < Products; product++) begin
-      m_copies_equal &= (operands1_q[product][0].m == operands1_q[product][1].m) &&
-          (operands1_q[product][2].m == operands1_q[product][3].m) &&
-          (operands1_q[product][0].d == operands1_q[product][2].d) &&
-          (operands1_q[product][1].d == operands1_q[product][3].d);
+      m_copies_equal &= (m1_q[product][0] == m1_q[product][1]) &&
+          (m1_q[product][2] == m1_q[product][3]) &&
+          (d_high1_q[product][0] == d_high1_q[product][1]) &&
+          (d_low1_q[product][0] == d_low1_q[product][1]);
     end
+    m_copies_equal &= (d_high1_q[1][0] == d_high1_q[2][0]) && (d_low1_q[1][0] == d_low1_q[2][0]);
   end
 
-  assign m11_q = {operands1_q[0][3].m, operands1_q[0][0].m};
-  assign m21_q = {operands1_q[1][3].m, operands1_q[1][0].m};
-  assign m22_q = {operands1_q[2][3].m, operands1_q[2][0].m};
-  assign d1_q = {operands1_q[0][3].d, operands1_q[0][0].d[LowW-1:0]};
-  assign d2_q = {operands1_q[1][3].d, operands1_q[1][0].d[LowW-1:0]};
+  assign m11_q = {m1_q[0][3], m1_q[0][0]};
+  assign m21_q = {m1_q[1][3], m1_q[1][0]};
+  assign m22_q = {m1_q[2][3], m1_q[2][0]};
+  assign d1_q = {d_high1_q[0][0], d_low1_q[0][0]};
+  assign d2_q = {d_high1_q[1][0], d_low1_q[1][0]};
   assign copied_known = !$isunknown(
       {param_i.m11, param_i.m21, param_i.m22, i_i, q_i, param_i.mu_i, param_i.mu_q}
   );

@@ -195,11 +195,11 @@ module zq_nco
   // STAGE 1: TABLE LOOKUP
   // The table is read at the running phase, and a restarting lane takes the values held for its
   // restart phase after the lookup. Each part of each offset product reads a copy of its offset
-  // part of its own, which synthesis must not join: parts 0 and 1 the high bits, 2 and 3 the low.
-  localparam int unsigned SubProducts = 4;  // high-high, high-low, low-high, low-low
+  // part of its own, which synthesis must not join.
   localparam int unsigned OffsetHighW = OffsetW - OffsetLowW;
 
-  (* keep *) logic [OffsetHighW-1:0] offset1_q[Lanes][Fixes][SubProducts];
+  (* keep *)logic [OffsetHighW-1:0] offset_high1_q[Lanes][Fixes][2];
+  (* keep *)logic [ OffsetLowW-1:0] offset_low1_q [Lanes][Fixes][2];
   logic [ValueW-1:0] sin1_q[Lanes], cos1_q[Lanes];
   logic [1:0] quadrant1_q[Lanes];
   // The signs of the sums of sq and cq in stage 3, a copy each for the high parts, the low parts
@@ -227,9 +227,9 @@ module zq_nco
 
     always_ff @(posedge clk_i) begin
       for (int f = 0; f < Fixes; f++) begin
-        for (int k = 0; k < SubProducts; k++) begin
-          offset1_q[l][f][k] <= (k < 2) ? offset_next[OffsetW-1:OffsetLowW] :
-              OffsetHighW'(offset_next[OffsetLowW-1:0]);
+        for (int k = 0; k < 2; k++) begin
+          offset_high1_q[l][f][k] <= offset_next[OffsetW-1:OffsetLowW];
+          offset_low1_q[l][f][k]  <= offset_next[OffsetLowW-1:0];
         end
       end
       sin1_q[l] <= restart[l] ? restart_sin_q[step] : table_sin;
@@ -299,8 +299,8 @@ module zq_nco
       logic signed [ LowHighW-1:0] low_high;
 
       for (genvar k = 0; k < 2; k++) begin : g_copy
-        assign offset_high[k] = RowW'($signed(offset1_q[l][f][k]));
-        assign offset_low[k]  = $signed(RowW'(offset1_q[l][f][2+k][OffsetLowW-1:0]));
+        assign offset_high[k] = RowW'($signed(offset_high1_q[l][f][k]));
+        assign offset_low[k]  = $signed(RowW'(offset_low1_q[l][f][k]));
       end
 
       assign negate_high = negate1_q[l][0][f];
@@ -479,7 +479,7 @@ module zq_nco
 
     logic signed [OffsetW-1:0] offset;
 
-    assign offset = {offset1_q[l][0][0], offset1_q[l][0][2][OffsetLowW-1:0]};
+    assign offset = {offset_high1_q[l][0][0], offset_low1_q[l][0][0]};
     assign sin_product = offset * $signed({1'b0, cos1_q[l]});
     assign cos_product = offset * $signed({1'b0, sin1_q[l]});
 
