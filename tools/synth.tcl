@@ -33,6 +33,11 @@ read_rtl -top $opt(top) $srcs
 set_design_rules -same_polarity
 set_reset_inputs $opt(reset)
 read_sdc $opt(sdc)
+# Aim at 92% of the period. gatesyn sizes against its own layout estimate and trades any time
+# to spare for area, so paths came out with no margin there and up to some 100 ps short by the
+# ideal-clock figure with fan-out wires, which is also reported. The margin costs little area
+# (0.2% on one feedline).
+set_layout_estimate -figures {aim 0.92}
 synthesize -stages $out/stages
 
 # results
