@@ -49,14 +49,18 @@ module zq_kernel_tone
   logic [LowW-1:0] low_round_q;
   logic [MidW-1:0] mid_round_q;
   logic [HighW-1:0] high_round_q;
-  // The final shift selects every shifter stage of Re and Im, which read copies of their own.
-  (* keep *) logic [ZqOutShiftW-1:0] re_shift_q, im_shift_q;
+  // The final shift selects every shifter stage of Re and Im, and each quarter of each shifter
+  // reads a copy of its own, which synthesis must not join.
+  localparam int unsigned ShiftCopies = 4;
+  localparam int unsigned ShiftCopyW = AccW / ShiftCopies;
+
+  (* keep *) logic [ShiftCopies-1:0][ZqOutShiftW-1:0] re_shift_q, im_shift_q;
 
   always_ff @(posedge clk_i) begin
     shift_q[2] <= shift_i;
     for (int n = 3; n <= 4; n++) shift_q[n] <= shift_q[n-1];
-    re_shift_q   <= shift_q[4];
-    im_shift_q   <= shift_q[4];
+    re_shift_q   <= {ShiftCopies{shift_q[4]}};
+    im_shift_q   <= {ShiftCopies{shift_q[4]}};
     low_round_q  <= LowW'(round_bit(shift_i));
     mid_round_q  <= MidW'(round_bit(shift_q[2]) >> LowW);
     high_round_q <= HighW'(round_bit(shift_q[3]) >> (LowW + MidW));
@@ -252,11 +256,25 @@ module zq_kernel_tone
   end
 
   // STAGE 6: SHIFT AND SATURATE
+  // The shifter is written out stage by stage, so that bit b takes its selects from copy
+  // b / ShiftCopyW.
   function automatic zq_sample_t shift_sat(logic signed [AccW-1:0] acc,
-                                           logic [ZqOutShiftW-1:0] shift);
-    logic signed [AccW-1:0] shifted;
+                                           logic [ShiftCopies-1:0][ZqOutShiftW-1:0] shift);
+    logic signed [AccW-1:0] shifted, next;
     zq_sample_t saturated;
-    shifted = acc >>> shift;
+    shifted = acc;
+    for (int stage = 0; stage < ZqOutShiftW; stage++) begin
+      for (int b = 0; b < AccW; b++) begin
+        if (!shift[b/ShiftCopyW][stage]) begin
+          next[b] = shifted[b];
+        end else if (b + (1 << stage) < AccW) begin
+          next[b] = shifted[b+(1<<stage)];
+        end else begin
+          next[b] = shifted[AccW-1];
+        end
+      end
+      shifted = next;
+    end
     if (shifted > OutMax) begin
       saturated = zq_sample_t'(OutMax);
     end else if (shifted < OutMin) begin
