@@ -1059,8 +1059,8 @@ unit                     inputs                                  outputs
 
 The integrator decodes which lanes of a word finish the closing boxcar and
 which begin the next one from ``ctrl_early_i`` and registers the result once for
-every tone and for I and Q, so that the window control reaches each tone's sums
-from a register of its own. ``ctrl_early_i`` must therefore be the control of
+each half of every tone's I and Q sums, so that the window control reaches the
+sums from registers of their own. ``ctrl_early_i`` must therefore be the control of
 the word that ``mix_i`` and ``ctrl_i`` carry one cycle later.
 
 The ingress ``ctrl_o`` reaches the kernel filter ``ZqMixerLatency +
