@@ -27,29 +27,21 @@ Features not built
 Missed targets
 --------------
 
-* ``make synth`` of the IQ build meets 600 MHz by its layout estimate (+34 ps)
-  but not with an ideal clock and fan-out wires (-28.0 ps, on the low half of
-  the statistics moments' saturating add, which synthesis built as a ripple
-  chain).
-* ``make synth-adc`` of the ADC build meets 600 MHz by its layout estimate
-  (+52 ps) but not with an ideal clock and fan-out wires (-25.2 ps on three
-  endpoints: a product of a lane's likelihood stage, and two sums of a kernel
-  tone). The first run, before the feedline's mixer, oscillator and
-  integrator were restructured and the trigger path registered, missed by
-  171 ps (layout estimate) and 356 ps (ideal clock). The restructuring added
-  about 13% of area to the ADC build.
-* ``make synth-fe`` of one feedline as a top of its own meets 600 MHz by its
-  layout estimate (+6 ps) but not with an ideal clock (-236.9 ps, from the
-  mixer's window control register to the integrator's sums). The same
-  feedline logic shows at most -10 ps inside the ADC build's run. The window
-  control comes from one register that fans out to every tone's integrator;
-  per-tone copies registered a cycle earlier would need a new port between
-  the mixer and the integrator, which was not done. The feedline's area grew
-  by about 22% with the restructuring above.
-* The lane's likelihood products miss with an ideal clock in both builds
-  (about -25 to -140 ps across runs of the lane alone and of the builds),
-  while the layout estimate and the lane's layout meet. A Booth-digit variant
-  gained about 30 ps in a trial and was not kept.
+No synthesis target is missed at present. With the per-tone window control,
+the written-out partial products and their operand copies, and synthesis
+aiming at 92% of the period, the three runs meet 600 MHz by both figures:
+
+=====================  ===================  ===============  ===========
+run                    ideal clock          layout estimate  area (um2)
+=====================  ===================  ===============  ===========
+``make synth``         +81.0 ps             +181 ps          73,590.0
+``make synth-adc``     +11.8 ps             +197 ps          263,273.6
+``make synth-fe``      +71.8 ps             +152 ps          39,070.3
+=====================  ===================  ===============  ===========
+
+The lane's worst endpoint is +102.3 ps in ``make synth`` and +84.6 ps in
+``make synth-adc``. ``make pnr`` has not been rerun since these changes, so
+the layouts of the lane and of the feedline's units are not yet redone.
 
 Failing tests
 -------------
@@ -103,6 +95,9 @@ Mutants
   compared only once a read has loaded it, as the register has no reset.
 * m037 left the table because its line is gone (the oscillator's phase steps
   are now split adds), and m058 was drawn for the oscillator in its place.
+* m041 left the table because its line is gone (the kernel tone now sums the
+  part products of each Re and Im piece in stage 2), so 55 of the 58 rows are
+  active and the kernel has three. No row has been drawn in its place yet.
 
 Weaknesses
 ----------
@@ -110,9 +105,10 @@ Weaknesses
 * Between synthesis runs with no change to the paths concerned, the
   ideal-clock figure has been seen to move by more than 100 ps, because
   synthesis sizes cells against its layout estimate only and builds adders
-  for area where that estimate shows room. The feedback latency of the IQ
-  build is 24 cycles, the limit, so no stage can be added on the feedback
-  path.
+  for area where that estimate shows room. Synthesis now aims at 92% of the
+  period by that estimate (see ``tools/README.rst``), which keeps a margin
+  but does not remove the cause. The feedback latency of the IQ build is 24
+  cycles, the limit, so no stage can be added on the feedback path.
 * The tagger's timer assertion allows expiry up to ``TIMEOUT + 25`` cycles,
   one more than the specification's interval.
 * The tagger checks only the oldest open round against its timer each cycle,
@@ -164,17 +160,22 @@ Weaknesses
   firmware reaches.
 * A firmware access to a kernel bank in use is caught only by an assertion in
   the feedline. No test drives it, because a test cannot expect a failure.
-* The integrator's window control still comes from one register of the mixer
-  and fans out to every tone's sums, so the integrator stays near the limit
-  in synthesis. Attributes that keep duplicated registers apart do not stop
-  synthesis from sharing the logic behind them.
+* The ADC build's margin with an ideal clock is small (see Missed targets).
+  Its worst path is in stage 2 of a kernel tone, where each bit of a tap copy
+  selects rows of three pieces. A copy of each tap part for every box part
+  would lower that load, at 128 more flops per tone.
+* The integrator decodes the window control a cycle ahead and takes it from
+  32 registered copies (one for each half of every tone's I and Q sums). Like
+  the other register copies in the mixer, the oscillator, the kernel tone and
+  the likelihood, they stay apart only by the keep attribute. A synthesis run
+  that joined them would bring the fan-out back.
 * The carry into the upper half of the ingress's high word count is tested
   only by forcing the counter in the ingress unit testbench, because a natural
   wrap takes 2^39 cycles. That testbench runs in the simulator only, as
   Verilator refuses its force and release.
-* The mixer bank is about half of the feedline's area. Each tone now holds
-  four extra sine-table copies for the restart phases, its products in four
-  parts, and its own sample registers.
+* The mixer bank is about half of the feedline's area. Each tone holds four
+  extra sine-table copies for the restart phases, its products in four parts,
+  and a copy of its sample part for every part of every product.
 * Near the end of a statistics clear the model accepts either outcome, within
   16 cycles, for a clear request, a ``MOMENT_SELECT`` write, a bin read, the
   clearing bits of ``STATS_STATUS``, capture reads and ``CAPTURE_STATUS``.
@@ -242,8 +243,6 @@ ADC build
   the same bank is dropped, as in the IQ build's banks. It cannot happen while
   the register file refuses parameter accesses during a swap, and it is
   asserted against.
-* The mutant rows m033 to m035 and m039 name lines that have moved. The run
-  finds them by their text, which is unique.
 * The ADC top writes out again the wiring that ``zq_core`` has for the
   register file, tagger, epoch, assembler, statistics, counter sum and drain
   flag (about 30 lines alike), and ``zq_param_flops`` repeats the firmware read
