@@ -22,12 +22,14 @@ SYN_DIR := $(B)/synth
 JOBS ?= $(NPROC)
 TEST_TIMEOUT ?= 900
 PNR_TARGET ?= finish
-PNR_IQ_UNITS := zq_lane zq_detector_assembler
-PNR_FE_UNITS := zq_sample_ingress zq_mix_tone zq_integrator zq_kernel_taps zq_kernel_tone
-PNR_UNITS := $(PNR_IQ_UNITS) $(PNR_FE_UNITS)
+PNR_FE_UNITS := zq_adc_feedline_reduced
+PNR_ADC_UNITS := zq_trig_select zq_trig_expander zq_record_join zq_param_flops zq_lane_merge zq_regfile_adc
+PNR_IQ_UNITS := zq_iq_ingress zq_shot_tagger zq_epoch zq_regfile zq_cal_stats zq_param_bank zq_feedback \
+  zq_reset_sync zq_lane zq_detector_assembler
+PNR_UNITS ?= $(PNR_FE_UNITS) $(PNR_ADC_UNITS) $(PNR_IQ_UNITS)
 PNR_ROOT := $(B)/pnr
 PNR_WORK = $(PNR_ROOT)/$(PNR_UNIT)
-PNR_F = $(if $(filter $(PNR_UNIT),$(PNR_FE_UNITS)),$(FE_F),$(IQ_F))
+PNR_F = $(if $(filter $(PNR_UNIT),$(PNR_FE_UNITS)),syn/$(PNR_UNIT).f,$(if $(filter $(PNR_UNIT),$(PNR_ADC_UNITS)),$(ADC_F),$(IQ_F)))
 
 # coverage: the top-level testbench in Verilator
 COV_F ?= dv/tb/tb.f
@@ -98,10 +100,11 @@ equiv: $(IQ_F) $(B)/macros.txt
 	$(EQUIV_CMD)
 
 # place and route, unit by unit
-# The IQ build and the feedline are past 40,000 cells, so the classifier lane,
-# the detector assembler and the feedline's units are each synthesized as
-# their own top and taken to a routed layout. A feedline unit that is repeated
-# per tone is taken once.
+# Both builds are past 40,000 cells, so each unit is synthesized as its own
+# top and taken to a routed layout. The feedline is taken whole at a reduced
+# size, with only its first tone brought out (syn/zq_adc_feedline_reduced.sv).
+# The lane and the assembler are taken once for both builds. The register
+# file is taken in the IQ configuration, and its ADC part on its own.
 pnr: $(B)/macros.txt
 	command -v $(PNR) > /dev/null || { echo "pnr: $(PNR) not found" >&2; exit 1; }
 	status=0; for unit in $(PNR_UNITS); do \
@@ -113,7 +116,7 @@ pnr-unit: $(B)/macros.txt
 	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
 	$(MAKE) --no-print-directory synth TOP=$(PNR_UNIT) IQ_F=$(PNR_F) SYN_DIR=$(PNR_WORK)/synth
 	$(MAKE) --no-print-directory pnr-flow PNR_UNIT=$(PNR_UNIT)
-	$(MAKE) --no-print-directory pnr-equiv PNR_UNIT=$(PNR_UNIT) IQ_F=$(PNR_F)
+	$(MAKE) --no-print-directory pnr-equiv PNR_UNIT=$(PNR_UNIT) IQ_F=$(PNR_WORK)/synth/files.f
 
 pnr-flow:
 	start=$$(date +%s); status=0; \
