@@ -22,14 +22,13 @@ SYN_DIR := $(B)/synth
 JOBS ?= $(NPROC)
 TEST_TIMEOUT ?= 900
 PNR_TARGET ?= finish
-PNR_FE_UNITS := zq_adc_feedline_reduced
+PNR_REDUCED_UNITS := zq_adc_feedline_reduced zq_iq_top_reduced
 PNR_ADC_UNITS := zq_trig_select zq_trig_expander zq_record_join zq_param_flops zq_lane_merge zq_regfile_adc
-PNR_IQ_UNITS := zq_iq_ingress zq_shot_tagger zq_epoch zq_regfile zq_cal_stats zq_param_bank zq_feedback \
-  zq_reset_sync zq_lane zq_detector_assembler
-PNR_UNITS ?= $(PNR_FE_UNITS) $(PNR_ADC_UNITS) $(PNR_IQ_UNITS)
+PNR_IQ_UNITS := zq_lane zq_detector_assembler
+PNR_UNITS ?= $(PNR_REDUCED_UNITS) $(PNR_ADC_UNITS) $(PNR_IQ_UNITS)
 PNR_ROOT := $(B)/pnr
 PNR_WORK = $(PNR_ROOT)/$(PNR_UNIT)
-PNR_F = $(if $(filter $(PNR_UNIT),$(PNR_FE_UNITS)),syn/$(PNR_UNIT).f,$(if $(filter $(PNR_UNIT),$(PNR_ADC_UNITS)),$(ADC_F),$(IQ_F)))
+PNR_F = $(if $(filter $(PNR_UNIT),$(PNR_REDUCED_UNITS)),syn/$(PNR_UNIT).f,$(if $(filter $(PNR_UNIT),$(PNR_ADC_UNITS)),$(ADC_F),$(IQ_F)))
 
 # coverage: the top-level testbench in Verilator
 COV_F ?= dv/tb/tb.f
@@ -100,11 +99,10 @@ equiv: $(IQ_F) $(B)/macros.txt
 	$(EQUIV_CMD)
 
 # place and route, unit by unit
-# Both builds are past 40,000 cells, so each unit is synthesized as its own
-# top and taken to a routed layout. The feedline is taken whole at a reduced
-# size, with only its first tone brought out (syn/zq_adc_feedline_reduced.sv).
-# The lane and the assembler are taken once for both builds. The register
-# file is taken in the IQ configuration, and its ADC part on its own.
+# Both builds are past 40,000 cells. The IQ build is taken whole with 32
+# channels, and one feedline whole with only its first tone brought out (the
+# wrapper tops in syn/). The ADC build's own units, the lane and the
+# assembler are each synthesized as their own top.
 pnr: $(B)/macros.txt
 	command -v $(PNR) > /dev/null || { echo "pnr: $(PNR) not found" >&2; exit 1; }
 	status=0; for unit in $(PNR_UNITS); do \

@@ -28,6 +28,11 @@ export CORE_UTILIZATION ?= 40
 endif
 export PLACE_DENSITY ?= 0.6
 
+# The small units have wide record ports, and with pins on every second track
+# the trigger select needed a perimeter a quarter larger than its cells give.
+# Pins take every track instead.
+export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
+
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))pnr_macro_pins.tcl
 
 # REPAIR

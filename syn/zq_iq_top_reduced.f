@@ -1,0 +1,2 @@
+-f rtl/zq_iq.f
+syn/zq_iq_top_reduced.sv
