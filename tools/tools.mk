@@ -6,6 +6,8 @@ NPROC := $(shell nproc)
 SIM := poppy
 SIM_FLAGS ?= --threads 1
 SIM_TEST := tools/sim_test.sh
+# netlists run with the cell models' timing paths and checks off
+GATE_SIM_FLAGS := -nospecify
 
 # elaboration check
 ELAB := gatesyn
