@@ -46,7 +46,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv test coverage clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv gate gate-iq gate-adc test coverage clean
 
 all: lint elab test
 
@@ -142,6 +142,37 @@ pnr-equiv:
 	status=0; $(PNR_EQUIV_CMD) > $(PNR_WORK)/equiv.log 2>&1 || status=$$?; \
 	result=proved; [[ $$status -eq 0 ]] || result="not proved (exit $$status)"; \
 	printf '%-22s %s\n' equivalence "$$result" | tee -a $(PNR_WORK)/summary.txt; exit $$status
+
+# gate level: one top-level test and a reset from unknown values on each
+# build's synthesized netlist, with the platform's cell models
+GATE_CELLS = $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) $(ASAP7)/verilog/stdcell/empty.v
+GATE_TIMEOUT ?= 7200
+
+# $(call gate_run,BUILD,NETLIST,TB_LIST,TEST)
+define gate_run
+	[[ -f $(2) ]] || { echo "gate: no netlist $(2), run synthesis first" >&2; exit 1; }
+	mkdir -p $(B)/gate
+	{ scripts/flist.sh $(3) | awk '!/\/rtl\/zq_[a-z0-9_]+\.sv$$/ || /_pkg\.sv$$/'; \
+	  printf '%s\n' $(abspath $(GATE_CELLS) $(2)); } > $(B)/gate/$(1)_test.f
+	{ scripts/flist.sh $(3) | grep -E '/rtl/zq_[a-z0-9_]*pkg\.sv$$'; scripts/flist.sh $(MACROS_F); \
+	  printf '%s\n' $(abspath $(GATE_CELLS) $(2) dv/gate/tb_gate_$(1)_reset.sv); } > $(B)/gate/$(1)_reset.f
+	line=$$(awk '$$1 == "$(4)" { $$1 = "gate_$(4)"; $$2 = "$(B)/gate/$(1)_test.f"; print }' dv/tests/tests.list); \
+	[[ -n $$line ]] || { echo "gate: no test $(4) in the test list" >&2; exit 1; }; \
+	status=0; for run in "$$line" "gate_$(1)_reset $(B)/gate/$(1)_reset.f tb_gate_$(1)_reset 1"; do \
+	  name=$${run%% *}; \
+	  SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS) $(GATE_SIM_FLAGS)" TEST_TIMEOUT=$(GATE_TIMEOUT) $(SIM_TEST) "$$run"; \
+	  printf '%-28s %s\n' $$name "$$(cat build/test/$$name/result)"; \
+	  [[ $$(cat build/test/$$name/result) == PASS ]] || status=1; \
+	done; exit $$status
+endef
+
+gate: gate-iq gate-adc
+
+gate-iq: $(B)/macros.txt
+	$(call gate_run,iq,$(SYN_DIR)/$(TOP).v,$(COV_F),top_smoke)
+
+gate-adc: $(B)/macros.txt
+	$(call gate_run,adc,$(B)/synth_adc/$(ADC_TOP).v,dv/tb_adc/tb_adc.f,adc_smoke)
 
 # tests
 PYTHON ?= $(firstword $(wildcard $(B)/venv/bin/python) python3)
