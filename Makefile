@@ -45,7 +45,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv test coverage clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv test accuracy-adc coverage clean
 
 all: lint elab test
 
@@ -151,6 +151,15 @@ test-model:
 test: test-model
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_TEST=$(SIM_TEST) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  PYTHON=$(PYTHON) dv/tests/run_tests.sh $(TESTS)
+
+# accuracy of the ADC build at the requirements' size, outside CI
+ACCURACY_ADC_LIST := dv/tests/accuracy_adc.list
+ACCURACY_TIMEOUT ?= 14400
+
+accuracy-adc:
+	sed -e 's/#.*//' -e '/^[[:space:]]*$$/d' $(ACCURACY_ADC_LIST) | SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" \
+	  TEST_TIMEOUT=$(ACCURACY_TIMEOUT) xargs -d '\n' -n 1 -P $(JOBS) $(SIM_TEST)
+	dv/tests/accuracy_report.sh $(ACCURACY_ADC_LIST) 100000
 
 # coverage
 # The model is built once and kept until a source changes, so that other

@@ -62,6 +62,14 @@ Failing tests
   or the stated figures are wrong. It is listed in
   ``dv/tests/known_failing.list`` and does not fail ``make test``.
 
+* ``adc_resync`` and ``adc_swap_late`` need the specification's
+  resynchronisation pairs per feedline and its swap-late triggers, which the
+  design does not follow yet. ``adc_model_random_3`` fails for the same
+  reason, because its jumps resynchronise by the new pairs in the model. The
+  other ADC tests pass with ``+old_rules``, which gives the model the rules
+  the design follows. All are listed in ``dv/tests/known_failing.list`` with
+  the reason "needs the new rule".
+
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
 found these:
@@ -197,11 +205,12 @@ Weaknesses
 ADC build
 ~~~~~~~~~
 
-* Two far triggers of different rounds accepted together on two feedlines
-  give interleaved OUT_OF_RANGE entries, which never form a pair for a
-  resynchronisation. Feedlines that resume after an outage two or more rounds
-  apart may stay out of range until one of them sends alone. The design and
-  the model agree, and no change was made.
+* The specification now pairs out-of-range lead entries per feedline, so
+  feedlines that resume after an outage at different rounds resynchronise
+  within two triggers. The design still pairs any two consecutive
+  OUT_OF_RANGE entries, so interleaved entries of different rounds never pair
+  and a single far trigger of two mapped tones resynchronises. ``adc_resync``
+  checks the recovery cases and fails until the design follows the rule.
 * No test sends an entry that meets its round inside the timer interval
   (``TIMEOUT`` to ``TIMEOUT + 24`` cycles after opening), because the model
   takes the earliest expiry. That part of the tagger is tested in the IQ
@@ -214,13 +223,37 @@ ADC build
   ``CNT_REFUSED`` as ranges near a queue-full drop and raw accesses.
 * In the random ADC tests only about one classified record in eight has an
   LLR short of saturation, so the double-precision check covers little of
-  the LLR range there. The share under 15 nat in ``adc_accuracy`` was not
-  measured. The swap and restart tests use kernels of at most 24 taps.
-* The model does not check ``trig_ready_o`` against the expander's room rule.
-  It reports only a trigger accepted into a full queue.
-* A record that reaches the assembler one or two cycles before its round is
-  dropped by the queue-full rule is neither written nor counted. The
-  specification does not fix that boundary.
+  the LLR range there. The generator's trace noise is white and every tone's
+  noise reaches every other tone's point through the mixer, so by our
+  estimate each point carries the noise of all eight tones and lies farther
+  from its state's mean than the mixture says. The accuracy tests
+  therefore fit the LLR scale of most channels (``make accuracy-adc``) to
+  keep a large share of the LLRs under 15 nat. The swap and restart tests use
+  kernels of at most 24 taps.
+* ``trig_ready_o`` is checked in every cycle against the expander's room
+  rule, except that a ready held low with room is not flagged while a
+  ``CTRL`` or ``SWAP`` write is outstanding, because the testbench does not
+  see the cycle in which such a write takes effect.
+* The specification now fixes the queue-full boundary by the cycle in which
+  a record leaves the merge, which the ports do not show and the
+  specification does not fix (the merge FIFOs' latency is not given). The
+  top-level model therefore still holds ``CNT_DISCARDED`` to a range near a
+  queue-full drop, and no top-level test aims at the boundary cycle. Only the
+  assembler's own testbench checks it.
+* The model completes a swap in the first cycle the rule allows, from its
+  own account of the old-bank windows and records in flight, because the
+  swap-late triggers depend on that cycle. Where a round below ``R_swap`` was
+  closed by its timer, the design may reach the round condition up to 24
+  cycles after the model (the model takes the earliest expiry). The model
+  then allows ``STATUS`` that much later but still judges swap-late triggers
+  by its own window base, so a trigger accepted in those cycles could be
+  judged wrongly. No test places one there.
+* The statistics model takes a record as labelled by its status, so it counts
+  swap-late records (LATE, not classified) in the moments. ``adc_swap_late``
+  compares the moments and fails on that until the statistics model takes the
+  erasure flag into account.
+* The one-bank check of every test groups records by reset and by the
+  generation in which the model tagged them, which the ports do not show.
 * A kernel access through ``KERNEL_DATA`` waits for the front end's answer
   with no timeout, so a lost answer would hang the register interface. Only a
   simulation assertion bounds it. The register file also reads the ADC range

@@ -31,6 +31,7 @@
 #define READ_SLACK     8  /* a register read's sample cycle before its answer */
 #define DISCARD_SLACK  48
 #define QUEUE_ENTRIES  32
+#define ZQMA_SWAP_BOUND 1240 /* completion after the round condition holds */
 
 #define EXP_WINDOW_DEPTH  2
 #define EXP_OVERRUN_DEPTH 8
@@ -47,6 +48,8 @@ typedef struct {
     int wi[2][TONES], wq[2][TONES];
     int cls, next_tone, records;
     int use_mask; /* banks it holds busy, as decided at acceptance */
+    int bank_open; /* the design chose the bank where the rules allowed both */
+    int swap_late; /* below R_swap once the round condition holds: no window, not classified */
 } trig_t;
 
 typedef struct {
@@ -58,6 +61,7 @@ typedef struct {
     int i[2], q[2], llr[2], leak[2];
     int bank_mask;
     int position; /* record p of its window */
+    int swap_late;
     int timer_meet; /* met its round within the timer's interval */
     int seen;
 } rec_t;
@@ -69,6 +73,8 @@ typedef struct {
     int count;
     uint64_t opened, expiry, closed_at, handover;
     int hand_known;
+    int by_timer; /* closed by its timer, whose expiry the design may take up to 24 cycles later */
+    int soft;     /* its handover may come that much later too */
     int rec[CH]; /* record id at each frame position, -1 for none */
 } round_t;
 
@@ -105,6 +111,11 @@ static struct {
     uint64_t swap_a;
     int swap_due;      /* the rule allows the completion from swap_due_at on */
     uint64_t swap_due_at;
+    int swap_soft;     /* the round condition came from a handover that may come later */
+    int swap_x_known;  /* first cycle after the request's effect with the round condition */
+    uint64_t swap_x;
+    uint64_t swap_done_at; /* completion cycle of the last swap, by the exact rule */
+    int swap_done_known;
     long long swap_lag; /* latest completion seen after swap_due_at */
     /* bank use in flight: records yet to enter a lane and windows, per bank */
     uint64_t bank_until[2];
@@ -134,6 +145,7 @@ static struct {
     int trig_next;
     int queue[FL][2][QUEUE];
     int q_head[FL][2], q_len[FL][2];
+    int room[FL]; /* a trigger may be accepted in the cycle stepped to */
     int pointer[2];
 
     /* tagger */
@@ -144,11 +156,16 @@ static struct {
     uint16_t h, next_open;
     uint64_t hist_cycle[HIST];
     uint16_t hist_value[HIST];
+    uint8_t hist_soft[HIST];
     int hist_n;
     uint16_t h_base; /* value before the oldest change kept */
     uint64_t p_sched;
+    int p_soft;
+    int old_rules; /* resynchronisation and swap rules of the design before the current ones */
     int oor_armed;
     uint16_t oor_y1;
+    int group_pending[FL]; /* pending out-of-range lead entry of each feedline */
+    uint16_t group_y1[FL];
     int timer_delay;
     round_t *rounds;
 
@@ -177,6 +194,7 @@ static struct {
     /* tallies */
     long long fb_seen, frames_seen, gaps_seen, status_tally[8];
     long long accuracy_checked, accuracy_miss;
+    long long bank_open_records;
 
     int errors;
     int verbose;
@@ -237,6 +255,19 @@ static uint64_t umax(uint64_t a, uint64_t b)
     return a > b ? a : b;
 }
 
+void zqma_set_old_rules(int old_rules)
+{
+    m.old_rules = old_rules;
+}
+
+/* RESYNCHRONISATION PAIRS */
+static void pending_clear(void)
+{
+    m.oor_armed = 0;
+    for (int f = 0; f < FL; f++)
+        m.group_pending[f] = 0;
+}
+
 /* MAP */
 static int map_enabled(int ch)
 {
@@ -278,6 +309,7 @@ static int expected_size(int final_bit)
 
 static void highest_note(uint64_t c);
 static void swap_check_due(uint64_t t);
+static int bank_rule(uint64_t c, uint16_t round);
 
 /* RESET */
 void zqma_reset(void)
@@ -315,6 +347,7 @@ void zqma_reset(void)
     m.swap_window = 0;
     m.swap_due = 0;
     m.swap_lag = 0;
+    m.swap_done_known = 0;
     for (int b = 0; b < 2; b++) {
         m.bank_until[b] = 0;
         m.bank_ovr[b] = 0;
@@ -323,6 +356,8 @@ void zqma_reset(void)
     m.highest_valid = 0;
     m.hh_n = 0;
     m.pointer[0] = m.pointer[1] = 3;
+    for (int k = 0; k < TRIGS; k++)
+        m.trig[k].used = 0;
     m.now = 0;
     m.stepped = 0;
     m.shots = 0;
@@ -332,7 +367,8 @@ void zqma_reset(void)
     m.next_open = 0;
     m.hist_n = 0;
     m.p_sched = 0;
-    m.oor_armed = 0;
+    m.p_soft = 0;
+    pending_clear();
     memset(m.rounds, 0, 65536 * sizeof(round_t));
     m.item_head = m.item_n = 0;
     m.beat_n = 0;
@@ -565,10 +601,11 @@ void zqma_restart(void)
     m.gen = (m.gen + 1) & 0xfff;
     m.highest_valid = 0;
     highest_note(m.now);
-    m.oor_armed = 0;
+    pending_clear();
     m.pointer[0] = m.pointer[1] = 3;
     m.swap_window = 0;
     m.swap_due = 0;
+    m.swap_done_known = 0;
     if (m.pending) {
         m.pending = 0;
         m.active = !m.active;
@@ -591,18 +628,30 @@ void zqma_clear_counters(void)
 }
 
 /* H HISTORY */
-static void h_set(uint64_t cycle, uint16_t value)
+static void h_set(uint64_t cycle, uint16_t value, int soft)
 {
     if (m.hist_n == HIST) {
         m.h_base = m.hist_value[0];
         memmove(&m.hist_cycle[0], &m.hist_cycle[1], (HIST - 1) * sizeof(uint64_t));
         memmove(&m.hist_value[0], &m.hist_value[1], (HIST - 1) * sizeof(uint16_t));
+        memmove(&m.hist_soft[0], &m.hist_soft[1], (HIST - 1) * sizeof(uint8_t));
         m.hist_n--;
     }
     m.hist_cycle[m.hist_n] = cycle;
     m.hist_value[m.hist_n] = value;
+    m.hist_soft[m.hist_n] = (uint8_t)soft;
     m.hist_n++;
     m.h = value;
+}
+
+/* The window base of cycle t came from a handover that the design may make up
+ * to 24 cycles later than the model, after a round its timer closed */
+static int h_soft_at(uint64_t t)
+{
+    for (int k = m.hist_n - 1; k >= 0; k--)
+        if (m.hist_cycle[k] <= t)
+            return m.hist_soft[k] && t < m.hist_cycle[k] + 25;
+    return 0;
 }
 
 /* window base as it is in cycle t; before every recorded change it is the oldest value kept */
@@ -648,6 +697,7 @@ void zqma_swap_write(unsigned long long cycle)
         return;
     m.swap_window = 1;
     m.swap_a = cycle;
+    m.swap_done_known = 0;
 }
 
 static void set_trig_mask(trig_t *t, int mask)
@@ -671,20 +721,32 @@ int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle)
     m.pending = 1;
     m.r_swap = r;
     m.swap_due = 0;
+    m.swap_soft = 0;
+    m.swap_x_known = 0;
+    for (uint64_t t = response_cycle + 1; t <= m.now && !m.swap_x_known; t++)
+        if (diff16(h_at(t), r) >= 0) {
+            m.swap_x_known = 1;
+            m.swap_x = t;
+        }
     swap_check_due(m.now);
     int old = m.active;
     for (int k = 1; k <= TRIGS; k++) {
         trig_t *t = &m.trig[(m.trig_next - k + TRIGS) % TRIGS];
         if (!t->used || t->acc <= m.swap_a)
             break;
-        /* later triggers follow the rule, and those of earlier rounds keep either bank
-         * when the swap may already have completed */
-        if (diff16((uint16_t)t->round, r) >= 0) {
-            if (t->acc > response_cycle)
-                set_trig_mask(t, 1 << !old);
-        } else if (!m.swap_due) {
-            set_trig_mask(t, 1 << old);
+        /* Triggers after the response follow the rule. Those before it may have come
+         * before the request took effect, when the active bank held. */
+        int mask = bank_rule(t->acc, (uint16_t)t->round);
+        if (t->acc <= response_cycle)
+            mask |= 1 << old;
+        if (t->bank >= 0) {
+            if (!((mask >> t->bank) & 1))
+                error("trigger of round %d accepted in cycle %llu on feedline %d took bank %d, "
+                      "which R_swap %u rules out",
+                      t->round, (unsigned long long)t->acc, t->f, t->bank, r);
+            continue;
         }
+        set_trig_mask(t, mask);
     }
     return m.errors - before;
 }
@@ -707,6 +769,12 @@ int zqma_swap_pending(void)
     return m.pending || m.swap_window;
 }
 
+int zqma_swap_x(unsigned long long *x)
+{
+    *x = m.swap_x;
+    return m.pending && m.swap_x_known;
+}
+
 int zqma_active_bank(void)
 {
     return m.active;
@@ -723,9 +791,20 @@ static void swap_complete(void)
 int zqma_swap_seen(unsigned long long cycle, int pending)
 {
     int before = m.errors;
-    if (pending && m.pending && m.swap_due && cycle > m.swap_due_at + SWAP_SLACK + READ_SLACK)
+    uint64_t soft = m.swap_soft ? 25 : 0;
+    if (pending && !m.pending && !m.swap_window && m.swap_done_known &&
+        m.swap_done_at + 1 + READ_SLACK + soft < cycle)
+        error("swap still pending in cycle %llu; the rule completes it in cycle %llu", cycle,
+              (unsigned long long)m.swap_done_at);
+    if (pending && m.pending && m.swap_due &&
+        cycle > m.swap_due_at + SWAP_SLACK + READ_SLACK + soft)
         error("swap still pending in cycle %llu; the rule allows its completion from cycle %llu",
               cycle, (unsigned long long)m.swap_due_at);
+    else if (pending && m.pending && !m.old_rules && m.swap_x_known &&
+             cycle > m.swap_x + ZQMA_SWAP_BOUND + READ_SLACK + soft)
+        error("swap still pending in cycle %llu, more than %d cycles after the round condition "
+              "held in cycle %llu",
+              cycle, ZQMA_SWAP_BOUND, (unsigned long long)m.swap_x);
     if (!pending && m.pending) {
         if (!m.swap_due)
             error("swap done by cycle %llu: the window base is %u, R_swap %u, and the old bank "
@@ -749,6 +828,7 @@ static void swap_check_due(uint64_t t)
         m.bank_ovr[old] == 0 && !(m.bank_acc_valid[old] && m.bank_acc[old] >= t)) {
         m.swap_due = 1;
         m.swap_due_at = t;
+        m.swap_soft = h_soft_at(t);
     }
 }
 
@@ -756,7 +836,18 @@ static void swap_advance(uint64_t c)
 {
     if (!m.pending || !c)
         return;
+    if (!m.swap_x_known && diff16(h_at(c), m.r_swap) >= 0) {
+        m.swap_x_known = 1;
+        m.swap_x = c;
+    }
     swap_check_due(c - 1);
+    /* The specification fixes the completion cycle, and the swap-late triggers
+     * depend on it, so the model completes exactly when the rule allows. */
+    if (m.swap_due && !m.old_rules) {
+        m.swap_done_at = m.swap_due_at;
+        m.swap_done_known = 1;
+        swap_complete();
+    }
     if (m.swap_due && c > m.swap_due_at + SWAP_SLACK)
         swap_complete();
 }
@@ -838,15 +929,33 @@ void zqma_sample_word(int f, unsigned long long cycle, int x[4])
 }
 
 /* TRIGGERS */
+/* Banks a trigger of this round accepted in cycle c may take while the swap is
+ * pending: the new one from R_swap on and once the round condition holds. */
+static int bank_rule(uint64_t c, uint16_t round)
+{
+    int old = 1 << m.active, young = 1 << !m.active;
+    (void)c;
+    if (diff16(round, m.r_swap) >= 0)
+        return young;
+    if (m.old_rules && m.swap_due)
+        return 3; /* the swap may have completed */
+    return old;
+}
+
+/* A trigger below R_swap accepted once the round condition holds, up to the
+ * completion cycle, opens no window and gives records that are not classified */
+static int swap_late_at(uint64_t c, uint16_t round)
+{
+    return !m.old_rules && m.pending && !m.swap_window && diff16(h_at(c), m.r_swap) >= 0 &&
+           diff16(round, m.r_swap) < 0;
+}
+
 static int bank_of(uint64_t c, uint16_t round)
 {
     if (m.swap_window)
         return 3;
-    (void)c;
-    if (m.pending && diff16(round, m.r_swap) >= 0)
-        return 1 << !m.active;
-    if (m.pending && m.swap_due)
-        return 3; /* the swap may have completed */
+    if (m.pending)
+        return bank_rule(c, round);
     return 1 << m.active;
 }
 
@@ -868,7 +977,8 @@ int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round,
     t->prepared = prepared & 3;
     t->acc = cycle;
     t->start = 4 * (uint64_t)cycle + (uint64_t)t->lane + (uint64_t)m.align[f];
-    t->overrun = t->start < m.end[f];
+    t->swap_late = swap_late_at(cycle, (uint16_t)t->round);
+    t->overrun = t->start < m.end[f] || t->swap_late;
     uint16_t h = h_at(cycle);
     int d = diff16((uint16_t)t->round, h);
     t->far = d >= 32;
@@ -887,7 +997,7 @@ int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round,
         highest_note(cycle);
     }
 
-    t->use_mask = t->bank_mask;
+    t->use_mask = t->swap_late ? 0 : t->bank_mask;
     int records = 0;
     for (int k = 0; k < TONES; k++)
         records += (t->mask >> k) & 1;
@@ -959,7 +1069,7 @@ static void fill_llr(rec_t *r)
     for (int b = 0; b < 2; b++) {
         r->llr[b] = 0;
         r->leak[b] = 0;
-        if (!((r->bank_mask >> b) & 1) || !classifies(r->status))
+        if (!((r->bank_mask >> b) & 1) || r->erasure)
             continue;
         unsigned int words[12];
         if (zqma_param_words(b, r->channel, words) != 0)
@@ -1000,17 +1110,21 @@ static void schedule(void)
 {
     int held = diff16(m.next_open, m.h);
     uint64_t p = m.p_sched;
+    int soft = m.p_soft;
     for (int k = 0; k < held; k++) {
         round_t *rd = &m.rounds[(uint16_t)(m.h + k)];
         if (rd->hand_known) {
             p = rd->handover;
+            soft = rd->soft;
             continue;
         }
         if (rd->state != R_CLOSED)
             break;
+        rd->soft = rd->by_timer || (soft && p + 1 > rd->closed_at + HAND_DELAY);
         rd->handover = umax(rd->closed_at + HAND_DELAY, p + 1);
         rd->hand_known = 1;
         p = rd->handover;
+        soft = rd->soft;
     }
 }
 
@@ -1029,7 +1143,8 @@ static void hand_over(uint16_t number, round_t *rd)
     m.cnt[ZQM_CNT_TIMEOUT] += it.positions - rd->count;
     rd->state = R_HANDED;
     m.p_sched = rd->handover;
-    h_set(rd->handover, (uint16_t)(number + 1));
+    m.p_soft = rd->soft;
+    h_set(rd->handover, (uint16_t)(number + 1), rd->soft);
 }
 
 static void finalize(uint64_t t)
@@ -1048,8 +1163,10 @@ static void timers(uint64_t t)
     int held = diff16(m.next_open, m.h);
     for (int k = 0; k < held; k++) {
         round_t *rd = &m.rounds[(uint16_t)(m.h + k)];
-        if (rd->state == R_OPEN && rd->expiry <= t)
+        if (rd->state == R_OPEN && rd->expiry <= t) {
             close_round(rd, rd->expiry - 1);
+            rd->by_timer = 1;
+        }
     }
 }
 
@@ -1077,13 +1194,14 @@ static void resync(uint64_t e, uint16_t y2)
     item_push(&it);
     m.cnt[ZQM_CNT_RESYNC]++;
     m.cnt[ZQM_CNT_SKIPPED_ROUNDS] += diff16(y2, first) + 1;
-    h_set(e + 4, (uint16_t)(y2 + 1));
+    h_set(e + 4, (uint16_t)(y2 + 1), 0);
+    m.p_soft = 0;
     m.next_open = (uint16_t)(y2 + 1);
     m.p_sched = e + 5;
     m.highest = y2;
     m.highest_valid = 1;
     highest_note(e);
-    m.oor_armed = 0;
+    pending_clear();
     m.gen = (m.gen + 1) & 0xfff;
 }
 
@@ -1099,6 +1217,15 @@ static void open_to(uint64_t t, uint16_t round)
         rd->expiry = t + m.timeout + (uint64_t)m.timer_delay;
         m.next_open++;
     }
+}
+
+/* the first mapped tone of the trigger's mask */
+static int lead_entry(const trig_t *tr, int tone)
+{
+    for (int k = 0; k < tone; k++)
+        if (((tr->mask >> k) & 1) && map_enabled(8 * tr->f + k))
+            return 0;
+    return map_enabled(8 * tr->f + tone);
 }
 
 static void tag_entry(uint64_t t, trig_t *tr, int tone)
@@ -1137,18 +1264,29 @@ static void tag_entry(uint64_t t, trig_t *tr, int tone)
         int d = diff16(round, h);
         if (tr->far || d >= 32) {
             status = ZQM_ST_OUT_OF_RANGE;
-            if (m.oor_armed && (diff16(round, m.oor_y1) == 0 || diff16(round, m.oor_y1) == 1) &&
-                d >= 0)
-                resync(t, round);
-            else {
-                m.oor_armed = 1;
-                m.oor_y1 = round;
+            if (m.old_rules) {
+                if (m.oor_armed && (diff16(round, m.oor_y1) == 0 || diff16(round, m.oor_y1) == 1) &&
+                    d >= 0)
+                    resync(t, round);
+                else {
+                    m.oor_armed = 1;
+                    m.oor_y1 = round;
+                }
+            } else if (lead_entry(tr, tone)) {
+                int g = tr->f;
+                int step = diff16(round, m.group_y1[g]);
+                if (m.group_pending[g] && (step == 0 || step == 1) && d >= 32)
+                    resync(t, round);
+                else {
+                    m.group_pending[g] = 1;
+                    m.group_y1[g] = round;
+                }
             }
         } else if (d < 0) {
             status = ZQM_ST_LATE;
-            m.oor_armed = 0;
+            pending_clear();
         } else {
-            m.oor_armed = 0;
+            pending_clear();
             open_to(t, round);
             int held = diff16(m.next_open, m.h);
             for (int k = 0; k < held; k++) {
@@ -1184,11 +1322,12 @@ static void tag_entry(uint64_t t, trig_t *tr, int tone)
                 }
             }
         }
-        if (tr->overrun)
+        if (tr->overrun && !tr->swap_late)
             status = ZQM_ST_OVERRUN;
     }
     r->status = status;
-    r->erasure = !classifies(status);
+    r->swap_late = tr->swap_late;
+    r->erasure = !classifies(status) || tr->swap_late;
     fill_llr(r);
 
     r->position = tr->records;
@@ -1268,11 +1407,21 @@ void zqma_step(unsigned long long cycle)
         error("model stepped from cycle %llu to %llu", (unsigned long long)m.now, cycle);
     m.now = cycle;
     m.stepped = 1;
+    for (int f = 0; f < FL; f++)
+        m.room[f] = m.q_len[f][CLS_WINDOW] < EXP_WINDOW_DEPTH &&
+                    m.q_len[f][CLS_OVERRUN] < EXP_OVERRUN_DEPTH;
     timers(cycle);
     finalize(cycle + 4);
     grant(cycle);
     place_overruns(cycle);
     swap_advance(cycle);
+}
+
+/* Room in both expander queues of feedline f, counting the trigger taken in
+ * this cycle and not the grants of this cycle */
+int zqma_room(int f)
+{
+    return f >= 0 && f < FL && m.room[f];
 }
 
 /* FEEDBACK */
@@ -1305,6 +1454,7 @@ int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int q
     if (!valid) {
         return m.errors - before;
     }
+    m.last_rec = -1;
     if (found < 0) {
         error("fb_o[%d]: unexpected record in cycle %llu, channel %d round %d shot %u status %d",
               f, cycle, channel, round, shot, status);
@@ -1321,8 +1471,12 @@ int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int q
     int b;
     if (t->bank >= 0)
         b = t->bank;
-    else
+    else {
         b = t->bank = bank & 1; /* either bank is allowed: the DUT's choice holds from now on */
+        t->bank_open = 1;
+    }
+    if (t->bank_open)
+        m.bank_open_records++;
     check_field(where, "channel", channel, r->channel);
     check_field(where, "qubit", qubit, r->qubit);
     check_field(where, "round", round, r->round);
@@ -1342,7 +1496,7 @@ int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int q
     if (r->status == ZQM_ST_OVERRUN && cycle > t->acc + ZQMA_OVERRUN_FB_BOUND)
         error("%s: OVERRUN record %llu cycles after its trigger", where, cycle - t->acc);
 
-    if (classifies(r->status)) {
+    if (!r->erasure) {
         unsigned int words[12];
         zqma_param_words(b, r->channel, words);
         m.accuracy_checked++;
@@ -1430,6 +1584,15 @@ int zqma_last_timing(int *overrun, unsigned long long *accepted, unsigned long l
     *last_cycle = t->last_cycle;
     *position = r->position;
     return 0;
+}
+
+int zqma_last_generation(int *bank_open)
+{
+    if (m.last_rec < 0)
+        return -1;
+    const rec_t *r = &m.recs[m.last_rec];
+    *bank_open = m.trig[r->trig].bank_open;
+    return r->round_gen;
 }
 
 /* FRAMES */
@@ -1647,9 +1810,9 @@ void zqma_summary(void)
 {
     printf("model: %lld records (normal %lld, duplicate %lld, late %lld, out of range %lld, "
            "unmapped %lld, extra %lld, overrun %lld), %lld frames, %lld gap frames, "
-           "%lld accuracy checks with %lld misses, swap completion seen up to %lld cycles "
-           "after the rule allows it, %d errors\n",
+           "%lld accuracy checks with %lld misses, %lld records whose bank the rules left "
+           "open, swap completion seen up to %lld cycles after the rule allows it, %d errors\n",
            m.fb_seen, m.status_tally[0], m.status_tally[1], m.status_tally[2], m.status_tally[3],
            m.status_tally[4], m.status_tally[5], m.status_tally[6], m.frames_seen, m.gaps_seen,
-           m.accuracy_checked, m.accuracy_miss, m.swap_lag, m.errors);
+           m.accuracy_checked, m.accuracy_miss, m.bank_open_records, m.swap_lag, m.errors);
 }

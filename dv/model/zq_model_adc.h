@@ -36,6 +36,10 @@ extern "C" {
 void zqma_reset(void);
 void zqma_set_verbose(int verbose);
 void zqma_set_timer_delay(int delay);
+
+/* 1: the resynchronisation and swap rules of the design before the
+ * specification's per-feedline pairs and round condition (default 0) */
+void zqma_set_old_rules(int old_rules);
 int zqma_errors(void);
 const char *zqma_last_error(void);
 
@@ -75,6 +79,8 @@ void zqma_swap_refused(void);
 int zqma_swap_pending(void);
 int zqma_active_bank(void);
 int zqma_swap_seen(unsigned long long cycle, int pending);
+/* First cycle after the request's response with the round condition, while pending (1) */
+int zqma_swap_x(unsigned long long *x);
 
 /* CYCLES */
 void zqma_step(unsigned long long cycle);
@@ -85,6 +91,9 @@ int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int q
                   unsigned int shot, unsigned long long timestamp, int status, int llr, int hard,
                   int leak, int erasure, int bank);
 int zqma_beat(unsigned long long cycle, unsigned long long tdata, int tlast);
+
+/* Room for a trigger on feedline f by the expander's rule, in the cycle last stepped to */
+int zqma_room(int f);
 
 /* The record the model awaits on fb_o[f] in cycle (1), or none (0); for
  * debug prints and runs without a design */
@@ -98,6 +107,11 @@ int zqma_last_record(int *channel, int *i, int *q, int *prepared, int *bank);
  * window's last sample and the record's place p in its window */
 int zqma_last_timing(int *overrun, unsigned long long *accepted, unsigned long long *last_cycle,
                      int *position);
+
+/* Of the same record: the generation it was tagged in, and 1 when the rules
+ * left its trigger's bank open (a swap write's window or a completion that
+ * may have happened), so that the design's choice was taken */
+int zqma_last_generation(int *bank_open);
 
 /* END OF TEST */
 int zqma_outstanding(void);

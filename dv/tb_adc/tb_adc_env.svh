@@ -28,6 +28,11 @@
   longint unsigned env_unsaturated = 0;  // classified records with |LLR| under 127
   longint unsigned env_last_acc[ZqFeedlines];
 
+  // bank of each round, keyed by reset, generation and round
+  int env_resets = 0;
+  bit env_round_bank[longint];
+  longint unsigned env_round_bank_cycle[longint];
+
   // frame being received
   env_frame_entry_t frame_cur;
   int frame_beat = 0;
@@ -39,6 +44,22 @@
     output longint unsigned last_cycle,
     output int position
   );
+
+  // TRIGGER READY
+  // The expander's room rule gives ready exactly while the block is enabled.
+  // Around a CTRL or SWAP write, which can lower it for other reasons, only a
+  // ready without room is an error.
+  function automatic void check_ready(input int f, input longint unsigned c);
+    bit room;
+    room = zqma_room(f) != 0;
+    if (trig_ready[f] && !room)
+      env_fail($sformatf("trig_ready_o[%0d] high in cycle %0d with an expander queue full", f, c));
+    if (!trig_ready[f] && room && env_enabled && ctrl_busy == 0 && c >= 1) begin
+      if (ready_held_off == 0)
+        env_fail($sformatf("trig_ready_o[%0d] low in cycle %0d with room in the expander", f, c));
+      ready_held_off++;
+    end
+  endfunction
 
   // TRIGGER ACCEPTANCE
   function automatic void on_accept(input int f, input longint unsigned c, input zq_trigger_t t);
@@ -80,6 +101,7 @@
       if (rec.llr != ZqLlrMax && rec.llr != ZqLlrMin) env_unsaturated++;
     end
     stats_on_record(c, rec);
+    check_round_bank(f, c, rec);
     if (zqma_last_timing(overrun, accepted, last_cycle, position) == 0) begin
       if (overrun != 0) begin
         if (longint'(c - accepted) > env_max_overrun_latency)
@@ -93,6 +115,33 @@
       entry.cycle = c;
       entry.rec = rec;
       env_fb_log.push_back(entry);
+    end
+  endfunction
+
+  // ONE BANK PER ROUND
+  // Every NORMAL or EXTRA record of one round carries the bank of the first
+  // one seen. Rounds are told apart by reset and by the generation the model
+  // tagged the record in, because a resynchronisation can bring a round
+  // number back. The model checks the bank of every other record.
+  function automatic void check_round_bank(input int f, input longint unsigned c,
+                                           input zq_feedback_t rec);
+    int generation, bank_open;
+    longint key;
+    if (rec.status != ZqStNormal && rec.status != ZqStExtra) return;
+    generation = zqma_last_generation(bank_open);
+    if (generation < 0) begin
+      env_fail($sformatf("ONE BANK PER ROUND: fb_o[%0d] round %0d channel %0d matches no model record, its generation is unknown",
+                         f, rec.round, rec.channel));
+      return;
+    end
+    key = (longint'(env_resets) << 28) | (longint'(generation) << 16) | longint'(rec.round);
+    if (!env_round_bank.exists(key)) begin
+      env_round_bank[key] = rec.bank;
+      env_round_bank_cycle[key] = c;
+    end else if (env_round_bank[key] != rec.bank) begin
+      env_fail($sformatf("ONE BANK PER ROUND: fb_o[%0d] round %0d (generation %0d) channel %0d status %0d on bank %0d, the round's first record (cycle %0d) on bank %0d",
+                         f, rec.round, generation, rec.channel, rec.status, rec.bank,
+                         env_round_bank_cycle[key], env_round_bank[key]));
     end
   endfunction
 
@@ -188,9 +237,17 @@
   endfunction
 
   // REGISTER ACCESS
+  task automatic ctrl_write(input logic [15:0] addr, input logic [31:0] data,
+                            output logic [1:0] resp, input logic [3:0] strb = 4'hf);
+    ctrl_busy++;
+    u_axil.write(addr, data, resp, strb);
+    ctrl_busy--;
+  endtask
+
   task automatic env_axil_write(input logic [15:0] addr, input logic [31:0] data,
                                 output logic [1:0] resp, input logic [3:0] strb = 4'hf);
-    u_axil.write(addr, data, resp, strb);
+    if (addr == ZqRegCtrl || addr == ZqRegSwap) ctrl_write(addr, data, resp, strb);
+    else u_axil.write(addr, data, resp, strb);
     if (resp != ZqRespOkay) env_refused_raw++;
   endtask
 
@@ -281,6 +338,29 @@
   endtask
 
   // PARAMETER BANKS
+  int env_fit_scale_percent = 0;  // channels whose LLR scale is refitted, see fit_llr_scale
+
+  // An LLR scale that puts the LLR at the state means near 15 nat, times a
+  // factor from 0.15 to 1.5, so that most LLRs stay short of saturation. The
+  // generator's own scales saturate most records of well separated states.
+  function automatic void fit_llr_scale(ref int unsigned words[12]);
+    real widest, llr, factor;
+    int scale, used;
+    words[3][29:20] = 10'd256;
+    used = words[2][21] ? 3 : 2;
+    widest = 1.0;
+    for (int s = 0; s < used; s++) begin
+      llr = zqm_llr_double(words, int'($signed(words[4*s][15:0])), int'($signed(words[4*s][31:16])));
+      if (llr < 0.0) llr = -llr;
+      if (llr > widest) widest = llr;
+    end
+    factor = 0.15 + 1.35 * real'($urandom_range(1000, 0)) / 1000.0;
+    scale = int'(256.0 * 120.0 * factor / widest);
+    if (scale < 1) scale = 1;
+    if (scale > 1023) scale = 1023;
+    words[3][29:20] = 10'(scale);
+  endfunction
+
   // Mixtures of one bank from the generator; the generator's traces then follow them.
   task automatic load_mixtures(input longint unsigned seed);
     int unsigned words[12];
@@ -290,6 +370,7 @@
       ns = env_setup.nstates == 0 ? int'($urandom_range(3, 2)) : env_setup.nstates;
       cond = 1.0 + (env_setup.cond_max - 1.0) * real'($urandom_range(1000, 0)) / 1000.0;
       void'(zqm_gen_channel(seed, c, ns, cond, words));
+      if ($urandom_range(99, 0) < env_fit_scale_percent) fit_llr_scale(words);
       for (int s = 0; s < ZqStates; s++)
         for (int w = 0; w < 4; w++) begin
           env_write_ok(ZqRegParamBase + 16'(64 * c + 16 * s + 4 * w), words[4*s+w]);
@@ -357,7 +438,7 @@
             zqma_swap_write(u_axil.accept_cycle);
           end
         join_none
-        u_axil.write(ZqRegSwap, 32'd1, resp);
+        ctrl_write(ZqRegSwap, 32'd1, resp);
         disable fork;
       end
     join
@@ -401,7 +482,7 @@
   task automatic env_enable(input bit on);
     logic [1:0] resp;
     if (on) may_accept = 1;
-    u_axil.write(ZqRegCtrl, 32'(on), resp);
+    ctrl_write(ZqRegCtrl, 32'(on), resp);
     if (on && resp == ZqRespOkay) begin
       if (!zqma_enable_allowed()) env_fail("ENABLE accepted with a map the rules refuse");
       env_enabled = 1;
@@ -422,14 +503,14 @@
 
   task automatic env_restart();
     logic [1:0] resp;
-    u_axil.write(ZqRegCtrl, 32'h2 | 32'(env_enabled), resp);
+    ctrl_write(ZqRegCtrl, 32'h2 | 32'(env_enabled), resp);
     if (resp == ZqRespOkay) env_note_restart();
     else env_refused++;
   endtask
 
   task automatic env_clear_counters();
     logic [1:0] resp;
-    u_axil.write(ZqRegCtrl, 32'h4 | 32'(env_enabled), resp);
+    ctrl_write(ZqRegCtrl, 32'h4 | 32'(env_enabled), resp);
     if (resp == ZqRespOkay) zqma_clear_counters();
     else env_fail("CLEAR_COUNTERS refused");
     env_refused = 0;
@@ -484,6 +565,7 @@
     may_accept = 0;
     env_enabled = 0;
     repeat (cycles < 2 ? 2 : cycles) @(negedge clk);
+    env_resets++;
     zqma_reset();
     zqs_set_channels(Channels);
     zqs_reset();
@@ -551,7 +633,7 @@
     load_bank(1 - zqma_active_bank(), setup.seed, 1.0);
 
     // restart, then enable
-    u_axil.write(ZqRegCtrl, 32'h2, resp);
+    ctrl_write(ZqRegCtrl, 32'h2, resp);
     if (resp != ZqRespOkay) env_fail("RESTART refused in the set-up");
     else env_note_restart();
     if (setup.enable) env_enable(1);
@@ -695,6 +777,8 @@
              env_max_window_latency, env_max_overrun_latency);
     $display("%0d classified records, %0d of them with an LLR short of saturation",
              env_classified, env_unsaturated);
+    if (ready_held_off != 0)
+      $display("trig_ready_o low with room in the expander in %0d cycles", ready_held_off);
     if (total == 0) $display("PASS %s", test_name);
     else $fatal(1, "FAIL %s: %0d errors", test_name, total);
   endtask

@@ -98,6 +98,9 @@ package tb_adc_pkg;
   import "DPI-C" function int zqma_errors();
   import "DPI-C" function string zqma_last_error();
   import "DPI-C" function void zqma_set_timer_delay(input int delay);
+  import "DPI-C" function void zqma_set_old_rules(input int old_rules);
+  import "DPI-C" function int zqma_room(input int f);
+  import "DPI-C" function int zqma_swap_x(output longint unsigned x);
   import "DPI-C" function void zqma_gen_noise(
     input longint unsigned seed,
     input real gain,
@@ -207,6 +210,7 @@ package tb_adc_pkg;
     input longint unsigned tdata,
     input int tlast
   );
+  import "DPI-C" function int zqma_last_generation(output int bank_open);
   import "DPI-C" function int zqma_outstanding();
   import "DPI-C" function int zqma_frames_left();
   import "DPI-C" function longint zqma_counter(

@@ -323,6 +323,7 @@
       "adc_model_random": test_adc_model_random();
       "adc_straddle": test_adc_straddle();
       "adc_zero_gap": test_adc_zero_gap();
+      "adc_expander_room": test_adc_expander_room();
       "adc_same_end": test_adc_same_end();
       "adc_swap_mid": test_adc_swap_mid();
       "adc_silent_feedline": test_adc_silent_feedline();
@@ -330,6 +331,8 @@
       "adc_stalled_head": test_adc_stalled_head();
       "adc_stuck_trigger": test_adc_stuck_trigger();
       "adc_far_trigger": test_adc_far_trigger();
+      "adc_swap_late": test_adc_swap_late();
+      "adc_resync": test_adc_resync();
       "adc_registers": test_adc_registers();
       "adc_reset_traffic": test_adc_reset_traffic();
       "adc_random": test_adc_random();

@@ -190,7 +190,9 @@
   // LLR ACCURACY
   // Every classified record is compared with the double-precision model
   // (within one LSB under 15 nat, the hard decision agreeing with the sign).
-  // Phases of 2- or 3-state mixtures with condition numbers up to 100.
+  // Phases of 2- or 3-state mixtures with condition numbers up to 100. The
+  // plusarg fit_scale gives the share of channels whose LLR scale is fitted
+  // to keep most LLRs short of saturation.
   task automatic test_adc_accuracy();
     zq_adc_setup_t setup;
     int states, rounds, phases;
@@ -198,12 +200,27 @@
     states = plusarg_or("states", 2);
     rounds = plusarg_or("rounds", 150);
     phases = plusarg_or("phases", 4);
+    env_fit_scale_percent = plusarg_or("fit_scale", 0);
     env_accuracy_on = 1;
+    zqm_accuracy_reset();
     for (int p = 0; p < phases; p++) begin
       setup = env_default_setup();
       all_checks(setup);
       setup.nstates = states;
       setup.cond_max = (p < 4) ? conds[p] : 1.0 + real'($urandom_range(99, 0));
+      // The generator's traces follow the mixtures loaded last, which are the
+      // shadow bank's, so both banks get the same mixtures and taps.
+      setup.same_banks = 1;
+      // Tones on a grid of whole cycles per window, so that neither another
+      // tone nor the mixer's sum frequency leaks into a tone's point.
+      for (int f = 0; f < Feedlines; f++) begin
+        int grid[$];
+        for (int k = 2; k <= 20; k++) grid.push_back(k);
+        grid.shuffle();
+        for (int t = 0; t < Tones; t++)
+          setup.freq[8*f+t] = 32'((longint'(grid[t]) << 32) /
+                                  longint'(setup.decim[f] * setup.boxcars[f]));
+      end
       begin_run(setup);
       for (int r = 0; r < rounds; r++) begin
         send_round(int'(cur.round_start) + r, 1'b0, $urandom_range(8, 0));
@@ -213,6 +230,7 @@
       expect_equal("classified records", longint'(env_status_count[ZqStNormal]), 32 * rounds);
       if (p != phases - 1) env_check_counters();
     end
+    void'(zqm_accuracy_summary());
   endtask
 
   // CALIBRATION STATISTICS

@@ -202,3 +202,117 @@
                    8 * (longint'(env_accepted[f]) - ((f == stuck) ? 500 : 0)));
     expect_round_order(16'(first), 16'(round));
   endtask
+
+  // RESYNCHRONISATION AFTER AN OUTAGE
+  // A few complete rounds, a silence long enough for every held round to be
+  // handed over, then the feedlines resume far ahead, each with consecutive
+  // rounds from its own start. Every record and frame is the model's. The
+  // specification bounds the recovery: the lead entry of a feedline's second
+  // far trigger resynchronises at the latest, so at least one
+  // resynchronisation is counted and no trigger from a feedline's third on
+  // gives an OUT_OF_RANGE record. A feedline 32 or more rounds beyond the
+  // others can stay out of range while their in-range entries clear its
+  // pending entry, so in such a phase (close = 0) one feedline that recovers
+  // is enough.
+  task automatic resync_phase(input string name, input int start[Feedlines],
+                              input int count[Feedlines], input bit close, inout int round);
+    int rounds_of[Feedlines][$];
+    bit stuck[Feedlines];
+    int from, most, base, recovered;
+    env_frame_entry_t last_frame;
+    logic [31:0] resyncs_before, resyncs_after;
+    repeat (4) begin
+      send_round(round++, 1'b0, $urandom_range(16, 0));
+      pace();
+    end
+    env_wait_accepted(-1);
+    wait_cycles(int'(cur.timeout) + 400);
+    counter_value(ZqCntResync, resyncs_before);
+    from = env_fb_log.size();
+    base = round + 500;
+    most = 0;
+    foreach (count[f]) if (count[f] > most) most = count[f];
+    for (int k = 0; k < most; k++) begin
+      for (int f = 0; f < Feedlines; f++) begin
+        if (k >= count[f]) continue;
+        window_after(f, $urandom_range(12, 0), tone_mask(f, 1'b0), base + start[f] + k, 1'b0,
+                     $urandom_range(3, 0));
+        rounds_of[f].push_back(base + start[f] + k);
+      end
+      pace();
+    end
+    env_wait_accepted(-1);
+    wait_cycles(int'(cur.timeout) + 400);
+    counter_value(ZqCntResync, resyncs_after);
+    expect_at_least($sformatf("resynchronisations in phase %s", name), longint'(resyncs_after - resyncs_before), 1);
+    foreach (stuck[f]) stuck[f] = 0;
+    for (int k = from; k < env_fb_log.size(); k++) begin
+      int f = env_fb_log[k].f;
+      if (env_fb_log[k].rec.status != ZqStOutOfRange) continue;
+      for (int n = 2; n < rounds_of[f].size(); n++)
+        if (16'(rounds_of[f][n]) == env_fb_log[k].rec.round) begin
+          if (close && !stuck[f])
+            env_fail($sformatf("test: phase %s, feedline %0d: trigger %0d after the outage (round %0d) still out of range",
+                               name, f, n, env_fb_log[k].rec.round));
+          stuck[f] = 1;
+        end
+    end
+    recovered = 0;
+    foreach (stuck[f]) if (!stuck[f] && rounds_of[f].size() > 2) recovered++;
+    expect_at_least($sformatf("feedlines in range from their third trigger in phase %s", name),
+                    recovered, 1);
+
+    // the next rounds follow the last one that left as a frame
+    last_frame = env_frame_log[$];
+    round = int'(last_frame.last) + 1;
+  endtask
+
+  task automatic test_adc_resync();
+    zq_adc_setup_t setup;
+    int round, first;
+    int start[Feedlines];
+    int count[Feedlines];
+    setup = env_default_setup();
+    all_checks(setup);
+    for (int f = 0; f < Feedlines; f++) set_window(setup, f, 4, 60 + 8 * f, $urandom_range(31, 0));
+    setup.timeout = 600;
+    begin_run(setup);
+    env_set_tready(SinkAlways);
+    first = int'(cur.round_start);
+    round = first;
+
+    // two rounds apart
+    start = '{0, 2, 0, 2};
+    count = '{12, 12, 12, 12};
+    resync_phase("500 and 502", start, count, 1, round);
+
+    // three rounds apart
+    start = '{3, 0, 3, 0};
+    resync_phase("500 and 503", start, count, 1, round);
+
+    // a hundred rounds apart: one pair resynchronises, and the other feedlines
+    // give LATE records or stay out of range
+    start = '{0, 0, 100, 100};
+    resync_phase("500 and 600", start, count, 0, round);
+
+    // all four at one round
+    start = '{0, 0, 0, 0};
+    resync_phase("all at 500", start, count, 1, round);
+
+    // one feedline sends a single far trigger and goes silent
+    count[$urandom_range(Feedlines - 1, 0)] = 1;
+    resync_phase("one single far trigger", start, count, 1, round);
+
+    // the silent feedline's single trigger far beyond the others
+    foreach (count[f]) if (count[f] == 1) start[f] = 40;
+    resync_phase("one single far trigger ahead", start, count, 1, round);
+
+    repeat (4) begin
+      send_round(round++, 1'b0, $urandom_range(16, 0));
+      pace();
+    end
+    drain_all();
+    expect_placed();
+    expect_equal("feedback records", longint'(all_records()), longint'(planned_records));
+    expect_round_order(16'(first), 16'(round));
+  endtask

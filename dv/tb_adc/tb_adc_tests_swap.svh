@@ -325,3 +325,95 @@
     end
     drain_all(50_000);
   endtask
+
+  // SWAP PROGRESS UNDER LATE TRIGGERS
+  // Ten complete rounds leave as frames, so every round below R_swap has
+  // been handed over and the round condition holds once the request takes
+  // effect. Just before the request, every feedline starts a window of a
+  // round below R_swap on the old bank, which holds the swap off for up to a
+  // window. After the request, every feedline holds trig_valid high with
+  // rounds below R_swap for thousands of cycles, so they arrive as fast as
+  // the ports take them. The banks differ in mixtures, taps, K and output
+  // shifts. The swap must complete within 1,240 cycles of the round
+  // condition. Triggers accepted before the completion are swap-late (LATE,
+  // not classified, old bank) and later ones use the new bank, and the
+  // moments must match the model.
+  task automatic test_adc_swap_late();
+    zq_adc_setup_t setup;
+    logic [31:0] status;
+    longint unsigned response, last_pending, first_done, x, accepted;
+    int round, first, old_bank, from;
+    bit ok;
+    setup = env_default_setup();
+    all_checks(setup);
+    set_window(setup, 0, 4, 60, $urandom_range(31, 0));
+    set_window(setup, 1, 4, 1200, $urandom_range(31, 0));
+    set_window(setup, 2, 8, 125, $urandom_range(31, 0));
+    set_window(setup, 3, 5, 48, $urandom_range(31, 0));
+    distinct_banks(setup);
+    setup.timeout = timeout_for(setup, 400);
+    begin_run(setup);
+    env_set_tready(SinkAlways);
+    first = int'(cur.round_start);
+    round = first;
+
+    for (int pass = 0; pass < 2; pass++) begin
+      repeat (10) begin
+        send_round(round++, 1'b0, $urandom_range(16, 0));
+        pace();
+      end
+      env_wait_accepted(-1);
+      while (round_diff(16'(env_frame_log.size() == 0 ? first : env_frame_log[$].round + 1),
+                        16'(round)) < 0)
+        @(posedge clk);
+      env_load_shadow(64'($urandom));
+      active_bank(old_bank);
+
+      // old-bank windows of a LATE round, then the request
+      for (int f = 0; f < Feedlines; f++)
+        window_after(f, 0, 8'hff, round - 2 - f, 1'b0, $urandom_range(2, 0));
+      env_wait_accepted(-1);
+      from = env_fb_log.size();
+      env_swap(ok);
+      if (!ok) env_fail("test: swap refused with none pending");
+      response = u_axil.response_cycle;
+      expect_equal("R_SWAP", longint'(env_last_r_swap()), longint'(16'(round)));
+
+      // LATE triggers as fast as the ports take them
+      for (int f = 0; f < Feedlines; f++)
+        env_flood(f, 3000 + 500 * f, $urandom_range(3, 0), 8'hff, round - 1 - f - 3 * pass, 1'b0,
+                  $urandom_range(2, 0));
+      last_pending = response;
+      first_done = 0;
+      do begin
+        env_read_status(status);
+        if (status[2]) last_pending = u_axil.read_accept_cycle + 2;
+        else first_done = u_axil.read_accept_cycle + 2;
+      end while (status[2] && cycle < response + 4000);
+      expect_at_most("cycles from the round condition to the swap's completion",
+                     longint'(last_pending - (response + 1)), 1240);
+      if (zqma_swap_x(x) != 0) env_fail("test: the model still has the swap pending");
+      env_wait_accepted(-1);
+      wait_cycles(1500);
+
+      // swap-late before the completion, the new bank after it
+      for (int k = from; k < env_fb_log.size(); k++) begin
+        accepted = (env_fb_log[k].rec.timestamp - longint'(cur.align[env_fb_log[k].f])) / 4;
+        if (accepted <= response) continue;
+        if (accepted < last_pending &&
+            (env_fb_log[k].rec.status != ZqStLate || !env_fb_log[k].rec.erasure ||
+             env_fb_log[k].rec.bank != old_bank))
+          env_fail($sformatf("test: round %0d record accepted in cycle %0d, before the swap completed, has status %0d, erasure %0d and bank %0d",
+                             env_fb_log[k].rec.round, accepted, env_fb_log[k].rec.status,
+                             env_fb_log[k].rec.erasure, env_fb_log[k].rec.bank));
+        if (first_done != 0 && accepted > first_done && env_fb_log[k].rec.bank == old_bank)
+          env_fail($sformatf("test: round %0d record accepted in cycle %0d, after the swap completed, on the old bank",
+                             env_fb_log[k].rec.round, accepted));
+      end
+    end
+    drain_all();
+    expect_round_order(16'(first), 16'(round));
+    expect_at_least("LATE records", longint'(env_status_count[ZqStLate]), 8);
+    expect_at_least("OVERRUN records", longint'(env_status_count[ZqStOverrun]), 8);
+    env_stats_compare();
+  endtask

@@ -199,3 +199,62 @@
     expect_equal("latest window record after L", worst, ZqAdcFbLatency + Tones - 1);
     expect_at_most("latest window record after L", worst, ZqAdcFbLimit);
   endtask
+
+  // SHORTEST WINDOWS BACK TO BACK ON EVERY FEEDLINE
+  // Windows of 240 samples (D 4, B 60, 60 cycles) follow each other with no
+  // gap on all four feedlines, every tone in the mask, each feedline at its
+  // own start lane. That is 32 entries per 60 cycles, which the tagger takes
+  // at one per cycle, so the expander must never hold a trigger off:
+  // trig_ready_o stays high on every feedline from ENABLE to the end, and
+  // every trigger is accepted in its planned cycle.
+  int ready_low[Feedlines];
+  bit ready_watch = 0;
+
+  task automatic watch_ready();
+    while (ready_watch) begin
+      @(posedge clk);
+      for (int f = 0; f < Feedlines; f++)
+        if (ready_watch && cycle_valid && !trig_ready[f]) begin
+          if (ready_low[f] == 0)
+            env_fail($sformatf("test: trig_ready_o[%0d] low at cycle %0d with zero-gap windows",
+                               f, cycle));
+          ready_low[f]++;
+        end
+    end
+  endtask
+
+  task automatic test_adc_expander_room();
+    zq_adc_setup_t setup;
+    int rounds, round;
+    setup = env_default_setup();
+    all_checks(setup);
+    for (int f = 0; f < Feedlines; f++) set_window(setup, f, 4, 60, $urandom_range(31, 0));
+    setup.timeout = timeout_for(setup, 400);
+    begin_run(setup);
+    rounds = plusarg_or("rounds", 300);
+    round = int'(cur.round_start);
+    foreach (ready_low[f]) ready_low[f] = 0;
+    ready_watch = 1;
+    fork
+      watch_ready();
+    join_none
+    for (int f = 0; f < Feedlines; f++)
+      window_at_lane(f, $urandom_range(3, 0), 8 * f, 8'hff, round, 1'b0, $urandom_range(3, 0));
+    round++;
+    for (int r = 1; r < rounds; r++) begin
+      for (int f = 0; f < Feedlines; f++)
+        window_after(f, 0, 8'hff, round, 1'b0, $urandom_range(3, 0));
+      round++;
+      pace();
+    end
+    env_wait_accepted(-1);
+    ready_watch = 0;
+    drain_all();
+    expect_placed();
+    for (int f = 0; f < Feedlines; f++)
+      expect_equal($sformatf("cycles with trig_ready_o[%0d] low", f), ready_low[f], 0);
+    expect_equal("feedback records", longint'(all_records()), 32 * rounds);
+    expect_equal("OVERRUN records", longint'(env_status_count[ZqStOverrun]), 0);
+    expect_equal("frames", longint'(env_frames), rounds);
+    expect_equal("window feedback latency", env_max_window_latency, ZqAdcFbLatency);
+  endtask

@@ -71,6 +71,8 @@ module tb_adc;
   int unsigned errors = 0;
   bit model_on = 0;  // the model follows the block: set by env_reset
   bit may_accept = 0;  // a CTRL write setting ENABLE has been issued
+  int ctrl_busy = 0;  // CTRL or SWAP writes under way, which may lower trig_ready_o
+  longint unsigned ready_held_off = 0;  // cycles with trig_ready_o low though the rules give room
 
   function automatic void env_fail(input string message);
     errors++;
@@ -112,6 +114,7 @@ module tb_adc;
         bit offer;
         bit flooding;
         zq_trigger_t offered;
+        check_ready(f, c);
         flooding = flood_left[f] > 0;
         offer = flooding || (trig_queue[f].size() != 0 && trig_queue[f][0].at <= c);
         offered = flooding ? flood_trig[f] : (offer ? trig_queue[f][0].trig : '0);
@@ -175,6 +178,7 @@ module tb_adc;
     rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
     if ($value$plusargs("max_cycles=%d", limit)) max_cycles = limit;
+    if ($test$plusargs("old_rules")) zqma_set_old_rules(1);
     zqma_set_verbose(1);
     $display("test %s", test_name);
     run_test(test_name);
