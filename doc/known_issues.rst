@@ -64,11 +64,14 @@ Failing tests
 
 * ``adc_resync`` and ``adc_swap_late`` need the specification's
   resynchronisation pairs per feedline and its swap-late triggers, which the
-  design does not follow yet. ``adc_model_random_3`` fails for the same
-  reason, because its jumps resynchronise by the new pairs in the model. The
-  other ADC tests pass with ``+old_rules``, which gives the model the rules
-  the design follows. All are listed in ``dv/tests/known_failing.list`` with
-  the reason "needs the new rule".
+  design does not follow yet. ``adc_far_trigger``, ``adc_random_N`` and
+  ``adc_model_random_N`` fail for the same reason, because their far
+  triggers and jumps resynchronise by the new pairs in the model and by any
+  two out-of-range entries in the design. All are listed in
+  ``dv/tests/known_failing.list`` with the reason "needs the new rule".
+  With ``+old_rules``, which gives the model the rules the design follows,
+  ``adc_far_trigger``, ``adc_stuck_trigger``, ``adc_registers`` and
+  ``adc_model_random_3`` were run against the design and passed.
 
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
@@ -226,9 +229,10 @@ ADC build
   the LLR range there. The generator's trace noise is white and every tone's
   noise reaches every other tone's point through the mixer, so by our
   estimate each point carries the noise of all eight tones and lies farther
-  from its state's mean than the mixture says. The accuracy tests
-  therefore fit the LLR scale of most channels (``make accuracy-adc``) to
-  keep a large share of the LLRs under 15 nat. The swap and restart tests use
+  from its state's mean than the mixture says. ``make accuracy-adc`` fits
+  the LLR scale of most channels, and still only 34% to 43% of its LLRs are
+  under 15 nat (the others lie at 15 nat or beyond, where the limit does
+  not apply). The swap and restart tests use
   kernels of at most 24 taps.
 * ``trig_ready_o`` is checked in every cycle against the expander's room
   rule, except that a ready held low with room is not flagged while a

@@ -150,12 +150,23 @@
           round = int'(cur.round_start);
           complete_rounds.delete();
         end else if (event_pick < 9) begin
-          // two mapped tones of a far round resynchronise the tagger
+          // A far round on one feedline, once the others are quiet: a trigger of
+          // its lowest mapped tone and an OVERRUN trigger of that tone one cycle
+          // later. Their two entries pair as lead entries of one feedline and
+          // as consecutive out-of-range entries alike, so the tagger
+          // resynchronises at the second under either rule.
           far = round + 40 + $urandom_range(30000, 0);
-          for (f = 0; f < Feedlines; f++) if (popcount(tone_mask(f, 1'b1)) >= 2) break;
+          for (f = 0; f < Feedlines; f++) if (tone_mask(f, 1'b1) != 0) break;
           if (f < Feedlines) begin
-            window_after(f, random_gap(), tone_mask(f, 1'b1), far, 1'b1, $urandom_range(3, 0));
-            $display("[%0d] round %0d: far trigger on feedline %0d for round %0d", cycle,
+            int lowest;
+            bit placed;
+            lowest = tone_mask(f, 1'b1) & -tone_mask(f, 1'b1);
+            env_wait_accepted(-1);
+            wait_cycles(200);
+            window_after(f, random_gap(), lowest, far, 1'b1, $urandom_range(3, 0));
+            overrun_into(f, 4, lowest, far, 1'b1, $urandom_range(3, 0), placed);
+            if (!placed) env_fail("test: no OVERRUN trigger behind the far trigger");
+            $display("[%0d] round %0d: far trigger pair on feedline %0d for round %0d", cycle,
                      round & 32'hffff, f, far & 32'hffff);
             round = far + 1;
             complete_rounds.delete();
