@@ -171,6 +171,10 @@
             round = far + 1;
             complete_rounds.delete();
             pace(0);
+
+            // the next triggers come after the window base has moved, or they
+            // would be far as well
+            wait_cycles(20);
           end
         end else if (event_pick < 12 && complete_rounds.size() != 0) begin
           // a resent round, complete and closed, so DUPLICATE or LATE
