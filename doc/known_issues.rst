@@ -216,6 +216,12 @@ ADC build
   OUT_OF_RANGE entries, so interleaved entries of different rounds never pair
   and a single far trigger of two mapped tones resynchronises. ``adc_resync``
   checks the recovery cases and fails until the design follows the rule.
+* Under the per-feedline pairs, feedlines that resume 32 or more rounds
+  beyond the window that the first pair sets stay out of range for as long
+  as the other feedlines send rounds in range, because every mapped entry
+  that is not OUT_OF_RANGE clears every feedline's pending entry. The
+  specification states the case of rounds behind the window base (LATE) but
+  not this one. ``adc_resync`` accepts it in its phase a hundred rounds apart.
 * No test sends an entry that meets its round inside the timer interval
   (``TIMEOUT`` to ``TIMEOUT + 24`` cycles after opening), because the model
   takes the earliest expiry. That part of the tagger is tested in the IQ
