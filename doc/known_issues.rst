@@ -64,16 +64,16 @@ Failing tests
 
 * ``adc_resync`` and ``adc_swap_late`` need the specification's
   resynchronisation pairs per feedline and its swap-late triggers, which the
-  design does not follow yet. ``adc_far_trigger`` and ``adc_model_random_N``
-  fail for the same reason, because their far triggers and jumps
-  resynchronise by the new pairs in the model and by any two out-of-range
-  entries in the design. All are listed in ``dv/tests/known_failing.list``
-  with the reason "needs the new rule". With ``+old_rules``, which gives the
-  model the rules the design follows, ``adc_far_trigger``,
-  ``adc_stuck_trigger``, ``adc_registers``, ``adc_model_random_3`` and
-  ``adc_random`` with seeds 1 and 2 were run against the design and passed.
-  ``adc_random_N`` sends its far triggers so that both rules resynchronise
-  alike, and passes with either.
+  design does not follow yet. ``adc_model_random_N`` fails for the same
+  reason, because its jumps resynchronise by the new pairs in the model and
+  by any two out-of-range entries in the design. All are listed in
+  ``dv/tests/known_failing.list`` with the reason "needs the new rule". With
+  ``+old_rules``, which gives the model the rules the design follows,
+  ``adc_far_trigger``, ``adc_stuck_trigger``, ``adc_registers``,
+  ``adc_model_random_3`` and ``adc_random`` with seeds 1 and 2 were run
+  against the design and passed. ``adc_random_N`` and ``adc_far_trigger``
+  send their far triggers so that both rules resynchronise alike, and pass
+  with either.
 
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
@@ -263,7 +263,8 @@ ADC build
 * The statistics model takes a record as labelled by its status, so it counts
   swap-late records (LATE, not classified) in the moments. ``adc_swap_late``
   compares the moments and fails on that until the statistics model takes the
-  erasure flag into account.
+  erasure flag into account, and so would ``adc_model_random_N`` on a run
+  whose resent rounds meet a swap's last cycles.
 * The one-bank check of every test groups records by reset and by the
   generation in which the model tagged them, which the ports do not show.
 * A kernel access through ``KERNEL_DATA`` waits for the front end's answer

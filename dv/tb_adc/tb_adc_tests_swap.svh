@@ -123,13 +123,14 @@
   // Neither a far trigger with one mapped tone nor a trigger whose tones are
   // all disabled raises the highest round, so a swap requested after them
   // takes R_swap one past the last round sent and completes. A far trigger
-  // with two mapped tones resynchronises to its round, which then gives
-  // R_swap, and so do two far triggers of neighbouring rounds in one cycle.
+  // and an OVERRUN trigger of its tone resynchronise to its round, which then
+  // gives R_swap, and so do two such pairs of neighbouring rounds on two
+  // feedlines.
   task automatic test_adc_far_trigger();
     zq_adc_setup_t setup;
     logic [31:0] value;
     longint unsigned at, placed;
-    bit ok;
+    bit ok, overrun_placed;
     int round, first, far, old_bank, from, unmapped_f;
     setup = env_default_setup();
     all_checks(setup);
@@ -182,11 +183,16 @@
       expect_bank_split(from, value[15:0], !old_bank);
     end
 
-    // a far trigger with two mapped tones resynchronises the tagger
+    // A far trigger of one tone and an OVERRUN trigger of that tone one cycle
+    // later resynchronise the tagger at the second: their entries are the
+    // lead entries of one feedline, and also two consecutive out-of-range
+    // entries, as the rule before the per-feedline pairs took them.
     env_wait_accepted(-1);
     wait_cycles(100);
     far = round + 40 + $urandom_range(1000, 0);
-    window_after(0, 8, 8'h03, far, 1'b0, 0);
+    window_after(0, 8, 8'h01, far, 1'b0, 0);
+    overrun_into(0, 4, 8'h01, far, 1'b0, 0, overrun_placed);
+    if (!overrun_placed) env_fail("test: no OVERRUN trigger behind the far trigger");
     env_wait_accepted(-1);
     wait_cycles(20);
     env_load_shadow(64'($urandom));
@@ -204,22 +210,24 @@
     env_wait_swap_done(5_000);
     expect_bank_split(from, value[15:0], !old_bank);
 
-    // Two far triggers in one cycle, round y on one feedline and y - 1 on
-    // the other, two tones each. The expander interleaves their entries, so
-    // either y - 1 then y or y, y - 1, y resynchronises to y, and the last
-    // entries of y - 1 lie behind the new window base and resynchronise
-    // nothing.
+    // Two such pairs, round y on feedline 0 in cycles c and c + 1, and y - 1
+    // on feedline 1 in cycles c + 2 and c + 3, all accepted before the window
+    // base moves. The first pair resynchronises to y. The entries of y - 1
+    // are far but lie behind the new window base when they are tagged, so
+    // they resynchronise nothing.
     env_wait_accepted(-1);
     wait_cycles(100);
     far = round + 100 + $urandom_range(1000, 0);
     at = cycle + LeadCycles + 2;
     for (int f = 0; f < 2; f++)
       if ((plan_end[f] + 3) / 4 + 2 > at) at = (plan_end[f] + 3) / 4 + 2;
-    place(0, 4 * at + cur.align[0], 8'h03, far, 1'b0, 0, placed);
-    place(1, 4 * at + cur.align[1], 8'h03, far - 1, 1'b0, 0, placed);
+    place(0, 4 * at + cur.align[0], 8'h01, far, 1'b0, 0, placed);
+    place(0, 4 * (at + 1) + cur.align[0], 8'h01, far, 1'b0, 0, placed);
+    place(1, 4 * (at + 2) + cur.align[1], 8'h01, far - 1, 1'b0, 0, placed);
+    place(1, 4 * (at + 3) + cur.align[1], 8'h01, far - 1, 1'b0, 0, placed);
     env_wait_accepted(-1);
-    if (env_last_accept(0) != env_last_accept(1))
-      env_fail("test: the two far triggers were not accepted in one cycle");
+    if (env_last_accept(1) != env_last_accept(0) + 2)
+      env_fail("test: the far pairs were not accepted in consecutive cycles");
     wait_cycles(20);
     env_load_shadow(64'($urandom));
     active_bank(old_bank);
