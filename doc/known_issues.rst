@@ -65,6 +65,19 @@ Failing tests
   or the stated figures are wrong. It is listed in
   ``dv/tests/known_failing.list`` and does not fail ``make test``.
 
+* ``adc_resync`` and ``adc_swap_late`` need the specification's
+  resynchronisation pairs per feedline and its swap-late triggers, which the
+  design does not follow yet. ``adc_model_random_N`` fails for the same
+  reason, because its jumps resynchronise by the new pairs in the model and
+  by any two out-of-range entries in the design. All are listed in
+  ``dv/tests/known_failing.list`` with the reason "needs the new rule". With
+  ``+old_rules``, which gives the model the rules the design follows,
+  ``adc_far_trigger``, ``adc_stuck_trigger``, ``adc_registers``,
+  ``adc_model_random_3`` and ``adc_random`` with seeds 1 and 2 were run
+  against the design and passed. ``adc_random_N`` and ``adc_far_trigger``
+  send their far triggers so that both rules resynchronise alike, and pass
+  with either.
+
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
 found these:
@@ -210,11 +223,18 @@ Weaknesses
 ADC build
 ~~~~~~~~~
 
-* Two far triggers of different rounds accepted together on two feedlines
-  give interleaved OUT_OF_RANGE entries, which never form a pair for a
-  resynchronisation. Feedlines that resume after an outage two or more rounds
-  apart may stay out of range until one of them sends alone. The design and
-  the model agree, and no change was made.
+* The specification now pairs out-of-range lead entries per feedline, so
+  feedlines that resume after an outage at different rounds resynchronise
+  within two triggers. The design still pairs any two consecutive
+  OUT_OF_RANGE entries, so interleaved entries of different rounds never pair
+  and a single far trigger of two mapped tones resynchronises. ``adc_resync``
+  checks the recovery cases and fails until the design follows the rule.
+* Under the per-feedline pairs, feedlines that resume 32 or more rounds
+  beyond the window that the first pair sets stay out of range for as long
+  as the other feedlines send rounds in range, because every mapped entry
+  that is not OUT_OF_RANGE clears every feedline's pending entry. The
+  specification states the case of rounds behind the window base (LATE) but
+  not this one. ``adc_resync`` accepts it in its phase a hundred rounds apart.
 * No test sends an entry that meets its round inside the timer interval
   (``TIMEOUT`` to ``TIMEOUT + 24`` cycles after opening), because the model
   takes the earliest expiry. That part of the tagger is tested in the IQ
@@ -227,13 +247,39 @@ ADC build
   ``CNT_REFUSED`` as ranges near a queue-full drop and raw accesses.
 * In the random ADC tests only about one classified record in eight has an
   LLR short of saturation, so the double-precision check covers little of
-  the LLR range there. The share under 15 nat in ``adc_accuracy`` was not
-  measured. The swap and restart tests use kernels of at most 24 taps.
-* The model does not check ``trig_ready_o`` against the expander's room rule.
-  It reports only a trigger accepted into a full queue.
-* A record that reaches the assembler one or two cycles before its round is
-  dropped by the queue-full rule is neither written nor counted. The
-  specification does not fix that boundary.
+  the LLR range there. The generator's trace noise is white and every tone's
+  noise reaches every other tone's point through the mixer, so by our
+  estimate each point carries the noise of all eight tones and lies farther
+  from its state's mean than the mixture says. ``make accuracy-adc`` fits
+  the LLR scale of most channels, and still only 34% to 43% of its LLRs are
+  under 15 nat (the others lie at 15 nat or beyond, where the limit does
+  not apply). The swap and restart tests use
+  kernels of at most 24 taps.
+* ``trig_ready_o`` is checked in every cycle against the expander's room
+  rule, except that a ready held low with room is not flagged while a
+  ``CTRL`` or ``SWAP`` write is outstanding, because the testbench does not
+  see the cycle in which such a write takes effect.
+* The specification now fixes the queue-full boundary by the cycle in which
+  a record leaves the merge, which the ports do not show and the
+  specification does not fix (the merge FIFOs' latency is not given). The
+  top-level model therefore still holds ``CNT_DISCARDED`` to a range near a
+  queue-full drop, and no top-level test aims at the boundary cycle. Only the
+  assembler's own testbench checks it.
+* The model completes a swap in the first cycle the rule allows, from its
+  own account of the old-bank windows and records in flight, because the
+  swap-late triggers depend on that cycle. Where a round below ``R_swap`` was
+  closed by its timer, the design may reach the round condition up to 24
+  cycles after the model (the model takes the earliest expiry). The model
+  then allows ``STATUS`` that much later but still judges swap-late triggers
+  by its own window base, so a trigger accepted in those cycles could be
+  judged wrongly. No test places one there.
+* The statistics model takes a record as labelled by its status, so it counts
+  swap-late records (LATE, not classified) in the moments. ``adc_swap_late``
+  compares the moments and fails on that until the statistics model takes the
+  erasure flag into account, and so would ``adc_model_random_N`` on a run
+  whose resent rounds meet a swap's last cycles.
+* The one-bank check of every test groups records by reset and by the
+  generation in which the model tagged them, which the ports do not show.
 * A kernel access through ``KERNEL_DATA`` waits for the front end's answer
   with no timeout, so a lost answer would hang the register interface. Only a
   simulation assertion bounds it. The register file also reads the ADC range
