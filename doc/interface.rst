@@ -1372,9 +1372,33 @@ configuration struct ``Cfg`` as its only value parameter. All signals below
 are synchronous to ``clk_i`` and every unit has the active-low asynchronous
 reset ``rst_ni``. ``valid`` signals without a ``ready`` cannot be refused.
 
+Both tops instantiate ``zq_core``, which holds the register file, the shot
+tagger, the epoch, the lanes, the detector assembler, the statistics, the
+counter sum and the drain status. Each top keeps its reset synchronizer and
+its own ingress: ``zq_iq_ingress`` in the IQ build, and the front ends and the
+trigger path in the ADC build. ``Cfg.build`` selects the core's lane section:
+
+* ``zq_iq_lanes`` in the IQ build holds one lane, the SRAM parameter bank
+  (``zq_param_bank``) and the feedback register. The tagger gives the epoch
+  its newest round and bank choices, and the lane reports the banks it reads.
+* ``zq_adc_lanes`` in the ADC build holds the four record joins, the lanes
+  with their flop banks (``zq_param_flops``), the feedback registers and the
+  merge. The trigger path gives the epoch its newest round, bank choices and
+  bank use through the core's ports, and the core returns the lane entries for
+  the in-flight count.
+
 ============================  ==========================================  =================================================
 unit                          inputs                                      outputs
 ============================  ==========================================  =================================================
+``zq_core``                   AXI4-Lite request, tagger entry             AXI4-Lite response, ``m_axis_det`` request,
+                              (``point_valid_i``, ``point_i``,            ``fb_o`` per lane, ``enable_o``; ADC build:
+                              ``point_info_i``), ``front_busy_i``,        settings and epoch state for the trigger path
+                              ``m_axis_det`` response; ADC build:         and front ends, tagger resync, lane entries
+                              trigger path epoch inputs (``trig_*``),
+                              window descriptors and results per lane,
+                              kernel access answer
+``zq_iq_lanes``               tagger records, epoch state, firmware       ``fb_o``, classified records (``res_valid_o``,
+                              parameter port                              ``res_o``), ``bank_busy_o``, ``busy_o``
 ``zq_iq_ingress``             ``s_axis_iq`` request, ``enable_i``         ``s_axis_iq`` response, ``point_valid_o``,
                                                                           ``point_o`` (``zq_point_t``), one cycle after
                                                                           acceptance

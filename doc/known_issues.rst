@@ -244,12 +244,8 @@ ADC build
   asserted against.
 * The mutant rows m033 to m035 and m039 name lines that have moved. The run
   finds them by their text, which is unique.
-* The ADC top writes out again the wiring that ``zq_core`` has for the
-  register file, tagger, epoch, assembler, statistics, counter sum and drain
-  flag (about 30 lines alike), and ``zq_param_flops`` repeats the firmware read
-  register and the assertions of ``zq_param_bank`` (about 40 lines; the
-  channel fields are unpacked by one package function for both). One core
-  with the lane section as a build choice, and one shared firmware read
-  stage, would serve both builds. The ADC register testbench, the ADC
-  assembler testbench and the ADC frame sink likewise repeat parts of their IQ
-  counterparts.
+* ``zq_param_flops`` repeats the firmware read register and the assertions
+  of ``zq_param_bank`` (about 40 lines; the channel fields are unpacked by one
+  package function for both). One shared firmware read stage would serve
+  both. The ADC register testbench, the ADC assembler testbench and the ADC
+  frame sink repeat parts of their IQ counterparts.

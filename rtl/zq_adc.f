@@ -52,4 +52,5 @@ rtl/zq_stat_moments.sv
 rtl/zq_stat_hist.sv
 rtl/zq_stat_capture.sv
 rtl/zq_cal_stats.sv
+rtl/zq_core.sv
 rtl/zq_adc_top.sv

@@ -1,4 +1,4 @@
-// Top level of the ADC build: four feedline front ends, the trigger path and four lanes.
+// Top level of the ADC build: four feedline front ends and the trigger path around the core.
 module zq_adc_top
   import zq_pkg::*;
 #(
@@ -23,7 +23,6 @@ module zq_adc_top
     output feedback_t    [Feedlines-1:0] fb_o
 );
 
-  localparam int unsigned MaskW = 2 ** ZqPosW;
   localparam int unsigned Banks = 2;
 
   if (Cfg.build != ZqBuildAdc || Cfg.channels != Feedlines * ZqTones || Cfg.lanes != Feedlines)
@@ -39,31 +38,22 @@ module zq_adc_top
       .rst_no(rst_sync_n)
   );
 
-  // CONFIGURATION
+  // CORE SETTINGS AND EPOCH
   logic enable;
   logic restart;
   logic swap_req;
-  zq_round_t round_start;
-  logic [ZqTimeoutW-1:0] timeout;
-  logic [ZqDepthW-1:0] depth;
   zq_map_entry_t [Cfg.channels-1:0] channel_map;
-  logic [ZqCountW-1:0] check_count;
-  logic [ZqCountW-1:0] data_count;
   zq_adc_cfg_t adc_cfg;
   zq_kernel_fw_req_t kernel_fw_req;
   zq_kernel_fw_rsp_t kernel_fw_rsp;
-
-  // EPOCH
   logic active_bank;
   logic swap_pending;
   zq_round_t r_swap;
-  logic swap_done;
-  logic newest_valid;
-  zq_round_t newest_round;
-  logic bank_select_valid;
-  logic bank_select;
-  logic [Banks-1:0] inflight;
-  logic [Banks-1:0] bank_busy;
+  zq_round_t base;
+  logic resync;
+  zq_round_t resync_round;
+  logic [Feedlines-1:0] enter_valid;
+  logic [Feedlines-1:0] enter_bank;
 
   // TRIGGER PATH
   logic [Feedlines-1:0] trig_bank;
@@ -77,8 +67,15 @@ module zq_adc_top
   zq_entry_info_t point_info;
   logic [Feedlines-1:0] desc_valid;
   zq_window_desc_t [Feedlines-1:0] desc;
+  logic newest_valid;
+  zq_round_t newest_round;
+  logic bank_select_valid;
+  logic bank_select;
+  logic [Banks-1:0] inflight;
+  logic [Banks-1:0] bank_busy;
   logic trig_select_busy;
   logic expander_busy;
+  logic front_busy;
 
   // FRONT ENDS
   logic [Feedlines-1:0] window_valid;
@@ -87,89 +84,6 @@ module zq_adc_top
   logic [Feedlines-1:0][Banks-1:0] feedline_bank_busy;
   logic [Feedlines-1:0] kernel_done;
   zq_tap_t [Feedlines-1:0] kernel_rdata;
-
-  // TAGGER
-  logic rec_valid;
-  zq_record_t rec;
-  logic close_valid;
-  zq_close_t close_token;
-  logic [MaskW-1:0] close_mask;
-  zq_round_t base;
-  logic tagger_held;
-  logic tagger_busy;
-  logic resync;
-  zq_round_t resync_round;
-
-  // LANES
-  logic fw_req;
-  logic fw_we;
-  logic [ZqChannelW-1:0] fw_channel;
-  logic [1:0] fw_state;
-  logic [ZqParamW-1:0] fw_wdata;
-  logic [ZqParamW-1:0] fw_rdata;
-  logic res_valid;
-  zq_result_t res;
-  logic [Feedlines-1:0] enter_valid;
-  logic [Feedlines-1:0] enter_bank;
-  logic lanes_busy;
-
-  // ASSEMBLER AND STATISTICS
-  zq_round_t emit_round;
-  logic assembler_busy;
-  zq_stats_ctrl_t stats_ctrl;
-  zq_stats_status_t stats_status;
-  zq_stat_rd_req_t stats_rd_req;
-  zq_stat_rd_rsp_t stats_rd_rsp;
-
-  // STATUS AND COUNTERS
-  logic drained_q;
-  zq_counter_inc_t tagger_inc;
-  zq_counter_inc_t epoch_inc;
-  zq_counter_inc_t assembler_inc;
-  zq_counter_inc_t lane_inc;
-  zq_counter_inc_t stats_inc;
-  zq_counter_inc_t counter_inc;
-
-  // REGISTER FILE
-  zq_regfile #(
-      .Cfg(Cfg),
-      .axil_req_t(axil_req_t),
-      .axil_rsp_t(axil_rsp_t)
-  ) u_regfile (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_sync_n),
-      .axil_req_i    (s_axil_req_i),
-      .axil_rsp_o    (s_axil_rsp_o),
-      .drained_i     (drained_q),
-      .swap_pending_i(swap_pending),
-      .active_bank_i (active_bank),
-      .r_swap_i      (r_swap),
-      .base_i        (base),
-      .emit_round_i  (emit_round),
-      .counter_inc_i (counter_inc),
-      .fw_req_o      (fw_req),
-      .fw_we_o       (fw_we),
-      .fw_channel_o  (fw_channel),
-      .fw_state_o    (fw_state),
-      .fw_wdata_o    (fw_wdata),
-      .fw_rdata_i    (fw_rdata),
-      .enable_o      (enable),
-      .restart_o     (restart),
-      .swap_req_o    (swap_req),
-      .round_start_o (round_start),
-      .timeout_o     (timeout),
-      .depth_o       (depth),
-      .map_o         (channel_map),
-      .check_count_o (check_count),
-      .data_count_o  (data_count),
-      .stats_ctrl_o  (stats_ctrl),
-      .stats_status_i(stats_status),
-      .stats_rd_req_o(stats_rd_req),
-      .stats_rd_rsp_i(stats_rd_rsp),
-      .adc_cfg_o     (adc_cfg),
-      .kernel_fw_o   (kernel_fw_req),
-      .kernel_fw_i   (kernel_fw_rsp)
-  );
 
   // TRIGGER SELECTION
   zq_trig_select #(
@@ -291,45 +205,7 @@ module zq_adc_top
       .busy_o       (expander_busy)
   );
 
-  // SHOT TAGGER
-  // The tagger's own choice of bank and its newest round serve the IQ build only.
-  /* verilator lint_off PINCONNECTEMPTY */
-  zq_shot_tagger #(
-      .Cfg(Cfg)
-  ) u_tagger (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_sync_n),
-      .point_valid_i      (point_valid),
-      .point_i            (point),
-      .info_i             (point_info),
-      .map_i              (channel_map),
-      .check_count_i      (check_count),
-      .data_count_i       (data_count),
-      .timeout_i          (timeout),
-      .round_start_i      (round_start),
-      .restart_i          (restart),
-      .active_bank_i      (active_bank),
-      .swap_pending_i     (swap_pending),
-      .r_swap_i           (r_swap),
-      .rec_valid_o        (rec_valid),
-      .rec_o              (rec),
-      .close_valid_o      (close_valid),
-      .close_o            (close_token),
-      .close_mask_o       (close_mask),
-      .base_o             (base),
-      .newest_valid_o     (),
-      .newest_round_o     (),
-      .held_o             (tagger_held),
-      .busy_o             (tagger_busy),
-      .bank_select_valid_o(),
-      .bank_select_o      (),
-      .resync_o           (resync),
-      .resync_round_o     (resync_round),
-      .counter_inc_o      (tagger_inc)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // EPOCH
+  // BANK USE AND DRAIN
   // A bank is in use from trigger acceptance until the last record of the trigger has read its
   // parameters, and while a window of the bank runs in a front end.
   always_comb begin
@@ -339,119 +215,53 @@ module zq_adc_top
     end
   end
 
-  zq_epoch #(
-      .Cfg(Cfg)
-  ) u_epoch (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_sync_n),
-      .swap_req_i         (swap_req),
-      .restart_i          (restart),
-      .newest_valid_i     (newest_valid),
-      .newest_round_i     (newest_round),
-      .base_i             (base),
-      .bank_select_valid_i(bank_select_valid),
-      .bank_select_i      (bank_select),
-      .bank_busy_i        (bank_busy),
-      .active_bank_o      (active_bank),
-      .swap_pending_o     (swap_pending),
-      .r_swap_o           (r_swap),
-      .swap_done_o        (swap_done),
-      .counter_inc_o      (epoch_inc)
-  );
+  assign front_busy = (feedline_busy != '0) || trig_select_busy || expander_busy;
 
-  // LANES, FEEDBACK AND MERGE
-  zq_adc_lanes #(
+  // CORE
+  zq_core #(
       .Cfg(Cfg),
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
       .feedback_t(feedback_t)
-  ) u_lanes (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_sync_n),
-      .active_bank_i(active_bank),
-      .rec_valid_i  (rec_valid),
-      .rec_i        (rec),
-      .desc_valid_i (desc_valid),
-      .desc_i       (desc),
-      .res_valid_i  (window_valid),
-      .res_i        (window),
-      .fw_req_i     (fw_req),
-      .fw_we_i      (fw_we),
-      .fw_channel_i (fw_channel),
-      .fw_state_i   (fw_state),
-      .fw_wdata_i   (fw_wdata),
-      .fw_rdata_o   (fw_rdata),
-      .fb_o         (fb_o),
-      .res_valid_o  (res_valid),
-      .res_o        (res),
-      .enter_valid_o(enter_valid),
-      .enter_bank_o (enter_bank),
-      .busy_o       (lanes_busy)
+  ) u_core (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_sync_n),
+      .s_axil_req_i            (s_axil_req_i),
+      .s_axil_rsp_o            (s_axil_rsp_o),
+      .point_valid_i           (point_valid),
+      .point_i                 (point),
+      .point_info_i            (point_info),
+      .front_busy_i            (front_busy),
+      .enable_o                (enable),
+      .restart_o               (restart),
+      .swap_req_o              (swap_req),
+      .map_o                   (channel_map),
+      .adc_cfg_o               (adc_cfg),
+      .kernel_fw_req_o         (kernel_fw_req),
+      .kernel_fw_rsp_i         (kernel_fw_rsp),
+      .active_bank_o           (active_bank),
+      .swap_pending_o          (swap_pending),
+      .r_swap_o                (r_swap),
+      .base_o                  (base),
+      .resync_o                (resync),
+      .resync_round_o          (resync_round),
+      .trig_newest_valid_i     (newest_valid),
+      .trig_newest_round_i     (newest_round),
+      .trig_bank_select_valid_i(bank_select_valid),
+      .trig_bank_select_i      (bank_select),
+      .trig_bank_busy_i        (bank_busy),
+      .desc_valid_i            (desc_valid),
+      .desc_i                  (desc),
+      .window_valid_i          (window_valid),
+      .window_i                (window),
+      .enter_valid_o           (enter_valid),
+      .enter_bank_o            (enter_bank),
+      .m_axis_det_req_o        (m_axis_det_req_o),
+      .m_axis_det_rsp_i        (m_axis_det_rsp_i),
+      .fb_o                    (fb_o)
   );
-
-  // DETECTOR ASSEMBLER
-  zq_detector_assembler #(
-      .Cfg(Cfg)
-  ) u_assembler (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_sync_n),
-      .res_valid_i     (res_valid),
-      .res_i           (res),
-      .close_valid_i   (close_valid),
-      .close_i         (close_token),
-      .close_mask_i    (close_mask),
-      .check_count_i   (check_count),
-      .data_count_i    (data_count),
-      .depth_i         (depth),
-      .round_start_i   (round_start),
-      .restart_i       (restart),
-      .m_axis_det_req_o(m_axis_det_req_o),
-      .m_axis_det_rsp_i(m_axis_det_rsp_i),
-      .emit_round_o    (emit_round),
-      .busy_o          (assembler_busy),
-      .counter_inc_o   (assembler_inc)
-  );
-
-  // CALIBRATION STATISTICS
-  zq_cal_stats #(
-      .Cfg(Cfg)
-  ) u_stats (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_sync_n),
-      .res_valid_i  (res_valid),
-      .res_i        (res),
-      .ctrl_i       (stats_ctrl),
-      .status_o     (stats_status),
-      .rd_req_i     (stats_rd_req),
-      .rd_rsp_o     (stats_rd_rsp),
-      .counter_inc_o(stats_inc)
-  );
-
-  // LEAK COUNTER
-  always_comb begin
-    lane_inc = '0;
-    lane_inc[ZqCntLeak] = zq_inc_t'(res_valid && res.leak);
-  end
-
-  // COUNTER SUM
-  always_ff @(posedge clk_i or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      counter_inc <= '0;
-    end else begin
-      for (int unsigned counter = 0; counter < ZqCounters; counter++) begin
-        counter_inc[counter] <= tagger_inc[counter] + epoch_inc[counter] + assembler_inc[counter]
-            + lane_inc[counter] + stats_inc[counter];
-      end
-    end
-  end
-
-  // DRAIN STATUS
-  always_ff @(posedge clk_i or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      drained_q <= 1'b1;
-    end else begin
-      drained_q <= !enable && (feedline_busy == '0) && !trig_select_busy && !expander_busy &&
-          !point_valid && !tagger_busy && !tagger_held && !lanes_busy && !assembler_busy;
-    end
-  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -463,46 +273,14 @@ module zq_adc_top
       .seen_o(reset_seen)
   );
 
-  logic fb_valid_any;
-
-  always_comb begin
-    fb_valid_any = 1'b0;
-    for (int unsigned f = 0; f < Feedlines; f++) begin
-      fb_valid_any |= fb_o[f].valid;
-    end
-  end
-
-  // No port takes or offers a transfer until the synchronized reset has been released.
-  logic port_active;
-
-  assign port_active = (trig_ready_o != '0) || s_axil_rsp_o.aw_ready || s_axil_rsp_o.w_ready ||
-      s_axil_rsp_o.ar_ready || s_axil_rsp_o.b_valid || s_axil_rsp_o.r_valid ||
-      m_axis_det_req_o.tvalid || fb_valid_any;
-
-  a_quiet_in_reset :
-  assert property (@(posedge clk_i) reset_seen && !rst_sync_n |-> !port_active)
-  else $error("zq_adc_top: port active in reset");
-
-  a_frame_held :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
-      m_axis_det_req_o.tvalid && !m_axis_det_rsp_i.tready |=>
-      m_axis_det_req_o.tvalid && $stable(
-      {m_axis_det_req_o.tdata, m_axis_det_req_o.tlast}
-  ))
-  else $error("zq_adc_top: frame beat withdrawn or changed before tready");
+  // No trigger is taken until the synchronized reset has been released.
+  a_trigger_quiet_in_reset :
+  assert property (@(posedge clk_i) reset_seen && !rst_sync_n |-> trig_ready_o == '0)
+  else $error("zq_adc_top: trigger ready in reset");
 
   a_entry_taken :
   assert property (@(posedge clk_i) disable iff (!rst_sync_n) (entry_valid & ~entry_ready) == '0)
   else $error("zq_adc_top: the expander refused a trigger entry");
-
-  a_restart_drained :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) restart |-> drained_q)
-  else $error("zq_adc_top: round state restarted while not drained");
-
-  a_fw_not_at_swap :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
-      swap_done |-> !fw_req && !kernel_fw_req.req)
-  else $error("zq_adc_top: firmware parameter access in the cycle a swap completes");
 
   a_kernel_one_done :
   assert property (@(posedge clk_i) disable iff (!rst_sync_n) $onehot0(kernel_done))

@@ -1,4 +1,4 @@
-// Classifier core shared by both builds: tagger, lane, assembler, statistics and registers.
+// Classifier core of both builds: registers, tagger, epoch, lanes, assembler and statistics.
 module zq_core
   import zq_pkg::*;
 #(
@@ -7,18 +7,44 @@ module zq_core
     parameter type axil_rsp_t = zq_axil_rsp_t,
     parameter type axis_req_t = zq_axis_req_t,
     parameter type axis_rsp_t = zq_axis_rsp_t,
-    parameter type feedback_t = zq_feedback_t
+    parameter type feedback_t = zq_feedback_t,
+    localparam int unsigned Lanes = Cfg.lanes
 ) (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  axil_req_t s_axil_req_i,
-    output axil_rsp_t s_axil_rsp_o,
-    input  logic      point_valid_i,
-    input  zq_point_t point_i,
-    output logic      enable_o,
-    output axis_req_t m_axis_det_req_o,
-    input  axis_rsp_t m_axis_det_rsp_i,
-    output feedback_t fb_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  axil_req_t                            s_axil_req_i,
+    output axil_rsp_t                            s_axil_rsp_o,
+    input  logic                                 point_valid_i,
+    input  zq_point_t                            point_i,
+    input  zq_entry_info_t                       point_info_i,
+    input  logic                                 front_busy_i,
+    output logic                                 enable_o,
+    output logic                                 restart_o,
+    output logic                                 swap_req_o,
+    output zq_map_entry_t     [Cfg.channels-1:0] map_o,
+    output zq_adc_cfg_t                          adc_cfg_o,
+    output zq_kernel_fw_req_t                    kernel_fw_req_o,
+    input  zq_kernel_fw_rsp_t                    kernel_fw_rsp_i,
+    output logic                                 active_bank_o,
+    output logic                                 swap_pending_o,
+    output zq_round_t                            r_swap_o,
+    output zq_round_t                            base_o,
+    output logic                                 resync_o,
+    output zq_round_t                            resync_round_o,
+    input  logic                                 trig_newest_valid_i,
+    input  zq_round_t                            trig_newest_round_i,
+    input  logic                                 trig_bank_select_valid_i,
+    input  logic                                 trig_bank_select_i,
+    input  logic              [             1:0] trig_bank_busy_i,
+    input  logic              [       Lanes-1:0] desc_valid_i,
+    input  zq_window_desc_t   [       Lanes-1:0] desc_i,
+    input  logic              [       Lanes-1:0] window_valid_i,
+    input  zq_window_result_t [       Lanes-1:0] window_i,
+    output logic              [       Lanes-1:0] enter_valid_o,
+    output logic              [       Lanes-1:0] enter_bank_o,
+    output axis_req_t                            m_axis_det_req_o,
+    input  axis_rsp_t                            m_axis_det_rsp_i,
+    output feedback_t         [       Lanes-1:0] fb_o
 );
 
   localparam int unsigned MaskW = 2 ** ZqPosW;
@@ -39,6 +65,11 @@ module zq_core
   logic swap_pending;
   zq_round_t r_swap;
   logic swap_done;
+  logic newest_valid;
+  zq_round_t newest_round;
+  logic bank_select_valid;
+  logic bank_select;
+  logic [1:0] bank_busy;
 
   // TAGGER
   logic rec_valid;
@@ -47,45 +78,31 @@ module zq_core
   zq_close_t close_token;
   logic [MaskW-1:0] close_mask;
   zq_round_t base;
-  logic newest_valid;
-  zq_round_t newest_round;
+  logic tagger_newest_valid;
+  zq_round_t tagger_newest_round;
   logic tagger_held;
   logic tagger_busy;
-  logic bank_select_valid;
-  logic bank_select;
-  logic tagger_resync;
-  zq_round_t tagger_resync_round;
-  logic unused_resync;  // the trigger path of the ADC build takes these
+  logic tagger_bank_select_valid;
+  logic tagger_bank_select;
 
-  // LANE AND PARAMETERS
-  logic param_rd_valid;
-  logic param_rd_bank;
-  logic [ZqChannelW-1:0] param_rd_channel;
-  zq_param_set_t param;
-  logic [1:0] bank_busy;
-  logic lane_busy;
-  logic res_valid;
-  zq_result_t res;
+  // LANES
   logic fw_req;
   logic fw_we;
   logic [ZqChannelW-1:0] fw_channel;
   logic [1:0] fw_state;
   logic [ZqParamW-1:0] fw_wdata;
   logic [ZqParamW-1:0] fw_rdata;
+  logic res_valid;
+  zq_result_t res;
+  logic lanes_busy;
 
-  // ASSEMBLER
+  // ASSEMBLER AND STATISTICS
   zq_round_t emit_round;
   logic assembler_busy;
-
-  // STATISTICS
   zq_stats_ctrl_t stats_ctrl;
   zq_stats_status_t stats_status;
   zq_stat_rd_req_t stats_rd_req;
   zq_stat_rd_rsp_t stats_rd_rsp;
-
-  // ADC SETTINGS, none in the IQ build
-  zq_adc_cfg_t unused_adc_cfg;
-  zq_kernel_fw_req_t unused_kernel_fw_req;
 
   // STATUS AND COUNTERS
   logic drained_q;
@@ -97,8 +114,15 @@ module zq_core
   zq_counter_inc_t counter_inc;
 
   assign enable_o = enable;
-  assign unused_resync = ^{tagger_resync, tagger_resync_round};
+  assign restart_o = restart;
+  assign swap_req_o = swap_req;
+  assign map_o = channel_map;
+  assign active_bank_o = active_bank;
+  assign swap_pending_o = swap_pending;
+  assign r_swap_o = r_swap;
+  assign base_o = base;
 
+  // REGISTER FILE
   zq_regfile #(
       .Cfg(Cfg),
       .axil_req_t(axil_req_t),
@@ -134,11 +158,12 @@ module zq_core
       .stats_status_i(stats_status),
       .stats_rd_req_o(stats_rd_req),
       .stats_rd_rsp_i(stats_rd_rsp),
-      .adc_cfg_o     (unused_adc_cfg),
-      .kernel_fw_o   (unused_kernel_fw_req),
-      .kernel_fw_i   ('0)
+      .adc_cfg_o     (adc_cfg_o),
+      .kernel_fw_o   (kernel_fw_req_o),
+      .kernel_fw_i   (kernel_fw_rsp_i)
   );
 
+  // SHOT TAGGER
   zq_shot_tagger #(
       .Cfg(Cfg)
   ) u_tagger (
@@ -146,7 +171,7 @@ module zq_core
       .rst_ni             (rst_ni),
       .point_valid_i      (point_valid_i),
       .point_i            (point_i),
-      .info_i             ('0),
+      .info_i             (point_info_i),
       .map_i              (channel_map),
       .check_count_i      (check_count),
       .data_count_i       (data_count),
@@ -162,17 +187,18 @@ module zq_core
       .close_o            (close_token),
       .close_mask_o       (close_mask),
       .base_o             (base),
-      .newest_valid_o     (newest_valid),
-      .newest_round_o     (newest_round),
+      .newest_valid_o     (tagger_newest_valid),
+      .newest_round_o     (tagger_newest_round),
       .held_o             (tagger_held),
       .busy_o             (tagger_busy),
-      .bank_select_valid_o(bank_select_valid),
-      .bank_select_o      (bank_select),
-      .resync_o           (tagger_resync),
-      .resync_round_o     (tagger_resync_round),
+      .bank_select_valid_o(tagger_bank_select_valid),
+      .bank_select_o      (tagger_bank_select),
+      .resync_o           (resync_o),
+      .resync_round_o     (resync_round_o),
       .counter_inc_o      (tagger_inc)
   );
 
+  // EPOCH
   zq_epoch #(
       .Cfg(Cfg)
   ) u_epoch (
@@ -193,51 +219,97 @@ module zq_core
       .counter_inc_o      (epoch_inc)
   );
 
-  zq_param_bank #(
-      .Cfg(Cfg)
-  ) u_param_bank (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .active_bank_i(active_bank),
-      .rd_valid_i   (param_rd_valid),
-      .rd_bank_i    (param_rd_bank),
-      .rd_channel_i (param_rd_channel),
-      .rd_param_o   (param),
-      .fw_req_i     (fw_req),
-      .fw_we_i      (fw_we),
-      .fw_channel_i (fw_channel),
-      .fw_state_i   (fw_state),
-      .fw_wdata_i   (fw_wdata),
-      .fw_rdata_o   (fw_rdata)
-  );
+  // LANES
+  if (Cfg.build == ZqBuildAdc) begin : g_adc
+    // Rounds are opened and banks chosen at trigger acceptance, ahead of the tagger, and a bank is
+    // in use until the trigger path and the front ends release it.
+    logic unused_tagger_epoch;
 
-  zq_lane #(
-      .Cfg(Cfg)
-  ) u_lane (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .rec_valid_i       (rec_valid),
-      .rec_i             (rec),
-      .param_rd_valid_o  (param_rd_valid),
-      .param_rd_bank_o   (param_rd_bank),
-      .param_rd_channel_o(param_rd_channel),
-      .param_i           (param),
-      .res_valid_o       (res_valid),
-      .res_o             (res),
-      .bank_busy_o       (bank_busy),
-      .busy_o            (lane_busy)
-  );
+    assign unused_tagger_epoch = ^{
+        tagger_newest_valid,
+        tagger_newest_round,
+        tagger_bank_select_valid,
+        tagger_bank_select
+    };
+    assign newest_valid = trig_newest_valid_i;
+    assign newest_round = trig_newest_round_i;
+    assign bank_select_valid = trig_bank_select_valid_i;
+    assign bank_select = trig_bank_select_i;
+    assign bank_busy = trig_bank_busy_i;
 
-  zq_feedback #(
-      .Cfg(Cfg)
-  ) u_feedback (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .res_valid_i(res_valid),
-      .res_i      (res),
-      .fb_o       (fb_o)
-  );
+    zq_adc_lanes #(
+        .Cfg(Cfg),
+        .feedback_t(feedback_t)
+    ) u_lanes (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .active_bank_i(active_bank),
+        .rec_valid_i  (rec_valid),
+        .rec_i        (rec),
+        .desc_valid_i (desc_valid_i),
+        .desc_i       (desc_i),
+        .res_valid_i  (window_valid_i),
+        .res_i        (window_i),
+        .fw_req_i     (fw_req),
+        .fw_we_i      (fw_we),
+        .fw_channel_i (fw_channel),
+        .fw_state_i   (fw_state),
+        .fw_wdata_i   (fw_wdata),
+        .fw_rdata_o   (fw_rdata),
+        .fb_o         (fb_o),
+        .res_valid_o  (res_valid),
+        .res_o        (res),
+        .enter_valid_o(enter_valid_o),
+        .enter_bank_o (enter_bank_o),
+        .busy_o       (lanes_busy)
+    );
+  end else begin : g_iq
+    // The tagger opens rounds and chooses banks, and the lane holds a bank while it reads it.
+    logic unused_trigger_path;
 
+    assign unused_trigger_path = ^{
+        trig_newest_valid_i,
+        trig_newest_round_i,
+        trig_bank_select_valid_i,
+        trig_bank_select_i,
+        trig_bank_busy_i,
+        desc_valid_i,
+        desc_i,
+        window_valid_i,
+        window_i
+    };
+    assign newest_valid = tagger_newest_valid;
+    assign newest_round = tagger_newest_round;
+    assign bank_select_valid = tagger_bank_select_valid;
+    assign bank_select = tagger_bank_select;
+    assign enter_valid_o = '0;
+    assign enter_bank_o = '0;
+
+    zq_iq_lanes #(
+        .Cfg(Cfg),
+        .feedback_t(feedback_t)
+    ) u_lanes (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .active_bank_i (active_bank),
+        .swap_pending_i(swap_pending),
+        .rec_valid_i   (rec_valid),
+        .rec_i         (rec),
+        .fw_req_i      (fw_req),
+        .fw_we_i       (fw_we),
+        .fw_channel_i  (fw_channel),
+        .fw_state_i    (fw_state),
+        .fw_wdata_i    (fw_wdata),
+        .fw_rdata_o    (fw_rdata),
+        .fb_o          (fb_o[0]),
+        .res_valid_o   (res_valid),
+        .res_o         (res),
+        .bank_busy_o   (bank_busy),
+        .busy_o        (lanes_busy)
+    );
+  end
+
+  // DETECTOR ASSEMBLER
   zq_detector_assembler #(
       .Cfg(Cfg)
   ) u_assembler (
@@ -260,6 +332,7 @@ module zq_core
       .counter_inc_o   (assembler_inc)
   );
 
+  // CALIBRATION STATISTICS
   zq_cal_stats #(
       .Cfg(Cfg)
   ) u_stats (
@@ -298,26 +371,57 @@ module zq_core
     if (!rst_ni) begin
       drained_q <= 1'b1;
     end else begin
-      drained_q <= !enable && !point_valid_i && !tagger_busy && !tagger_held && !lane_busy
-          && !assembler_busy;
+      drained_q <= !enable && !front_busy_i && !point_valid_i && !tagger_busy && !tagger_held &&
+          !lanes_busy && !assembler_busy;
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic reset_seen;
+
+  zq_reset_seen u_reset_seen (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .seen_o(reset_seen)
+  );
+
+  logic fb_valid_any;
+
+  always_comb begin
+    fb_valid_any = 1'b0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      fb_valid_any |= fb_o[lane].valid;
+    end
+  end
+
+  // No port of the core takes or offers a transfer until the synchronized reset has been released.
+  // The tops check their own input ports.
+  logic port_active;
+
+  assign port_active = s_axil_rsp_o.aw_ready || s_axil_rsp_o.w_ready || s_axil_rsp_o.ar_ready ||
+      s_axil_rsp_o.b_valid || s_axil_rsp_o.r_valid || m_axis_det_req_o.tvalid || fb_valid_any;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) reset_seen && !rst_ni |-> !port_active)
+  else $error("zq_core: port active in reset");
+
+  a_frame_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axis_det_req_o.tvalid && !m_axis_det_rsp_i.tready |=>
+      m_axis_det_req_o.tvalid && $stable(
+      {m_axis_det_req_o.tdata, m_axis_det_req_o.tlast}
+  ))
+  else $error("zq_core: frame beat withdrawn or changed before tready");
+
   a_restart_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) restart |-> drained_q)
   else $error("zq_core: round state restarted while not drained");
 
   a_fw_not_at_swap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) swap_done |-> !fw_req)
-  else $error("zq_core: firmware parameter access in the cycle a swap completes");
-
-  // The datapath reads the shadow bank, which firmware can write, only while a swap is pending.
-  a_shadow_not_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      param_rd_valid |-> param_rd_bank == active_bank || swap_pending)
-  else $error("zq_core: datapath read of the shadow bank with no swap pending");
+      swap_done |-> !fw_req && !kernel_fw_req_o.req)
+  else $error("zq_core: firmware parameter access in the cycle a swap completes");
 
   // Every counter has one source: no counter is ever incremented by two units.
   localparam int unsigned Sources = 5;

@@ -26,6 +26,7 @@ rtl/zq_likelihood.sv
 rtl/zq_llr.sv
 rtl/zq_lane.sv
 rtl/zq_feedback.sv
+rtl/zq_iq_lanes.sv
 rtl/zq_boxplus_table.sv
 rtl/zq_boxplus.sv
 rtl/zq_prev_store.sv

@@ -25,7 +25,7 @@ accumulates calibration statistics. There are two builds of one set of units:
                          |        |
                          |        | records            s_axil -> zq_regfile (+ statistics,
                          |        v                                 ADC registers, C header)
-                         |   IQ: zq_param_bank (SRAM) -> zq_lane -> zq_feedback -> fb_o
+                         |   IQ: zq_iq_lanes: zq_param_bank (SRAM) -> zq_lane -> zq_feedback -> fb_o
                          |   ADC: zq_adc_lanes: zq_record_join x4 -> zq_lane x4 (zq_param_flops)
                          |        -> zq_feedback x4 -> fb_o[f]; zq_lane_merge (FIFOs, round robin)
                          |        |
@@ -36,6 +36,10 @@ accumulates calibration statistics. There are two builds of one set of units:
                          |
                   m_axis_det (64-bit detector, final and gap frames)
 ```
+
+Both tops instantiate one core (`zq_core`) that holds the register file, the
+tagger, the epoch, the lanes, the assembler and the statistics. The build field
+of the configuration struct picks its lane section.
 
 ## Features
 
