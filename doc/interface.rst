@@ -1387,6 +1387,10 @@ trigger path in the ADC build. ``Cfg.build`` selects the core's lane section:
   bank use through the core's ports, and the core returns the lane entries for
   the in-flight count.
 
+Both parameter stores hand their read data to ``zq_param_read``, which
+registers the datapath's parameter set and the firmware read word and holds
+the access checks, so the two stores answer with the same timing.
+
 ============================  ==========================================  =================================================
 unit                          inputs                                      outputs
 ============================  ==========================================  =================================================

@@ -96,11 +96,13 @@ Mutants
   tap store and the tone accumulators as black boxes (``m038.sby``).
 * Thirteen rows were drawn for the ADC build (m046 to m057: the trigger path,
   the record joins and parameter flops, the ADC registers, and the ADC modes
-  of the tagger and the assembler). m053 (the parameter flops' read default,
-  which only a firmware read of state 3 can reach) survived its test. The
-  register file never sends state 3, so it is proved equivalent under that
-  rule by k-induction in SymbiYosys (``m053.sby``). Its firmware read data is
-  compared only once a read has loaded it, as the register has no reset.
+  of the tagger and the assembler). m053 (the firmware read default, which
+  only a read of state 3 can reach) survived its test. The register file never
+  sends state 3, so it is proved equivalent under that rule by k-induction in
+  SymbiYosys (``m053.sby``). Its line sits in the read stage that both
+  parameter stores share, so the proof takes that stage alone, with the
+  store's words as free inputs, and covers both builds. Its firmware read data
+  is compared only once a read has loaded it, as the register has no reset.
 * m037 left the table because its line is gone (the oscillator's phase steps
   are now split adds), and m058 was drawn for the oscillator in its place.
 
@@ -244,8 +246,5 @@ ADC build
   asserted against.
 * The mutant rows m033 to m035 and m039 name lines that have moved. The run
   finds them by their text, which is unique.
-* ``zq_param_flops`` repeats the firmware read register and the assertions
-  of ``zq_param_bank`` (about 40 lines; the channel fields are unpacked by one
-  package function for both). One shared firmware read stage would serve
-  both. The ADC register testbench, the ADC assembler testbench and the ADC
-  frame sink repeat parts of their IQ counterparts.
+* The ADC register testbench, the ADC assembler testbench and the ADC frame
+  sink repeat parts of their IQ counterparts.

@@ -31,6 +31,7 @@ rtl/zq_tagger_timer.sv
 rtl/zq_tagger_handover.sv
 rtl/zq_shot_tagger.sv
 rtl/zq_epoch.sv
+rtl/zq_param_read.sv
 rtl/zq_param_flops.sv
 rtl/zq_maxstar_table.sv
 rtl/zq_likelihood.sv

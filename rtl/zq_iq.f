@@ -20,6 +20,7 @@ rtl/zq_tagger_timer.sv
 rtl/zq_tagger_handover.sv
 rtl/zq_shot_tagger.sv
 rtl/zq_epoch.sv
+rtl/zq_param_read.sv
 rtl/zq_param_bank.sv
 rtl/zq_maxstar_table.sv
 rtl/zq_likelihood.sv

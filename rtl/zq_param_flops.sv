@@ -35,8 +35,8 @@ module zq_param_flops
 
   // PARAMETER FLOPS
   // One register per entry, each with its own write enable, so that synthesis keeps them as flops.
-  // The datapath wins a collision, as in the RAM banks of the IQ build; the assertion below
-  // catches the collision itself.
+  // The datapath wins a collision, as in the RAM banks of the IQ build, and an assertion of the
+  // read stage catches the collision itself.
   logic [ZqParamW-1:0] entry_q[Banks][ZqTones][ZqStates];
   logic fw_write;
 
@@ -59,19 +59,13 @@ module zq_param_flops
     end
   end
 
-  // DATAPATH READ
-  // The entry is taken in the read cycle, as a RAM would give it, and unpacked a cycle later.
-  logic rd_data_valid_q;
+  // READ STAGES
+  // The datapath's entry is taken in the read cycle, as a RAM would give it. Firmware has one
+  // request at a time, so no write lands between its read request and the selection a cycle
+  // later, and the data is again what a RAM read would give.
   zq_state_param_t rd_state_q[ZqStates];
-  zq_param_set_t rd_param_d, rd_param_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_data_valid_q <= 1'b0;
-    end else begin
-      rd_data_valid_q <= rd_valid_i;
-    end
-  end
+  logic [ZqToneW-1:0] fw_tone_q;
+  logic [ZqParamW-1:0] fw_data[Banks][ZqStates];
 
   always_ff @(posedge clk_i) begin
     if (rd_valid_i) begin
@@ -81,86 +75,35 @@ module zq_param_flops
     end
   end
 
-  assign rd_param_d = param_set_unpack(rd_state_q[0], rd_state_q[1], rd_state_q[2]);
-
-  always_ff @(posedge clk_i) begin
-    if (rd_data_valid_q) begin
-      rd_param_q <= rd_param_d;
-    end
-  end
-
-  assign rd_param_o = rd_param_q;
-
-  // FIRMWARE READ
-  // Firmware has one request at a time, so no write lands between the read request and the
-  // selection a cycle later, and the data is what a RAM read would give.
-  logic fw_read_q;
-  logic fw_bank_q;
-  logic [ZqToneW-1:0] fw_tone_q;
-  logic [1:0] fw_state_q;
-  logic [ZqParamW-1:0] fw_rdata_d, fw_rdata_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fw_read_q  <= 1'b0;
-      fw_bank_q  <= 1'b0;
-      fw_tone_q  <= '0;
-      fw_state_q <= '0;
-    end else begin
-      fw_read_q <= fw_req_i && !fw_we_i;
-      if (fw_req_i && !fw_we_i) begin
-        fw_bank_q  <= shadow_bank;
-        fw_tone_q  <= fw_tone;
-        fw_state_q <= fw_state_i;
-      end
+      fw_tone_q <= '0;
+    end else if (fw_req_i && !fw_we_i) begin
+      fw_tone_q <= fw_tone;
     end
   end
 
-  // State 3 never reaches the port, and reads as 0 here.
-  always_comb begin
-    fw_rdata_d = '0;
-    for (int s = 0; s < ZqStates; s++) begin
-      if (fw_state_q == 2'(s)) fw_rdata_d = entry_q[fw_bank_q][fw_tone_q][s];
+  for (genvar b = 0; b < Banks; b++) begin : g_fw_bank
+    for (genvar s = 0; s < ZqStates; s++) begin : g_fw_state
+      assign fw_data[b][s] = entry_q[b][fw_tone_q][s];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (fw_read_q) begin
-      fw_rdata_q <= fw_rdata_d;
-    end
-  end
-
-  assign fw_rdata_o = fw_rdata_q;
-
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  // The reset only disables the checks here.
-  /* verilator lint_off SYNCASYNCNET */
-  fw_not_on_read_bank_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fw_req_i && rd_valid_i |-> rd_bank_i != shadow_bank)
-  else $error("firmware access to bank %0d while the datapath reads it", shadow_bank);
-
-  fw_state_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fw_req_i |-> fw_state_i < 2'(ZqStates))
-  else $error("firmware access to state %0d", fw_state_i);
-
-  rd_valid_known_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({rd_valid_i, fw_req_i}))
-  else $error("unknown read or firmware request");
-
-  rd_known_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> !$isunknown(
-      {rd_bank_i, rd_channel_i, active_bank_i}
-  ))
-  else $error("unknown datapath read request");
-
-  fw_known_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fw_req_i |-> !$isunknown(
-      {fw_we_i, fw_channel_i, fw_state_i, active_bank_i}
-  ))
-  else $error("unknown firmware request");
-  /* verilator lint_on SYNCASYNCNET */
-`endif
+  zq_param_read u_read (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .active_bank_i(active_bank_i),
+      .rd_valid_i   (rd_valid_i),
+      .rd_bank_i    (rd_bank_i),
+      .rd_channel_i (rd_channel_i),
+      .rd_state_i   (rd_state_q),
+      .rd_param_o   (rd_param_o),
+      .fw_req_i     (fw_req_i),
+      .fw_we_i      (fw_we_i),
+      .fw_channel_i (fw_channel_i),
+      .fw_state_i   (fw_state_i),
+      .fw_data_i    (fw_data),
+      .fw_rdata_o   (fw_rdata_o)
+  );
 
 endmodule

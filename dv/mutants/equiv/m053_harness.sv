@@ -1,53 +1,68 @@
-// Flop parameter banks and their m053 mutant side by side, with no firmware request for state 3.
+// Parameter read stage and its m053 mutant side by side, with no firmware request for state 3.
 module m053_harness
   import zq_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  active_bank_i,
-    input logic                  rd_valid_i,
-    input logic                  rd_bank_i,
-    input logic [ZqChannelW-1:0] rd_channel_i,
-    input logic                  fw_req_i,
-    input logic                  fw_we_i,
-    input logic [ZqChannelW-1:0] fw_channel_i,
-    input logic [           1:0] fw_state_i,
-    input logic [  ZqParamW-1:0] fw_wdata_i
+    input logic                                                         clk_i,
+    input logic                                                         rst_ni,
+    input logic                                                         active_bank_i,
+    input logic                                                         rd_valid_i,
+    input logic                                                         rd_bank_i,
+    input logic            [ZqChannelW-1:0]                             rd_channel_i,
+    input zq_state_param_t [  ZqStates-1:0]                             rd_state_i,
+    input logic                                                         fw_req_i,
+    input logic                                                         fw_we_i,
+    input logic            [ZqChannelW-1:0]                             fw_channel_i,
+    input logic            [           1:0]                             fw_state_i,
+    input logic            [           1:0][ZqStates-1:0][ZqParamW-1:0] fw_data_i
 );
+
+  // STORE OUTPUTS
+  // Both units see the same store, whichever build it belongs to, so its words are free inputs.
+  zq_state_param_t rd_state[ZqStates];
+  logic [ZqParamW-1:0] fw_data[2][ZqStates];
+
+  for (genvar s = 0; s < ZqStates; s++) begin : g_state
+    assign rd_state[s] = rd_state_i[s];
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      assign fw_data[b][s] = fw_data_i[b][s];
+    end
+  end
 
   // DESIGN AND MUTANT
   zq_param_set_t gold_rd_param, gate_rd_param;
   logic [ZqParamW-1:0] gold_fw_rdata, gate_fw_rdata;
 
-  zq_param_flops u_gold (
+  zq_param_read u_gold (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .active_bank_i(active_bank_i),
       .rd_valid_i   (rd_valid_i),
       .rd_bank_i    (rd_bank_i),
       .rd_channel_i (rd_channel_i),
+      .rd_state_i   (rd_state),
       .rd_param_o   (gold_rd_param),
       .fw_req_i     (fw_req_i),
       .fw_we_i      (fw_we_i),
       .fw_channel_i (fw_channel_i),
       .fw_state_i   (fw_state_i),
-      .fw_wdata_i   (fw_wdata_i),
+      .fw_data_i    (fw_data),
       .fw_rdata_o   (gold_fw_rdata)
   );
 
-  zq_param_flops_mutant u_gate (
+  zq_param_read_mutant u_gate (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .active_bank_i(active_bank_i),
       .rd_valid_i   (rd_valid_i),
       .rd_bank_i    (rd_bank_i),
       .rd_channel_i (rd_channel_i),
+      .rd_state_i   (rd_state),
       .rd_param_o   (gate_rd_param),
       .fw_req_i     (fw_req_i),
       .fw_we_i      (fw_we_i),
       .fw_channel_i (fw_channel_i),
       .fw_state_i   (fw_state_i),
-      .fw_wdata_i   (fw_wdata_i),
+      .fw_data_i    (fw_data),
       .fw_rdata_o   (gate_fw_rdata)
   );
 

@@ -8,6 +8,7 @@ rtl/zq_llr.sv
 rtl/zq_lane.sv
 rtl/zq_feedback.sv
 rtl/zq_record_join.sv
+rtl/zq_param_read.sv
 rtl/zq_param_flops.sv
 rtl/zq_lane_merge.sv
 rtl/zq_adc_lanes.sv

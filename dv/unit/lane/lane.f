@@ -7,6 +7,7 @@ rtl/zq_ram_1p.sv
 rtl/zq_maxstar_table.sv
 rtl/zq_likelihood.sv
 rtl/zq_llr.sv
+rtl/zq_param_read.sv
 rtl/zq_param_bank.sv
 rtl/zq_lane.sv
 rtl/zq_reset_seen.sv
