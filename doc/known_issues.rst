@@ -112,11 +112,13 @@ Mutants
   tap store and the tone accumulators as black boxes (``m038.sby``).
 * Thirteen rows were drawn for the ADC build (m046 to m057: the trigger path,
   the record joins and parameter flops, the ADC registers, and the ADC modes
-  of the tagger and the assembler). m053 (the parameter flops' read default,
-  which only a firmware read of state 3 can reach) survived its test. The
-  register file never sends state 3, so it is proved equivalent under that
-  rule by k-induction in SymbiYosys (``m053.sby``). Its firmware read data is
-  compared only once a read has loaded it, as the register has no reset.
+  of the tagger and the assembler). m053 (the firmware read default, which
+  only a read of state 3 can reach) survived its test. The register file never
+  sends state 3, so it is proved equivalent under that rule by k-induction in
+  SymbiYosys (``m053.sby``). Its line sits in the read stage that both
+  parameter stores share, so the proof takes that stage alone, with the
+  store's words as free inputs, and covers both builds. Its firmware read data
+  is compared only once a read has loaded it, as the register has no reset.
 * m042 and m043 name lines of the statistics store, to which the clear walk
   moved from the moments.
 * m037 left the table because its line is gone (the oscillator's phase steps
@@ -303,13 +305,6 @@ ADC build
   asserted against.
 * The mutant rows m033 to m035 and m039 name lines that have moved. The run
   finds them by their text, which is unique.
-* The ADC top writes out again the wiring that ``zq_core`` has for the
-  register file, tagger, epoch, assembler, statistics, counter sum and drain
-  flag (about 30 lines alike), and ``zq_param_flops`` repeats the firmware read
-  register and the assertions of ``zq_param_bank`` (about 40 lines; the
-  channel fields are unpacked by one package function for both). One core
-  with the lane section as a build choice, and one shared firmware read
-  stage, would serve both builds.
 * Both builds' testbenches use one frame sink, whose ready patterns are
   declared in ``dv/tb/tb_sink_pkg.sv``. The ADC testbench package still
   declares its own copy of that enum, in the same order, and the sink takes

@@ -31,6 +31,7 @@ rtl/zq_tagger_timer.sv
 rtl/zq_tagger_handover.sv
 rtl/zq_shot_tagger.sv
 rtl/zq_epoch.sv
+rtl/zq_param_read.sv
 rtl/zq_param_flops.sv
 rtl/zq_maxstar_table.sv
 rtl/zq_likelihood.sv
@@ -54,4 +55,5 @@ rtl/zq_stat_moments.sv
 rtl/zq_stat_hist.sv
 rtl/zq_stat_capture.sv
 rtl/zq_cal_stats.sv
+rtl/zq_core.sv
 rtl/zq_adc_top.sv
