@@ -20,12 +20,14 @@ rtl/zq_tagger_timer.sv
 rtl/zq_tagger_handover.sv
 rtl/zq_shot_tagger.sv
 rtl/zq_epoch.sv
+rtl/zq_param_read.sv
 rtl/zq_param_bank.sv
 rtl/zq_maxstar_table.sv
 rtl/zq_likelihood.sv
 rtl/zq_llr.sv
 rtl/zq_lane.sv
 rtl/zq_feedback.sv
+rtl/zq_iq_lanes.sv
 rtl/zq_boxplus_table.sv
 rtl/zq_boxplus.sv
 rtl/zq_prev_store.sv
