@@ -13,13 +13,25 @@ Features not built
   testbenches and the test plan's cover points are not part of that run, and
   it has not been rerun since the statistics and the ADC build were added.
 * ``make equiv`` of the whole block has not been run, and CI runs neither
-  ``make coverage`` nor ``make pnr``. ``make pnr`` takes the feedline unit by
-  unit, and the 357 registers between its units are placed in none of them,
-  so the wires across unit boundaries are timed only by the port delays. The
-  ADC build's own units (trigger path, record joins, parameter flops, merge)
-  are not taken to a layout. No SymbiYosys proof of the round buffer or the
-  swap has been written yet. The properties are written as concurrent
+  ``make coverage`` nor ``make pnr``. No SymbiYosys proof of the round buffer
+  or the swap has been written yet. The properties are written as concurrent
   assertions in the RTL and run in every simulation.
+* ``make pnr`` takes the IQ build whole with 32 channels in place of 256, and
+  one feedline whole with only its first tone brought out (the wrapper tops
+  in ``syn/``). The other seven tones of the feedline get zero settings and
+  open results, so synthesis removes their mixers, sums and kernel products.
+  The per-tone window control copies and the kernel tap SRAMs stay whole.
+* The ADC top and its lane group (``zq_adc_lanes``) are in no layout. At full
+  size they are far over 40,000 cells, and the tone and feedline counts are
+  package constants, not fields of the configuration struct, so no reduced
+  ADC build can be set from a wrapper. The trigger select and expander, the
+  record join, the parameter flops, the lane merge and the register file's
+  ADC part are laid out as units of their own, so the wires between them,
+  the lanes and the feedlines are timed only by the port delays.
+* ``make gate`` (one top-level test and a reset from unknown values on each
+  build's synthesized netlist) has been written but not run, and neither has
+  ``make equiv`` of either build. The reset test bench passed on the IQ
+  build's RTL only.
 * Now that every unit runs at the top level, CI should also run coverage and
   formal proofs. It runs lint, elab, the tests, the mutants and the mutant
   proofs only.
@@ -40,8 +52,7 @@ run                    ideal clock          layout estimate  area (um2)
 =====================  ===================  ===============  ===========
 
 The lane's worst endpoint is +102.3 ps in ``make synth`` and +84.6 ps in
-``make synth-adc``. ``make pnr`` has not been rerun since these changes, so
-the layouts of the lane and of the feedline's units are not yet redone.
+``make synth-adc``.
 
 Failing tests
 -------------
