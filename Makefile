@@ -29,16 +29,10 @@ PNR_ROOT := $(B)/pnr
 PNR_WORK = $(PNR_ROOT)/$(PNR_UNIT)
 PNR_F = $(if $(filter $(PNR_UNIT),$(PNR_FE_UNITS)),$(FE_F),$(IQ_F))
 
-# coverage: the top-level testbench in Verilator
-COV_F ?= dv/tb/tb.f
-COV_TOP ?= tb
-COV_C ?= $(wildcard dv/model/*.c)
-COV_TESTS ?= $(shell awk -v f=$(COV_F) -v t=$(COV_TOP) '$$2 == f && $$3 == t { print $$1 }' dv/tests/tests.list)
-COV_OPT ?= -O0
+# coverage: every testbench of dv/tests/tests.list in Verilator
 COV_DIR := $(B)/coverage
-COV_SIM := $(COV_DIR)/obj/sim
-COV_SOURCES = $(COV_F) $(COV_C) dv/coverage.vlt $(wildcard dv/model/*.h dv/tb/*.sv dv/tb/*.svh) \
-  $(IQ_F) $(MACROS_F) $(wildcard rtl/*.sv rtl/macros/*.sv)
+COV_TESTS ?=
+COV_OPT ?= -O0
 
 MACRO_NAMES = $(shell cut -d' ' -f1 $(B)/macros.txt)
 MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
@@ -153,21 +147,12 @@ test: test-model
 	  PYTHON=$(PYTHON) dv/tests/run_tests.sh $(TESTS)
 
 # coverage
-# The model is built once and kept until a source changes, so that other
-# COV_TESTS lists reuse it. The test tasks end up in one C++ function that
-# takes over ten minutes to compile with -Os, so the build uses COV_OPT (-O0)
-# and the runs take about three times as long, which is less in total for the
-# whole list. Remove $(COV_DIR)/obj after changing COV_OPT.
-$(COV_SIM): $(COV_SOURCES)
-	mkdir -p $(COV_DIR)
-	scripts/flist.sh $(COV_F) > $(COV_DIR)/files.f
-	verilator --binary --timing --assert --coverage -Wno-lint -Wno-style -j $(NPROC) \
-	  --top-module $(COV_TOP) -Mdir $(COV_DIR)/obj -o sim -MAKEFLAGS "OPT_FAST=$(COV_OPT)" dv/coverage.vlt \
-	  -f $(COV_DIR)/files.f $(abspath $(COV_C)) 2>&1 | tee $(COV_DIR)/build.log
-
-coverage: $(COV_SIM)
-	COV_F=$(COV_F) COV_TOP=$(COV_TOP) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) \
-	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_SIM) $(COV_DIR) $(COV_TESTS)
+# Each testbench is built once and runs all its test lines. The top-level tests end up in one C++
+# function that takes over ten minutes to compile with -Os, so the models are built with
+# COV_OPT (-O0). Their runs take about three times as long, which is less in total.
+coverage:
+	COV_OPT=$(COV_OPT) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
+	  PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_DIR) $(COV_TESTS)
 
 clean:
 	rm -rf $(B)

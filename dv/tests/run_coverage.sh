@@ -1,16 +1,50 @@
 #!/usr/bin/env bash
 set -euo pipefail
 list=dv/tests/tests.list
+known=dv/tests/known_failing_verilator.list
+skipped=dv/tests/no_verilator.list
 root=$PWD
+jobs=${JOBS:-$(nproc)}
+minimum=${COV_MIN:-90}
+
+# BUILD ONE TESTBENCH
+# A bench is a file list and top. Its C sources are those of all its test lines, and the files
+# of LIST_coverage.f beside its file list (cover points, waivers) are compiled in. Verilator
+# skips its own step when no source changed, and its make rebuilds only what did.
+build() {
+  local bench=$1 flist=$2 top=$3 dir cover
+  shift 3
+  dir=$out/bench/$bench
+  mkdir -p "$dir"
+  cover=${flist%.f}_coverage.f
+  {
+    scripts/flist.sh "$flist"
+    [[ ! -f $cover ]] || scripts/flist.sh "$cover"
+  } >"$dir/files.f"
+  if verilator --binary --timing --assert --coverage-line --coverage-user -Wno-lint -Wno-style \
+    -j "${COV_BUILD_JOBS:-$jobs}" --top-module "$top" -Mdir "$dir/obj" -o sim \
+    -MAKEFLAGS "OPT_FAST=${COV_OPT:--O0}" "$root/dv/coverage.vlt" -f "$dir/files.f" \
+    "${@/#/$root/}" >"$dir/build.log" 2>&1; then
+    echo PASS >"$dir/result"
+  else
+    echo FAIL >"$dir/result"
+  fi
+}
 
 # RUN ONE TEST
-# Plusargs go through as they are. Simulator options are rewritten by the
-# COV_SIM_OPTIONS sed script, and a word left over that Verilator cannot take
-# fails the test rather than running it in another form.
+# Plusargs go through as they are. Simulator options are rewritten by the COV_SIM_OPTIONS sed
+# script, and a word left over that Verilator cannot take fails the test rather than running it
+# in another form.
 one() {
-  local name=$1 seed=$2 dir=$out/tests/$1 word words args=() start rc
-  shift 2
-  mkdir -p "$dir"
+  local name=$1 flist=$2 top=$3 seed=$4 dir=$out/tests/$1 word words args=() start rc file
+  local sim=$out/bench/$3/obj/sim
+  shift 4
+  rm -rf "$dir" && mkdir -p "$dir"
+  echo FAIL >"$dir/result"
+  if [[ $(cat "$out/bench/$top/result" 2>/dev/null) != PASS ]]; then
+    echo "coverage: $name: $flist with top $top did not build ($out/bench/$top/build.log)" >"$dir/sim.log"
+    return
+  fi
   read -r -a words <<<"$(sed -E "${COV_SIM_OPTIONS:-}" <<<"$*")"
   for word in "${words[@]}"; do
     case $word in
@@ -18,7 +52,6 @@ one() {
       +*) args+=("$word") ;;
       *)
         echo "coverage: $name: $word has no Verilator form" >"$dir/sim.log"
-        echo FAIL >"$dir/result"
         return
         ;;
     esac
@@ -28,81 +61,208 @@ one() {
     echo "test $name: seed $seed ${args[*]}"
     cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "$sim" +verilator+seed+"$seed" "${args[@]}"
   ) >"$dir/sim.log" 2>&1 && rc=0 || rc=$?
-  [[ $rc -eq 124 ]] && echo "timeout after ${TEST_TIMEOUT:-900} s" >>"$dir/sim.log"
+  [[ $rc -ne 124 ]] || echo "timeout after ${TEST_TIMEOUT:-900} s" >>"$dir/sim.log"
   echo $(($(date +%s) - start)) >"$dir/seconds"
 
-  # same independent LLR check as the simulator runs
-  for dump in "$dir"/llr_dump_*.txt; do
-    [[ -e $dump ]] || continue
-    "${PYTHON:-python3}" dv/tests/check_llr_scipy.py "$dump" >>"$dir/sim.log" 2>&1 || rc=1
+  # the same independent checks as in the simulator's runs
+  for file in "$dir"/llr_dump_*.txt; do
+    [[ -e $file ]] || continue
+    "${PYTHON:-python3}" dv/tests/check_llr_scipy.py "$file" >>"$dir/sim.log" 2>&1 || rc=1
   done
-  [[ $rc -eq 0 && -f $dir/coverage.dat ]] && echo PASS >"$dir/result" || echo FAIL >"$dir/result"
+  for word in "${args[@]}"; do
+    [[ $word == +nco_dump=* ]] || continue
+    file=$dir/${word#+nco_dump=}
+    if [[ -s $file ]]; then
+      "${PYTHON:-python3}" dv/tests/check_nco_spurs.py "$file" >>"$dir/sim.log" 2>&1 || rc=1
+    else
+      echo "coverage: no spur dump $file" >>"$dir/sim.log" && rc=1
+    fi
+  done
+  [[ $rc -ne 0 || ! -f $dir/coverage.dat ]] || echo PASS >"$dir/result"
 }
 
-if [[ ${1:-} == --one ]]; then
-  sim=$2 out=$3
-  read -r -a line <<<"$4"
-  one "${line[@]}"
-  exit 0
-fi
-[[ $# -ge 3 ]] || { echo "usage: $0 SIM OUT_DIR TEST...  (run it by make coverage)" >&2; exit 2; }
-sim=$(realpath "$1") out=$2
-shift 2
+case ${1:-} in
+  --build)
+    out=$2
+    shift 2
+    build "$@"
+    exit 0
+    ;;
+  --one)
+    out=$2
+    read -r -a line <<<"$3"
+    one "${line[@]}"
+    exit 0
+    ;;
+esac
+# With --report, the runs already in OUT_DIR are summed up again without a build or run.
+report=0
+[[ ${1:-} != --report ]] || { report=1 && shift; }
+[[ $# -ge 1 ]] || { echo "usage: $0 [--report] OUT_DIR [TEST...]  (run it by make coverage)" >&2; exit 2; }
+out=$1
+shift
+mkdir -p "$out"
+out=$(realpath "$out")
+for f in "$list" "$known" "$skipped"; do
+  [[ -f $f ]] || { echo "coverage: missing $f" >&2; exit 1; }
+done
 
 # TEST LINES
-tests=$(sed -e 's/#.*//' -e 's/[[:space:]]\+$//' -e '/^[[:space:]]*$/d' "$list")
-tests=$(awk 'BEGIN { for (i = 1; i < ARGC; i++) want[ARGV[i]]; ARGC = 1 } $1 in want' "$@" <<<"$tests")
-missing=$(comm -23 <(printf '%s\n' "$@" | sort -u) <(awk '{ print $1 }' <<<"$tests" | sort -u))
-[[ -z $missing ]] || { echo "coverage: no test named $missing in $list" >&2; exit 1; }
-bad=$(awk -v f="$COV_F" -v t="$COV_TOP" '$2 != f || $3 != t { print $1 }' <<<"$tests")
-[[ -z $bad ]] || { echo "coverage: not a test of $COV_F with top $COV_TOP: $bad" >&2; exit 1; }
+strip() { sed -e 's/#.*//' -e 's/[[:space:]]\+$//' -e '/^[[:space:]]*$/d' "$1"; }
+tests=$(strip "$list")
+if [[ $# -gt 0 ]]; then
+  tests=$(awk 'BEGIN { for (i = 1; i < ARGC; i++) want[ARGV[i]] = i; ARGC = 1 } $1 in want { print want[$1], $0 }' \
+    "$@" <<<"$tests" | sort -n | cut -d' ' -f2-)
+  missing=$(comm -23 <(printf '%s\n' "$@" | sort -u) <(awk '{ print $1 }' <<<"$tests" | sort -u))
+  [[ -z $missing ]] || { echo "coverage: no test named $missing in $list" >&2; exit 1; }
+fi
 
-rm -rf "$out/tests" "$out/annotated" "$out/coverage.dat" && mkdir -p "$out/tests"
-start=$(date +%s)
-awk '{ $2 = ""; $3 = ""; print }' <<<"$tests" |
-  xargs -d '\n' -n 1 -P "${JOBS:-$(nproc)}" "$0" --one "$sim" "$out"
-wall=$(($(date +%s) - start))
+# Tests and benches that Verilator does not run are named with their reason.
+not_run=$(strip "$skipped")
+while read -r name reason; do
+  [[ -n $name ]] || continue
+  hits=$(awk -v n="$name" '$1 == n || $3 == n { print $1 }' <<<"$tests" | xargs)
+  [[ -z $hits ]] || echo "not run in Verilator: $name ($hits): $reason"
+done <<<"$not_run"
+tests=$(awk 'NR == FNR { skip[$1]; next } !($1 in skip) && !($3 in skip)' <(echo "$not_run") - <<<"$tests")
+[[ -n $tests ]] || { echo "coverage: no test left to run" >&2; exit 1; }
+benches=$(awk '{ for (i = 5; i <= NF; i++) if ($i ~ /\.(c|cc|cpp)$/ && !(($3, $i) in seen)) {
+    seen[$3, $i]; c[$3] = c[$3] " " $i }
+  if (!($3 in list)) { list[$3] = $2; order[++n] = $3 } }
+  END { for (k = 1; k <= n; k++) print order[k], list[order[k]], order[k] c[order[k]] }' <<<"$tests")
+twice=$(awk '{ print $2 }' <<<"$benches" | sort | uniq -d)
+[[ -z $twice ]] || { echo "coverage: file list with two tops: $twice" >&2; exit 1; }
+
+# BUILD AND RUN
+built=0 ran=0
+if [[ $report -eq 0 ]]; then
+  rm -rf "$out/tests" "$out/coverage.dat" "$out/annotated" && mkdir -p "$out/tests" "$out/bench"
+  start=$(date +%s)
+  xargs -d '\n' -n 1 -P "$jobs" bash -c '"$0" --build "$1" $2' "$0" "$out" <<<"$benches"
+  built=$(($(date +%s) - start))
+  while read -r bench _; do
+    [[ $(cat "$out/bench/$bench/result") == PASS ]] || echo "BUILD FAILED $bench ($out/bench/$bench/build.log)"
+  done <<<"$benches"
+  xargs -d '\n' -n 1 -P "$jobs" "$0" --one "$out" <<<"$tests"
+  ran=$(($(date +%s) - start - built))
+fi
 
 # RESULTS
-pass=0 fail=0 data=()
-while read -r name _; do
+pass=0 fail=0 kfail=0 hard=0
+declare -A data
+while read -r name _ top _; do
   dir=$out/tests/$name
+  reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
   if [[ $(cat "$dir/result" 2>/dev/null) == PASS ]]; then
-    pass=$((pass + 1)) data+=("$dir/coverage.dat")
-    printf 'PASS %-26s %5s s\n' "$name" "$(cat "$dir/seconds")"
+    pass=$((pass + 1))
+    data[$top]+=" $dir/coverage.dat"
+    printf 'PASS %-26s %5s s%s\n' "$name" "$(cat "$dir/seconds")" \
+      "${reason:+ (listed as known failing in Verilator: remove it from $known)}"
+  elif [[ -n $reason ]]; then
+    fail=$((fail + 1)) kfail=$((kfail + 1))
+    echo "KNOWN-FAIL $name: $reason"
   else
-    fail=$((fail + 1))
+    fail=$((fail + 1)) hard=$((hard + 1))
     echo "FAIL $name ($dir/sim.log)"
   fi
 done <<<"$tests"
-echo "$pass passed, $fail failed, $wall s on ${JOBS:-$(nproc)} jobs"
-[[ $pass -gt 0 ]] || exit 1
+echo "coverage: $pass passed, $fail failed ($kfail known), builds $built s and runs $ran s on $jobs jobs"
+status=0
+[[ $hard -eq 0 ]] || status=1
 
-# MERGE AND SUMMARY
-# Points in dv/ and in the macro models are already left out by
-# dv/coverage.vlt; the filter keeps the summary to rtl/ if that ever changes.
-verilator_coverage --write "$out/coverage.dat" "${data[@]}"
+# MERGE
+# Each bench is merged on its own for its cover points, then all of them for lines and branches.
+benches_data=()
+while read -r bench _; do
+  [[ -n ${data[$bench]:-} ]] || { echo "coverage: no passing test of $bench"; status=1; continue; }
+  # shellcheck disable=SC2086
+  verilator_coverage --write "$out/bench/$bench/coverage.dat" ${data[$bench]}
+  benches_data+=("$out/bench/$bench/coverage.dat")
+done <<<"$benches"
+[[ ${#benches_data[@]} -gt 0 ]] || exit 1
+verilator_coverage --write "$out/coverage.dat" "${benches_data[@]}"
 verilator_coverage --annotate "$out/annotated" "$out/coverage.dat" >"$out/annotate.log"
-awk -v root="$root/rtl/" '
-  /^C / {
-    file = $0; sub(/.*\001f\002/, "", file); sub(/\001.*/, "", file)
-    type = $0; sub(/.*\001t\002/, "", type); sub(/\001.*/, "", type)
-    if (index(file, root) != 1 || index(file, root "macros/") == 1) next
-    if (type != "line" && type != "branch") next
-    name = substr(file, length(root) + 1)
-    files[name]; total[name, type]++
-    if ($NF + 0 > 0) hit[name, type]++
+
+# LINES AND BRANCHES
+# A point is a source location, so instances, parameter sets and benches that reach it are
+# counted once. Files of each build come from its file list.
+for build in iq adc; do
+  scripts/flist.sh rtl/zq_$build.f | sed -n "s#^$root/rtl/#$build #p"
+done >"$out/builds.txt"
+awk -v root="$root/rtl/" -v minimum="$minimum" -v summary="$out/summary.txt" '
+  function fail(message) { print "coverage: " message > "/dev/stderr"; bad = 1 }
+  function pct(h, t) { return t ? sprintf("%5.1f%%", 100 * h / t) : "     -" }
+  function row(name, lh, lt, bh, bt) {
+    printf "%-28s %s %5d/%-5d %s %5d/%-5d\n", name, pct(lh, lt), lh, lt, pct(bh, bt), bh, bt >> summary
+  }
+  function check(name, lh, lt, bh, bt) {
+    if (!lt || !bt) fail(name ": no line or branch point")
+    else if (100 * lh < minimum * lt || 100 * bh < minimum * bt)
+      fail(sprintf("%s below %d%% (lines %s, branches %s)", name, minimum, pct(lh, lt), pct(bh, bt)))
+  }
+  FILENAME != "-" { builds[$1, $2]; next }
+  /^# SystemC::Coverage-3$/ { next }
+  !/^C .*\047 [0-9]+$/ { fail("unparsed line " FNR ": " $0); next }
+  {
+    count = $NF + 0
+    text = $0; sub(/^C \047/, "", text); sub(/\047 [0-9]+$/, "", text)
+    n = split(text, fields, "\001"); delete v
+    for (i = 2; i <= n; i++) { k = index(fields[i], "\002"); v[substr(fields[i], 1, k - 1)] = substr(fields[i], k + 1) }
+    if (!("f" in v) || !("t" in v) || !("l" in v)) { fail("unparsed line " FNR ": " text); next }
+    if (v["t"] != "line" && v["t"] != "branch") next
+    if (index(v["f"], root) != 1 || index(v["f"], root "macros/") == 1) next
+    name = substr(v["f"], length(root) + 1)
+    key = name SUBSEP v["t"] SUBSEP v["l"] SUBSEP v["n"] SUBSEP v["o"]
+    if (!(key in seen)) { seen[key]; total[name, v["t"]]++; files[name] }
+    if (count > 0 && !(key in reached)) { reached[key]; hit[name, v["t"]]++ }
   }
   END {
-    for (f in files)
-      print f, hit[f, "line"] + 0, total[f, "line"] + 0, hit[f, "branch"] + 0, total[f, "branch"] + 0
-  }' "$out/coverage.dat" | sort | awk '
-  function pct(h, t) { return t ? sprintf("%5.1f%%", 100 * h / t) : "     -" }
-  function row(f, lh, lt, bh, bt) {
-    printf "%-28s %s %5d/%-5d %s %5d/%-5d\n", f, pct(lh, lt), lh, lt, pct(bh, bt), bh, bt
-  }
-  BEGIN { printf "%-28s %18s %18s\n", "file", "line", "branch" }
-  { row($1, $2, $3, $4, $5); lh += $2; lt += $3; bh += $4; bt += $5 }
-  END { row("rtl/ total", lh, lt, bh, bt) }' | tee "$out/summary.txt"
+    printf "%-28s %18s %18s\n", "file", "line", "branch" > summary
+    close(summary)
+    for (f in files) {
+      printf "%-28s %s %5d/%-5d %s %5d/%-5d\n", f, pct(hit[f, "line"], total[f, "line"]), hit[f, "line"],
+        total[f, "line"], pct(hit[f, "branch"], total[f, "branch"]), hit[f, "branch"], total[f, "branch"] | "sort >> " summary
+      for (b in builds) {
+        split(b, part, SUBSEP)
+        if (part[2] != f) continue
+        bl[part[1]] += hit[f, "line"]; tl[part[1]] += total[f, "line"]
+        bb[part[1]] += hit[f, "branch"]; tb[part[1]] += total[f, "branch"]
+      }
+      al += hit[f, "line"]; at += total[f, "line"]; ab += hit[f, "branch"]; abt += total[f, "branch"]
+    }
+    close("sort >> " summary)
+    row("IQ build (rtl/zq_iq.f)", bl["iq"], tl["iq"], bb["iq"], tb["iq"])
+    row("ADC build (rtl/zq_adc.f)", bl["adc"], tl["adc"], bb["adc"], tb["adc"])
+    row("rtl/ total", al, at, ab, abt)
+    check("IQ build", bl["iq"], tl["iq"], bb["iq"], tb["iq"])
+    check("ADC build", bl["adc"], tl["adc"], bb["adc"], tb["adc"])
+    check("rtl/", al, at, ab, abt)
+    exit bad
+  }' "$out/builds.txt" - <"$out/coverage.dat" || status=1
+cat "$out/summary.txt"
 echo "annotated sources in $out/annotated (lines marked %00 are not covered)"
-[[ $fail -eq 0 ]]
+
+# COVER POINTS
+# Every covergroup bin and cover property of a bench's cover files must be reached by its
+# passing tests. A bench with cover files and no point in its data fails too.
+: >"$out/cover.txt"
+while read -r bench flist _; do
+  grep -qs '\.sv$' "${flist%.f}_coverage.f" || continue
+  [[ -f $out/bench/$bench/coverage.dat ]] || { echo "coverage: no data for the cover points of $bench"; status=1; continue; }
+  awk -v bench="$bench" -v report="$out/cover.txt" '
+    /^C / && (/\001t\002covergroup\001/ || /\001t\002user\001/) {
+      text = $0; sub(/^C \047/, "", text); sub(/\047 [0-9]+$/, "", text)
+      name = text; sub(/.*\001h\002/, "", name); sub(/\001.*/, "", name)
+      if (text ~ /\001t\002user\001/) { sub(/.*\./, "", name) }
+      points++
+      printf "%-8s %-60s %8d\n", bench, name, $NF > report
+      if ($NF + 0 == 0) { print "coverage: cover point of " bench " not reached: " name; missed++ }
+    }
+    END {
+      if (!points) { print "coverage: no cover point in the data of " bench; exit 1 }
+      printf "%s: %d cover points, %d reached\n", bench, points, points - missed
+      exit missed > 0
+    }' "$out/bench/$bench/coverage.dat" || status=1
+done <<<"$benches"
+echo "cover points and their counts in $out/cover.txt"
+exit $status

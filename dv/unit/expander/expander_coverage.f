@@ -1,0 +1,1 @@
+dv/unit/expander/expander_coverage.vlt

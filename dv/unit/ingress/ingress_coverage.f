@@ -1,0 +1,1 @@
+dv/unit/ingress/ingress_coverage.vlt
