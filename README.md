@@ -81,7 +81,7 @@ make elab      # elaboration check of all three: no latch, loop, undriven or mul
 make test      # model self-tests, unit and top-level tests; ends with "N passed, N failed"
 make mutants   # planted one-line faults against the unit tests
 make mutants-equiv  # SymbiYosys proofs of the mutants recorded as equivalent
-make coverage  # top-level tests in Verilator, line and branch coverage of rtl/
+make coverage  # every test in Verilator: line and branch coverage of rtl/, and the cover points
 make synth     # synthesis of the whole IQ build at 600 MHz, ASAP7 slow corner
 make synth-fe  # synthesis of one ADC feedline front end, the same corner
 make synth-adc # synthesis of the whole ADC build, the same corner
@@ -89,7 +89,7 @@ make pnr       # place and route of the lane, the assembler and the feedline's u
 ```
 
 `bash .ci/run` installs what the checks need and runs lint, elab, test,
-mutants and the proofs of the equivalent mutants. The tools behind each step,
+coverage, mutants and the proofs of the equivalent mutants. The tools behind each step,
 and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
