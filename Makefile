@@ -149,7 +149,8 @@ test: test-model
 # coverage
 # Each testbench is built once and runs all its test lines. The top-level tests end up in one C++
 # function that takes over ten minutes to compile with -Os, so the models are built with
-# COV_OPT (-O0). Their runs take about three times as long, which is less in total.
+# COV_OPT (-O0). Their runs take several times as long; which costs less in total over the whole
+# list has not been measured.
 coverage:
 	COV_OPT=$(COV_OPT) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_DIR) $(COV_TESTS)

@@ -230,6 +230,13 @@ awk -v root="$root/rtl/" -v minimum="$minimum" -v summary="$out/summary.txt" '
       }
       al += hit[f, "line"]; at += total[f, "line"]; ab += hit[f, "branch"]; abt += total[f, "branch"]
     }
+    for (b in builds) {
+      split(b, part, SUBSEP)
+      if (!(part[2] in files) && !(part[2] in listed)) {
+        listed[part[2]]
+        printf "%-28s %18s %18s\n", part[2], "no point", "no point" | "sort >> " summary
+      }
+    }
     close("sort >> " summary)
     row("IQ build (rtl/zq_iq.f)", bl["iq"], tl["iq"], bb["iq"], tb["iq"])
     row("ADC build (rtl/zq_adc.f)", bl["adc"], tl["adc"], bb["adc"], tb["adc"])
