@@ -8,21 +8,20 @@ open; a release closes them.
 Features not built
 ------------------
 
-* ``make coverage`` reports line and branch coverage of the IQ build's
-  top-level tests in Verilator. The ADC build's testbench, the unit
-  testbenches and the test plan's cover points are not part of that run, and
-  it has not been rerun since the statistics and the ADC build were added.
-* ``make equiv`` of the whole block has not been run, and CI runs neither
-  ``make coverage`` nor ``make pnr``. ``make pnr`` takes the feedline unit by
+* ``make coverage`` now runs every testbench of both builds and counts the
+  test plan's cover points, but it has not completed over the whole test list
+  (see the coverage items below), so no line, branch or cover-point figure of
+  the full run exists yet.
+* ``make equiv`` of the whole block has not been run, and CI does not run
+  ``make pnr``. ``make pnr`` takes the feedline unit by
   unit, and the 357 registers between its units are placed in none of them,
   so the wires across unit boundaries are timed only by the port delays. The
   ADC build's own units (trigger path, record joins, parameter flops, merge)
   are not taken to a layout. No SymbiYosys proof of the round buffer or the
   swap has been written yet. The properties are written as concurrent
   assertions in the RTL and run in every simulation.
-* Now that every unit runs at the top level, CI should also run coverage and
-  formal proofs. It runs lint, elab, the tests, the mutants and the mutant
-  proofs only.
+* CI runs lint, elab, the tests, coverage, the mutants and the mutant proofs,
+  but no formal proofs, because ``make formal`` does not exist yet.
 
 Missed targets
 --------------
@@ -73,8 +72,47 @@ found these:
   Verilator is at fault.
 * ``top_random_init`` failed in Verilator on a RAM wrapper's address check in
   the first cycle of reset, where the requester still showed its random start
-  state. The wrapper checks now apply out of reset only. The coverage run has
-  not been repeated since.
+  state. The wrapper checks now apply out of reset only. The IQ build's tests
+  have not been run in Verilator since.
+* The unit test ``lane`` fails in Verilator at cycle 30474: a firmware read
+  returns a stored word where the testbench's mirror expects 0. It passes in
+  the simulator, whose random stream for the same seed differs. Not yet
+  diagnosed.
+* The unit tests ``regfile_adc`` and ``regfile_adc_2`` fail in Verilator: a
+  read of ``CHANNEL_MAP[31]`` returns the 0x00001234 just written where the
+  testbench's model expects 0. Both pass in the simulator. Not yet diagnosed.
+* These three and the two random tests above are listed in
+  ``dv/tests/known_failing_verilator.list``.
+
+Coverage
+~~~~~~~~
+
+* ``make coverage`` has not completed over the whole test list, so the 90%
+  line and branch figures and the cover points are not yet shown for either
+  build. On a machine with a load near 60, building the two top-level
+  testbenches took about an hour each (Verilator's own step 611 and 818 CPU
+  seconds, then 154 MB of C++ at ``-O0``), and an ADC test ran about 18 times
+  longer than in the simulator. All unit tests and 9 of the 24 ADC top-level
+  tests were run, and no IQ top-level test. The partial figures are in the
+  coverage and test plan: 99.4% of the ADC build's lines and 98.7% of its
+  branches, and 56 of its 75 cover points.
+* The IQ coverage model built before the last change to the cover points
+  stopped every IQ test on a covergroup that was declared but not
+  constructed. The fix (the ADC register value point moved into the ADC
+  build's own cover file) has passed Verilator's lint with each build and a
+  short run of the IQ build with its cover points under a small harness, but
+  the IQ testbench's model has not been rebuilt and run with it.
+* From the runs so far, the full coverage run will take far longer than CI's
+  half-hour aim. At the rates seen, the whole list costs roughly 12,000 CPU
+  seconds of runs at ``-O0`` (about five times the simulator's), or about 25
+  minutes on 8 cores, plus 15 to 20 minutes of builds. A build at ``-Os`` or
+  ``-O2`` may be faster in total but was not measured.
+* The likelihood-tie point reads the LLR unit's clamp register five cycles
+  after the unit's input. If the stages of ``zq_llr`` change, the bind must
+  follow.
+* A refusal that none of the listed SLVERR causes explains is not reported.
+* The cover points are compiled into the Verilator models only. The
+  simulator does not see them.
 
 Mutants
 -------
@@ -158,7 +196,8 @@ Weaknesses
   low-order errors. Exact low bits rest on the small-amplitude phases and the
   ``nco_phase``, ``fresh`` and ``limits`` tests.
 * The spur check runs on ten FREQ values through the design (76 through the
-  model) and is too slow for the coverage run in Verilator.
+  model). In the coverage run in Verilator it took 949 s on a loaded machine,
+  the longest unit test there.
 * The kernel filter's firmware write relies on the tap SRAM holding its read
   data for a cycle, which holds because the datapath never reads a bank that
   firmware reaches.

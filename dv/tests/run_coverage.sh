@@ -149,7 +149,7 @@ fi
 
 # RESULTS
 pass=0 fail=0 kfail=0 hard=0
-declare -A data
+declare -A data known_only
 while read -r name _ top _; do
   dir=$out/tests/$name
   reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
@@ -159,7 +159,7 @@ while read -r name _ top _; do
     printf 'PASS %-26s %5s s%s\n' "$name" "$(cat "$dir/seconds")" \
       "${reason:+ (listed as known failing in Verilator: remove it from $known)}"
   elif [[ -n $reason ]]; then
-    fail=$((fail + 1)) kfail=$((kfail + 1))
+    fail=$((fail + 1)) kfail=$((kfail + 1)) known_only[$top]=1
     echo "KNOWN-FAIL $name: $reason"
   else
     fail=$((fail + 1)) hard=$((hard + 1))
@@ -174,7 +174,11 @@ status=0
 # Each bench is merged on its own for its cover points, then all of them for lines and branches.
 benches_data=()
 while read -r bench _; do
-  [[ -n ${data[$bench]:-} ]] || { echo "coverage: no passing test of $bench"; status=1; continue; }
+  if [[ -z ${data[$bench]:-} ]]; then
+    echo "coverage: no passing test of $bench"
+    [[ -n ${known_only[$bench]:-} ]] || status=1
+    continue
+  fi
   # shellcheck disable=SC2086
   verilator_coverage --write "$out/bench/$bench/coverage.dat" ${data[$bench]}
   benches_data+=("$out/bench/$bench/coverage.dat")
