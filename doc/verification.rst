@@ -41,7 +41,8 @@ The run fails when:
 * a testbench does not build, or a test fails that is not listed in
   ``dv/tests/known_failing_verilator.list``;
 * lines or branches of the IQ build, of the ADC build or of the whole of
-  ``rtl/`` fall below 90%;
+  ``rtl/`` fall below 90%, or a build's top file has no point, which means
+  that none of its top-level tests ran;
 * a line of the coverage data cannot be parsed, or a report is missing;
 * a cover point below is not reached.
 

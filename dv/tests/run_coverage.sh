@@ -245,6 +245,9 @@ awk -v root="$root/rtl/" -v minimum="$minimum" -v summary="$out/summary.txt" '
     row("IQ build (rtl/zq_iq.f)", bl["iq"], tl["iq"], bb["iq"], tb["iq"])
     row("ADC build (rtl/zq_adc.f)", bl["adc"], tl["adc"], bb["adc"], tb["adc"])
     row("rtl/ total", al, at, ab, abt)
+    # a build whose top has no point was not run, whatever its shared files show
+    if (!("zq_iq_top.sv" in files)) fail("IQ build: its top has no point")
+    if (!("zq_adc_top.sv" in files)) fail("ADC build: its top has no point")
     check("IQ build", bl["iq"], tl["iq"], bb["iq"], tb["iq"])
     check("ADC build", bl["adc"], tl["adc"], bb["adc"], tb["adc"])
     check("rtl/", al, at, ab, abt)
