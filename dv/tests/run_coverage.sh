@@ -132,6 +132,8 @@ benches=$(awk '{ for (i = 5; i <= NF; i++) if ($i ~ /\.(c|cc|cpp)$/ && !(($3, $i
   END { for (k = 1; k <= n; k++) print order[k], list[order[k]], order[k] c[order[k]] }' <<<"$tests")
 twice=$(awk '{ print $2 }' <<<"$benches" | sort | uniq -d)
 [[ -z $twice ]] || { echo "coverage: file list with two tops: $twice" >&2; exit 1; }
+twice=$(awk '{ print $3, $2 }' <<<"$tests" | sort -u | awk '{ print $1 }' | uniq -d)
+[[ -z $twice ]] || { echo "coverage: top with two file lists: $twice" >&2; exit 1; }
 
 # BUILD AND RUN
 built=0 ran=0
