@@ -92,10 +92,10 @@ Coverage
   build. On a machine with a load near 60, building the two top-level
   testbenches took about an hour each (Verilator's own step 611 and 818 CPU
   seconds, then 154 MB of C++ at ``-O0``), and an ADC test ran about 18 times
-  longer than in the simulator. All unit tests and 9 of the 24 ADC top-level
+  longer than in the simulator. All unit tests and 10 of the 24 ADC top-level
   tests were run, and no IQ top-level test. The partial figures are in the
   coverage and test plan: 99.4% of the ADC build's lines and 98.7% of its
-  branches, and 56 of its 75 cover points.
+  branches, and 58 of its 75 cover points.
 * The IQ coverage model built before the last change to the cover points
   stopped every IQ test on a covergroup that was declared but not
   constructed. The fix (the ADC register value point moved into the ADC

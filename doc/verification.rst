@@ -137,10 +137,11 @@ Results
 
 A complete ``make coverage`` over the whole test list has not been run yet.
 The figures below are from partial runs on a heavily loaded machine, summed
-up by ``--report``, and show only where the run stands. They hold 9 of the 24
+up by ``--report``, and show only where the run stands. They hold 10 of the 24
 ADC top-level tests (``adc_smoke``, ``adc_model_smoke``, ``adc_same_end``,
 ``adc_silent_feedline``, ``adc_stuck_trigger``, ``adc_registers``,
-``adc_zero_gap``, ``adc_stalled_head``, ``adc_far_trigger``) and all 36 unit
+``adc_zero_gap``, ``adc_stalled_head``, ``adc_far_trigger``,
+``adc_reset_traffic``) and all 36 unit
 test lines, of which 33 pass. No IQ top-level test ran, because the IQ model of that
 time stopped on a fault of the cover points, so the files of the IQ build
 alone (``zq_iq_top``, ``zq_iq_ingress``, ``zq_core``, ``zq_param_bank``) have
@@ -154,7 +155,7 @@ whole ``rtl/``            99.4% (1,766/1,776)  98.7% (888/900)      ``make cover
 IQ build (shared files)   99.3% (1,336/1,346)  98.2% (640/652)      ``make coverage``
 ========================  ===================  ===================  ==================
 
-Of the 75 cover points of the ADC build, 56 were reached. That model still
+Of the 75 cover points of the ADC build, 58 were reached. That model still
 had the covergroups that read one instance's signals in every lane and
 feedline, so the points of those units were counted for one instance only.
 Three unit tests fail in Verilator only (``lane``, ``regfile_adc`` and

@@ -109,7 +109,7 @@ and their versions, are listed in `tools/README.rst`.
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
 | mutants, one-line faults across the units | every one killed or proved equivalent, at most two waived | 58 rows, 2 removed as their lines are gone: 51 killed, 3 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
-| line and branch coverage of rtl/ by every test in Verilator, per build and whole, and the test plan's cover points | 90% of lines and 90% of branches in each; every cover point | not measured over the whole list (see known issues); a partial run of 9 ADC top-level tests and all unit tests gave 99.4% of the ADC build's lines (1,766 of 1,776) and 98.7% of its branches (888 of 900), and 56 of its 75 cover points; no IQ top-level test ran | `make coverage` |
+| line and branch coverage of rtl/ by every test in Verilator, per build and whole, and the test plan's cover points | 90% of lines and 90% of branches in each; every cover point | not measured over the whole list (see known issues); a partial run of 10 ADC top-level tests and all unit tests gave 99.4% of the ADC build's lines (1,766 of 1,776) and 98.7% of its branches (888 of 900), and 58 of its 75 cover points; no IQ top-level test ran | `make coverage` |
 | IQ build setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +34 ps | `make synth` |
 | IQ build setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | -28.0 ps, missed (see known issues) | `make synth` |
 | IQ build cells, registers, area | none set | 150,887 cells, 37,473 registers, 73,073.9 um2 | `make synth` |
