@@ -180,16 +180,32 @@ its status. ``d`` is ``diff(round, h)`` at the entry.
 8. Otherwise NORMAL. The channel is marked arrived, and the round closes if
    its expected set is now complete.
 
-**Resynchronisation.** Two consecutive OUT_OF_RANGE entries (no mapped entry
-between them) with rounds ``y1`` and ``y2`` where ``diff(y2, y1)`` is 0 or 1
-make the tagger resynchronise. Every held round is abandoned, the range of
-rounds from ``h`` to ``y2`` is reported to the assembler as skipped, and the
-window restarts empty with ``h = y2 + 1``. Round ``y2`` then counts as the
-newest round opened, so a swap requested next takes ``R_swap = y2 + 1``. Both entries keep the status
-OUT_OF_RANGE. The skipped range leaves the block inside a gap frame and is
-counted in ``CNT_SKIPPED_ROUNDS``; each resynchronisation is counted in
-``CNT_RESYNC``. This recovers from a link outage of 32 or more rounds, which
-would otherwise leave every later round out of range.
+**Resynchronisation.** The tagger keeps at most one pending out-of-range
+entry per channel group. In the IQ build every channel belongs to one group,
+and in the ADC build each feedline is a group (channels ``8f`` to ``8f + 7``).
+The **lead entry** of a trigger is its first mapped entry. In the IQ build each
+point is a trigger of its own, so every mapped entry is a lead entry. Mapped
+entries act on the pending entries in tagging order:
+
+* An OUT_OF_RANGE lead entry with round ``y2`` makes the tagger resynchronise
+  when its group has a pending entry with round ``y1``, ``diff(y2, y1)`` is 0
+  or 1, and ``d >= 32`` at the entry. Otherwise it becomes the pending entry
+  of its group, in place of any older one.
+* An OUT_OF_RANGE entry that is not a lead entry changes nothing.
+* A mapped entry with any other status clears the pending entries of every
+  group. UNMAPPED entries change nothing.
+* A resynchronisation, ``CTRL.RESTART`` and reset clear every pending entry.
+
+In the IQ build this is two consecutive OUT_OF_RANGE entries with no mapped
+entry between them. On a resynchronisation every held round is abandoned, the
+range of rounds from ``h`` to ``y2`` is reported to the assembler as skipped,
+and the window restarts empty with ``h = y2 + 1``. Round ``y2`` then counts as
+the newest round opened, so a swap requested next takes ``R_swap = y2 + 1``.
+Both entries of the pair keep the status OUT_OF_RANGE. The skipped range
+leaves the block inside a gap frame and is counted in ``CNT_SKIPPED_ROUNDS``,
+and each resynchronisation is counted in ``CNT_RESYNC``. This recovers from a
+link outage of 32 or more rounds, which would otherwise leave every later
+round out of range.
 
 **Handover and waiting.** A round's closing cycle ``c`` is the last
 acceptance cycle in which an entry for the round would still find it open:
@@ -644,7 +660,7 @@ not hold it off.
 ``CTRL.RESTART`` is accepted only while ``STATUS.DRAINED`` is 1 (otherwise
 SLVERR). It sets the window base and the next round to emit to
 ``ROUND_START``, clears the shot tag, erases every stored ``prev``, clears the
-newest-opened round and any pending out-of-range entry of a
+newest-opened round and every pending out-of-range entry of a
 resynchronisation, and completes a pending swap. A write of 1 to both
 ``ENABLE`` and ``RESTART`` restarts first, then enables.
 
@@ -1123,12 +1139,26 @@ Trigger expander
 
 Every accepted trigger, OVERRUN or not, leaves the feedline's queue in the
 cycle after its acceptance and is taken by the expander into one of two queues
-of its feedline, the window queue (``ZqExpWindowDepth`` triggers) or the
-OVERRUN queue (``ZqExpOverrunDepth``). A trigger with an empty tone mask is
-queued nowhere. A trigger taken in cycle ``c + 1`` can be granted from cycle
-``c + 2`` on. A trigger can be accepted on feedline ``f`` in cycle ``c`` only
-when each of its two queues would still have a free place after the trigger
-taken in cycle ``c``, not counting grants of cycle ``c``.
+of its feedline, the window queue of ``ZqExpWindowDepth`` (2) triggers or the
+OVERRUN queue of ``ZqExpOverrunDepth`` (8) triggers. A trigger with an empty
+tone mask is queued nowhere. A trigger taken in cycle ``c + 1`` can be granted
+from cycle ``c + 2`` on.
+
+The class of a trigger is known only when it leaves the feedline's queue, so
+room is kept in both queues. A trigger can be accepted on feedline ``f`` in
+cycle ``c`` only when, counting the trigger taken in cycle ``c`` and not
+counting the grants of cycle ``c``, the window queue holds fewer than 2
+triggers and the OVERRUN queue fewer than 8. Ready can therefore fall for room
+with one window trigger queued and a second one taken in the same cycle, or
+with eight OVERRUN triggers, and not with fewer.
+
+Window triggers alone never hold ready low. Two window triggers of one
+feedline are accepted at least 60 cycles apart, because ``S`` grows by at
+least ``W >= 240`` samples from one to the next. Window heads win over OVERRUN
+heads, and each feedline's window head is granted at least once in every four
+grants, so a window trigger of eight tones accepted in cycle ``c`` has left its
+queue by cycle ``c + 33``. This covers back-to-back zero-gap windows of 60
+cycles with full tone masks on all four feedlines.
 
 In every cycle the expander grants at most one **entry**, one tone of one
 queued trigger, and hands it to the tagger. A window queue's head trigger
@@ -1144,18 +1174,40 @@ cycle ``T``: its shot tag is the number of entries granted since reset or
 ``CTRL.RESTART``, and every timing rule of `Rounds`_ (window base as in cycle
 ``T + 3``, handover, timers, waiting) applies with ``T`` as its acceptance
 cycle. Its timestamp is its trigger's ``S``. Its channel is ``8f + t``, and its
-round, final flag and prepared label are its trigger's.
+round, final flag and prepared label are its trigger's. The entry is its
+trigger's lead entry (see `Rounds`_) when its tone is enabled in the channel
+map and no lower tone of the mask is. The expander marks it from the channel
+map, which cannot change while a trigger is queued.
 
 Tagging in the ADC build
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each entry is checked as in `Rounds`_, with one rule inserted after rule 1:
-an entry of a far trigger is OUT_OF_RANGE. It then counts toward a
-resynchronisation like any OUT_OF_RANGE entry, except that a far entry whose
-round is already behind the window base (``diff(round, h) < 0``, another
-resynchronisation having moved ``h`` past it) does not resynchronise as the
-second entry of a pair. It becomes the first entry ``y1`` of the next pair
-instead.
+an entry of a far trigger is OUT_OF_RANGE. It acts on the pending entries of
+a resynchronisation like any other OUT_OF_RANGE entry. A far entry that finds
+``d < 32`` when it is tagged, because handovers or a resynchronisation moved
+``h`` after its trigger was accepted, can still become its feedline's pending
+entry but cannot complete a pair. This includes a far entry already behind
+``h``.
+
+These rules bound the recovery after an outage:
+
+* While every mapped entry tagged is OUT_OF_RANGE, a feedline whose far
+  triggers carry rounds that step by 0 or 1 makes the tagger resynchronise at
+  the lead entry of its second far trigger at the latest. The one exception is
+  a lead entry that handovers of held rounds have brought to ``d < 32``. It
+  becomes the pending entry, and the feedline's next trigger is then either in
+  range or far, in which case its lead entry completes the pair.
+* A single far trigger, whatever its number of tones, never resynchronises,
+  and neither do far triggers whose rounds step by more than 1.
+* When feedlines resume at different rounds, the first pair completed in
+  tagging order gives ``y2``. The window base takes ``y2 + 1`` in cycle
+  ``e + 4``, and triggers accepted before then keep their verdict. A feedline
+  whose later triggers lie in the new window joins the frames, and one whose
+  rounds lie behind ``h`` gives LATE records until they reach it.
+* The records of a far trigger keep the bank chosen at its acceptance, also
+  when they are tagged after a resynchronisation. Their rounds are not in any
+  frame.
 
 Every entry of an OVERRUN trigger whose channel is enabled gets the status
 OVERRUN, whatever status the rules give it. Its effect on the rounds is that of
@@ -1345,8 +1397,8 @@ unit                     inputs                                      outputs
                          tagger resync (``resync_i``,                ``bank_select_valid_o``, ``bank_select_o`` to the
                          ``resync_round_i``), ``restart_i``, lane    epoch, ``inflight_o[1:0]`` (records of each bank
                          entries (valid and bank per lane)           between acceptance and their lane)
-``zq_trig_expander``     feedline ``entry`` streams, ``restart_i``   ``entry_ready_o[4]``, ``room_o[4]`` (a trigger may
-                                                                     be accepted), tagger entry (``point_valid_o``,
+``zq_trig_expander``     feedline ``entry`` streams, channel map,    ``entry_ready_o[4]``, ``room_o[4]`` (a trigger may
+                         ``restart_i``                               be accepted), tagger entry (``point_valid_o``,
                                                                      ``point_o``, ``info_o``, ``zq_entry_info_t``),
                                                                      window descriptors (``zq_window_desc_t``) per
                                                                      feedline, ``busy_o``
@@ -1359,8 +1411,8 @@ unit                     inputs                                      outputs
 =======================  ==========================================  ==================================================
 
 The shot tagger takes ``info_i`` (``zq_entry_info_t``) with each point in the
-ADC build, from which it takes the timestamp, bank, OVERRUN flag and range
-verdict; in the IQ build it ignores it. It gives ``resync_o`` and
+ADC build, from which it takes the timestamp, bank, OVERRUN flag, range
+verdict and lead flag. In the IQ build it ignores it. It gives ``resync_o`` and
 ``resync_round_o`` in the cycle it resynchronises. The detector assembler
 applies the generation rules above only when ``Cfg.build`` is the ADC build.
 
