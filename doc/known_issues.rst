@@ -113,8 +113,6 @@ Weaknesses
   for area where that estimate shows room. The feedback latency of the IQ
   build is 24 cycles, the limit, so no stage can be added on the feedback
   path.
-* The tagger's timer assertion allows expiry up to ``TIMEOUT + 25`` cycles,
-  one more than the specification's interval.
 * The tagger checks only the oldest open round against its timer each cycle,
   so rounds opened together close on consecutive cycles. This stays inside
   the specified interval of ``TIMEOUT`` to ``TIMEOUT + 24`` cycles.

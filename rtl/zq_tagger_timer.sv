@@ -184,7 +184,7 @@ module zq_tagger_timer
   else $error("zq_tagger_timer: timer and window disagree on the held rounds");
 
   // Timer: an entry accepted TIMEOUT + 24 cycles after the opening one decides TimerLate cycles
-  // past the deadline, so no round may still be open then.
+  // past the deadline and must find its round closed, so no round may be open from then on.
   localparam int unsigned TimerLate = 25;
 
   logic timer_overdue;
@@ -195,7 +195,7 @@ module zq_tagger_timer
     for (int unsigned c = 0; c < Held; c++) begin
       overdue_slack = time_q[DeadlineW-1:0] - deadline_q[c];
       if (held_vec[c] && !closed_q[c] && !overdue_slack[DeadlineW-1] &&
-          (overdue_slack > deadline_t'(TimerLate))) begin
+          (overdue_slack >= deadline_t'(TimerLate))) begin
         timer_overdue = 1'b1;
       end
     end
