@@ -224,9 +224,6 @@ ADC build
   simulation assertion bounds it. The register file also reads the ADC range
   verdict three cycles after the address, by its fixed state sequence, with
   no assertion on that timing.
-* The expander keeps room in both of a feedline's queues for a trigger whose
-  class is not known yet, and does not count the grants of the same cycle,
-  so a trigger can be held off with only one trigger queued.
 * The highest round that ``R_swap`` is taken from lags the triggers by one
   cycle. This is correct only because every trigger ready is low in the cycle
   a swap request takes effect. The tagger's resynchronisation output leaves

@@ -16,8 +16,13 @@ module tb_zq_trig_expander;
     ModeSparse,
     ModeRestart,
     ModeReset,
-    Modes
+    Modes,
+    ModeZeroGap  // back-to-back windows only, chosen by +test=zero_gap
   } mode_e;
+
+  // Shortest window, 240 samples
+  localparam int ZeroGapPeriod = 60;
+  localparam int ZeroGapPhases = 8;
 
   // DUT
   logic clk = 1'b0;
@@ -58,6 +63,7 @@ module tb_zq_trig_expander;
   // Stimulus changes on the falling edge; the model and the checks run on the rising edge and
   // see the values of the cycle that ends there.
   zq_trig_entry_t queue[2][F][$];
+  longint accepted_at[2][F][$];  // acceptance cycle of each queued trigger
   logic [ZqTones-1:0] granted[2][F];  // tones of each head already granted
   int pointer[2];
   bit expect_valid = 0;
@@ -93,6 +99,11 @@ module tb_zq_trig_expander;
   int restarts = 0;
   int resets = 0;
   int mode_count[Modes];
+  bit zero_gap = 0;
+  int phase[F];
+  longint phase_start = 0;
+  int phase_count = 0;
+  int window_wait_max = 0;  // acceptance to the last grant of a window trigger
 
   function automatic void error(string what);
     errors++;
@@ -104,6 +115,7 @@ module tb_zq_trig_expander;
       pointer[c] = F - 1;
       for (int f = 0; f < F; f++) begin
         queue[c][f].delete();
+        accepted_at[c][f].delete();
         granted[c][f] = '0;
       end
     end
@@ -135,6 +147,18 @@ module tb_zq_trig_expander;
   function automatic void new_offer(int f);
     int offer_percent;
     int overrun_percent;
+    if (mode == ModeZeroGap) begin
+      longint since;
+      since = cyc + 1 - phase_start - longint'(phase[f]);
+      offer_valid[f] = (since >= 0) && (since % ZeroGapPeriod == 0);
+      offer[f] = '0;
+      offer[f].trig.lane = 2'($urandom);
+      offer[f].trig.tone_mask = '1;
+      offer[f].trig.round = zq_round_t'($urandom);
+      offer[f].timestamp = {32'($urandom), 32'($urandom)};
+      offer[f].bank = 1'($urandom);
+      return;
+    end
     unique case (mode)
       ModeMixed: begin
         offer_percent   = 30;
@@ -275,7 +299,10 @@ module tb_zq_trig_expander;
     expect_info.out_of_range = head.out_of_range;
 
     if ((head.trig.tone_mask & ~granted[grant_class][grant_feedline]) == '0) begin
+      longint waited;
       void'(queue[grant_class][grant_feedline].pop_front());
+      waited = cyc - accepted_at[grant_class][grant_feedline].pop_front();
+      if (grant_class == WindowClass && waited > window_wait_max) window_wait_max = int'(waited);
       granted[grant_class][grant_feedline] = '0;
     end
   endtask
@@ -294,12 +321,28 @@ module tb_zq_trig_expander;
         error($sformatf("feedline %0d: a trigger was accepted without room", f));
       end
       queue[c][f].push_back(entry[f]);
+      accepted_at[c][f].push_back(cyc - 1);
       if (c == WindowClass && queue[c][f].size() == ZqExpWindowDepth) window_full++;
       if (c == OverrunClass && queue[c][f].size() == ZqExpOverrunDepth) overrun_full++;
     end
   endtask
 
+  // Zero-gap phases: every feedline together, then at random offsets within one window. A phase
+  // starts a window after the last trigger of the one before, so no trigger comes early.
+  task automatic next_zero_gap_phase();
+    phase_start = cyc + 1 + ZeroGapPeriod;
+    for (int f = 0; f < F; f++) begin
+      phase[f] = (phase_count == 0) ? 0 : $urandom_range(ZeroGapPeriod - 1);
+    end
+    phase_count++;
+    mode_left = 20 * ZeroGapPeriod;
+  endtask
+
   task automatic next_mode();
+    if (zero_gap) begin
+      next_zero_gap_phase();
+      return;
+    end
     mode = mode_e'($urandom_range(Modes - 1));
     mode_count[mode]++;
     unique case (mode)
@@ -327,7 +370,10 @@ module tb_zq_trig_expander;
           next_entry[f] = offer[f];
           accepted_triggers++;
         end
-        if (offer_valid[f] && !room[f]) held_offers++;
+        if (offer_valid[f] && !room[f]) begin
+          held_offers++;
+          if (zero_gap) error($sformatf("feedline %0d: zero-gap window trigger held off", f));
+        end
         if (!room[f]) no_room_cycles++;
         if (!offer_valid[f] || room[f]) new_offer(f);
       end
@@ -386,10 +432,19 @@ module tb_zq_trig_expander;
   int cycles;
 
   initial begin
+    string test;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 60000;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!(test inside {"random", "zero_gap"})) $fatal(1, "expander: no test named %s", test);
+    zero_gap = test == "zero_gap";
     model_reset();
     foreach (mode_count[m]) mode_count[m] = 0;
     mode_left = 300;
+    if (zero_gap) begin
+      mode = ModeZeroGap;
+      next_zero_gap_phase();
+      for (int f = 0; f < F; f++) new_offer(f);
+    end
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
 
@@ -403,6 +458,22 @@ module tb_zq_trig_expander;
     if (!model_idle()) error("model not idle after the drain");
     if (busy !== 1'b0) error("busy_o high after the drain");
     if (!rst_n) error("still in reset at the end");
+
+    if (zero_gap) begin
+      if (phase_count < ZeroGapPhases) error("too few zero-gap phases");
+      if (grants[WindowClass] != accepted_triggers * ZqTones) error("zero gap: grants lost");
+      if (window_wait_max > 33) begin
+        error($sformatf(
+              "a window trigger left its queue %0d cycles after acceptance", window_wait_max));
+      end
+      $display("expander: zero gap, %0d cycles, %0d triggers in %0d phases, %0d held offers", cyc,
+               accepted_triggers, phase_count, held_offers);
+      $display("expander: a window trigger left its queue at most %0d cycles after acceptance",
+               window_wait_max);
+      if (errors != 0) $fatal(1, "expander: %0d errors", errors);
+      $display("expander: PASS");
+      $finish;
+    end
 
     // every situation the checks are meant for must have happened
     if (grants[WindowClass] < 1000) error("too few window grants");
