@@ -153,9 +153,10 @@ keeps up to 32 held rounds, of which at most 16 are open.
   counted in ``CNT_TIMEOUT`` (one per channel) when the round is handed over,
   so a round abandoned by a resynchronisation counts none.
 * A round's timer expires no earlier than ``TIMEOUT`` cycles and no later than
-  ``TIMEOUT + 24`` cycles after its opening time. An entry for that round
-  accepted inside this interval may find it open or closed; the record, the
-  frame and the counters then agree with whichever it found.
+  ``TIMEOUT + 24`` cycles after its opening time. An entry accepted inside
+  this interval, whether for that round or for a later round that would
+  force-close it, may find the round open or closed. The record, the frame
+  and the counters then agree with whichever it found.
 * Closed rounds are **handed over** to the assembler in round order, at most
   one per cycle, once every older held round has been handed over. The window
   base advances only with the handovers, so an entry that follows a
