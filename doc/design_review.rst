@@ -325,3 +325,20 @@ long random runs were added on further seeds.
      - low
      - The specification now gives 31.
      - ``tb_zq_detector_assembler``
+   * - The tagger's timer assertion let a round stay open until
+       ``TIMEOUT + 25`` cycles after its opening, so a timer one cycle later
+       than the specification's interval would have passed every test.
+     - low
+     - The assertion fires from the cycle in which an entry accepted
+       ``TIMEOUT + 24`` cycles after the opening decides.
+     - ``tagger``, ``tagger_adc``, ``top_timeout_entry``,
+       ``adc_silent_feedline``
+   * - The expander keeps room in both queues of a feedline for a trigger of
+       unknown class and does not count the grants of the cycle, so ready can
+       fall with one window trigger queued.
+     - low
+     - None in the design. The specification gives the queue depths, the
+       smallest fill at which ready can fall and the 33-cycle bound that keeps
+       zero-gap windows of 60 cycles on all four feedlines from being held
+       off.
+     - ``expander_zero_gap``
