@@ -1194,18 +1194,23 @@ entry but cannot complete a pair. This includes a far entry already behind
 These rules bound the recovery after an outage:
 
 * While every mapped entry tagged is OUT_OF_RANGE, a feedline whose far
-  triggers carry rounds that step by 0 or 1 makes the tagger resynchronise at
-  the lead entry of its second far trigger at the latest. The one exception is
-  a lead entry that handovers of held rounds have brought to ``d < 32``. It
-  becomes the pending entry, and the feedline's next trigger is then either in
-  range or far, in which case its lead entry completes the pair.
+  triggers have an enabled tone and carry rounds that step by 0 or 1 makes
+  the tagger resynchronise at the lead entry of its second far trigger at the
+  latest. The one exception is a lead entry that handovers of held rounds have
+  brought to ``d < 32``. It becomes the pending entry, and the feedline's next
+  trigger is then either in range or far, in which case its lead entry
+  completes the pair.
 * A single far trigger, whatever its number of tones, never resynchronises,
   and neither do far triggers whose rounds step by more than 1.
 * When feedlines resume at different rounds, the first pair completed in
   tagging order gives ``y2``. The window base takes ``y2 + 1`` in cycle
   ``e + 4``, and triggers accepted before then keep their verdict. A feedline
   whose later triggers lie in the new window joins the frames, and one whose
-  rounds lie behind ``h`` gives LATE records until they reach it.
+  rounds lie behind ``h`` gives LATE records until they reach it. A feedline
+  whose rounds lie 32 or more past the new window stays OUT_OF_RANGE for as
+  long as the others send in-range entries between its triggers, because each
+  of those clears its pending entry. It cannot pull the window away from
+  feedlines that are in step.
 * The records of a far trigger keep the bank chosen at its acceptance, also
   when they are tagged after a resynchronisation. Their rounds are not in any
   frame.
