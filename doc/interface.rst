@@ -156,7 +156,9 @@ keeps up to 32 held rounds, of which at most 16 are open.
   ``TIMEOUT + 24`` cycles after its opening time. An entry accepted inside
   this interval, whether for that round or for a later round that would
   force-close it, may find the round open or closed. The record, the frame
-  and the counters then agree with whichever it found.
+  and the counters then agree with whichever it found. A round that such an
+  entry finds closed by its timer has the timeout's closing cycle, and its
+  handover follows from that cycle.
 * Closed rounds are **handed over** to the assembler in round order, at most
   one per cycle, once every older held round has been handed over. The window
   base advances only with the handovers, so an entry that follows a
@@ -186,7 +188,9 @@ entry per channel group. In the IQ build every channel belongs to one group,
 and in the ADC build each feedline is a group (channels ``8f`` to ``8f + 7``).
 The **lead entry** of a trigger is its first mapped entry. In the IQ build each
 point is a trigger of its own, so every mapped entry is a lead entry. Mapped
-entries act on the pending entries in tagging order:
+entries act on the pending entries in tagging order, each by the status
+that the rules give it (for an entry of an OVERRUN trigger in the ADC build,
+the status before it is shown as OVERRUN):
 
 * An OUT_OF_RANGE lead entry with round ``y2`` makes the tagger resynchronise
   when its group has a pending entry with round ``y1``, ``diff(y2, y1)`` is 0
@@ -200,8 +204,9 @@ entries act on the pending entries in tagging order:
 In the IQ build this is two consecutive OUT_OF_RANGE entries with no mapped
 entry between them. On a resynchronisation every held round is abandoned, the
 range of rounds from ``h`` to ``y2`` is reported to the assembler as skipped,
-and the window restarts empty with ``h = y2 + 1``. Round ``y2`` then counts as
-the newest round opened, so a swap requested next takes ``R_swap = y2 + 1``.
+and the window restarts empty with ``h = y2 + 1``. For ``R_swap`` the entry
+that completes the pair counts as an entry that opens round ``y2``, so a swap
+requested next takes ``R_swap = y2 + 1``.
 Both entries of the pair keep the status OUT_OF_RANGE. The skipped range
 leaves the block inside a gap frame and is counted in ``CNT_SKIPPED_ROUNDS``,
 and each resynchronisation is counted in ``CNT_RESYNC``. This recovers from a
@@ -1127,9 +1132,12 @@ against the state of that cycle, for each of the four ports independently:
   whatever the window base when it is tagged.
 * The **highest round**: when ``0 <= diff(round, h) < 32`` and at least one
   tone of the mask is enabled in the channel map, the highest round becomes
-  the later of itself and the trigger's round. A resynchronisation sets it to
-  its round ``y2`` from the cycle after the one in which the tagger
-  resynchronises, and ``CTRL.RESTART`` and reset clear it. A swap request
+  the later of itself and the trigger's round. A resynchronisation whose
+  completing entry is granted in cycle ``e`` sets it to ``y2`` from cycle
+  ``e + 4`` on (the tagger decides in cycle ``e + 3``), so a swap request that
+  takes effect in cycle ``e + 4`` or later takes ``R_swap = y2 + 1`` (or one
+  past a later round accepted since), and one that takes effect earlier takes
+  one past the highest round before. ``CTRL.RESTART`` and reset clear it. A swap request
   records ``R_swap`` as one past the highest round, counting every trigger
   accepted before the cycle in which the request takes effect (no trigger is
   accepted in that cycle), or ``h`` when the highest round is clear. This
@@ -1210,7 +1218,9 @@ These rules bound the recovery after an outage:
   whose rounds lie 32 or more past the new window stays OUT_OF_RANGE for as
   long as the others send in-range entries between its triggers, because each
   of those clears its pending entry. It cannot pull the window away from
-  feedlines that are in step.
+  feedlines that are in step. Only ``CNT_OUT_OF_RANGE`` and ``CNT_TIMEOUT``
+  show this (or ``CNT_LATE`` for a feedline behind), and no status names the
+  feedline.
 * The records of a far trigger keep the bank chosen at its acceptance, also
   when they are tagged after a resynchronisation. Their rounds are not in any
   frame.
