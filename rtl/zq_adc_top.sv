@@ -279,6 +279,7 @@ module zq_adc_top
       .clk_i        (clk_i),
       .rst_ni       (rst_sync_n),
       .restart_i    (restart),
+      .map_i        (channel_map),
       .entry_valid_i(entry_valid),
       .entry_i      (entry),
       .entry_ready_o(entry_ready),

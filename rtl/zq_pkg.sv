@@ -206,18 +206,20 @@ package zq_pkg;
     logic                bank;         // ADC build: bank chosen at trigger acceptance
     logic                overrun;      // ADC build: entry of an OVERRUN trigger
     logic                far_trigger;  // ADC build: trigger out of range at acceptance
+    logic                lead;         // first mapped entry of its trigger
   } zq_tag_entry_t;
 
   // Taken in the lookup stage, a stage ahead of the read stage that uses them.
   typedef struct packed {
-    zq_round_t base;          // to the window base
-    zq_round_t base_ahead;    // to the window base + 1
-    zq_round_t base_ahead2;   // to the window base + 2
-    zq_round_t decide;        // to the deciding round + 1
-    zq_round_t decide_ahead;  // to the deciding round + 2
-    zq_round_t next;          // to the next round to open
-    zq_round_t last;          // to the round deciding next cycle, + 1
+    zq_round_t base;             // to the window base
+    zq_round_t base_ahead;       // to the window base + 1
+    zq_round_t base_ahead2;      // to the window base + 2
+    zq_round_t decide;           // to the deciding round + 1
+    zq_round_t decide_ahead;     // to the deciding round + 2
+    zq_round_t next;             // to the next round to open
+    zq_round_t last;             // to the round deciding next cycle, + 1
     logic      last_same;
+    logic      same_group_last;  // the round deciding next cycle is of the same channel group
     logic      chain_stored;
     logic      chain_last;
   } zq_tag_distance_t;
@@ -571,6 +573,7 @@ package zq_pkg;
     logic               bank;
     logic               overrun;
     logic               out_of_range;  // verdict at trigger acceptance
+    logic               lead;          // first enabled tone of its trigger
   } zq_entry_info_t;
 
   // one accepted window trigger, expander to record join

@@ -43,6 +43,7 @@ module zq_shot_tagger
   localparam int unsigned PosIdxW = $clog2(Positions);
   localparam int unsigned DeadlineW = ZqTimeoutW + 1;
   localparam int unsigned MaskW = 2 ** ZqPosW;
+  localparam int unsigned Groups = (Cfg.build == ZqBuildAdc) ? ZqFeedlines : 1;
 
   if ((Held != (1 << CtxW)) || (Open >= Held) || (Open < 1)) begin : g_bad_rounds
     $error("zq_shot_tagger: held rounds must be a power of two above the open rounds");
@@ -58,6 +59,7 @@ module zq_shot_tagger
   typedef logic [Positions-1:0] row_t;
   typedef logic [ZqCountW-1:0] count_t;
   typedef logic [ZqSlotW-1:0] slot_t;
+  typedef logic [Groups-1:0] group_t;
 
   // Views of the window that the decide stage can meet, by what the previous entry did.
   localparam int unsigned BaseKept = 0;
@@ -71,6 +73,7 @@ module zq_shot_tagger
   typedef struct packed {
     logic     late;
     logic     out_of_range;
+    logic     beyond;        // at least Held rounds past the window base
     ctx_vec_t force_close;
   } base_view_t;
 
@@ -88,6 +91,8 @@ module zq_shot_tagger
     next_view_t [NextViews-1:0] next_view;
     logic                       chain_stored;
     logic                       chain_last;
+    logic                       same_group_last;
+    group_t                     group_select;
     ctx_vec_t                   ctx_select;
   } read_t;
 
@@ -114,13 +119,14 @@ module zq_shot_tagger
   endfunction
 
   // Distance is diff(round, h), and last_forced is the context of round - Open. A far entry is
-  // out of range wherever its round lies. One that is also behind the window base keeps both
-  // flags, which tells the decide stage that it cannot resynchronise.
+  // out of range wherever its round lies, but only an entry beyond the window can complete a
+  // resynchronisation.
   function automatic base_view_t view_base(zq_round_t distance, ctx_t last_forced,
                                            logic far_trigger);
     base_view_t view;
     view.late = distance[ZqRoundW-1];
-    view.out_of_range = (!distance[ZqRoundW-1] && (distance[ZqRoundW-2:CtxW] != '0)) || far_trigger;
+    view.beyond = !distance[ZqRoundW-1] && (distance[ZqRoundW-2:CtxW] != '0);
+    view.out_of_range = view.beyond || far_trigger;
     view.force_close = '0;
     if (!view.late && !view.out_of_range && (distance[CtxW-1:0] >= CtxW'(Open))) begin
       view.force_close = round_band(last_forced, span_t'(distance[CtxW-1:0]) - span_t'(Open - 1));
@@ -149,8 +155,8 @@ module zq_shot_tagger
   ctx_vec_t kind_known_q;
   ctx_vec_t kind_final_q;
   count_t [Held-1:0] count_q;
-  logic oor_valid_q;
-  zq_round_t oor_round_q;
+  group_t oor_valid_q;
+  zq_round_t [Groups-1:0] oor_round_q;
   slot_t slot_offset_q;
   span_t held_count;
   span_t timer_base_q;
@@ -207,6 +213,8 @@ module zq_shot_tagger
       .next_i           (next_q),
       .read_round_i     (read_round_q),
       .decide_mapped_i  (decide_mapped),
+      .decide_lead_i    (entry.lead),
+      .decide_group_i   (read_q.group_select),
       .oor_round_i      (oor_round_q),
       .lookup_valid_o   (lookup_valid_q),
       .lookup_o         (lookup_q),
@@ -270,6 +278,11 @@ module zq_shot_tagger
 
     read_d.chain_stored = distance_q.chain_stored;
     read_d.chain_last = distance_q.chain_last;
+    read_d.same_group_last = distance_q.same_group_last;
+    read_d.group_select = group_t'(1);
+    if (Groups > 1) begin
+      read_d.group_select = group_t'(1) << lookup_q.point.channel[ZqToneW+:$clog2(ZqFeedlines)];
+    end
     read_d.ctx_select = ctx_vec_t'(1) << lookup_round_q[CtxW-1:0];
   end
 
@@ -297,6 +310,7 @@ module zq_shot_tagger
   logic last_open_q;
   logic last_mapped_q;
   logic last_oor_q;
+  logic last_lead_q;
   logic in_range;
   logic opening;
   logic round_held;
@@ -364,15 +378,17 @@ module zq_shot_tagger
     complete = decide_normal && (count == (kind_final ? almost_final_q : almost_check_q));
     set_kind = in_range && !round_closed && !kind_known;
 
-    if (last_mapped_q) begin
-      chain = last_oor_q && !last_resync_q && read_q.chain_last;
+    // The pending entry of this group as the entry deciding last cycle left it: cleared by an
+    // in-range or LATE status and by a resync, replaced by a lead entry of the same group, and
+    // otherwise as stored.
+    if (last_mapped_q && (!last_oor_q || last_resync_q)) begin
+      chain = 1'b0;
+    end else if (last_mapped_q && last_lead_q && read_q.same_group_last) begin
+      chain = read_q.chain_last;
     end else begin
-      chain = oor_valid_q && read_q.chain_stored;
+      chain = ((oor_valid_q & read_q.group_select) != '0) && read_q.chain_stored;
     end
-    resync = read_valid_q && entry.mapped && base_view.out_of_range && chain;
-    if (Cfg.build == ZqBuildAdc) begin
-      resync = resync && !base_view.late;
-    end
+    resync = read_valid_q && entry.mapped && entry.lead && base_view.beyond && chain;
 
     force_close = in_range ? base_view.force_close : '0;
     opens = opening ? next_view.opens : '0;
@@ -385,12 +401,14 @@ module zq_shot_tagger
       last_open_q <= 1'b0;
       last_mapped_q <= 1'b0;
       last_oor_q <= 1'b0;
+      last_lead_q <= 1'b0;
     end else begin
       last_resync_q <= resync;
       last_handover_q <= handover;
       last_open_q <= opening || resync;
       last_mapped_q <= read_valid_q && entry.mapped;
       last_oor_q <= read_valid_q && (status == ZqStOutOfRange);
+      last_lead_q <= entry.lead;
     end
   end
 
@@ -471,6 +489,8 @@ module zq_shot_tagger
       .round_start_i    (round_start_i),
       .decide_mapped_i  (decide_mapped),
       .decide_oor_i     (decide_oor),
+      .decide_lead_i    (entry.lead),
+      .decide_group_i   (read_q.group_select),
       .decide_round_i   (decide_round),
       .round_next_i     (read_q.round_next),
       .ctx_select_i     (read_q.ctx_select),
@@ -736,10 +756,10 @@ module zq_shot_tagger
     else $error("zq_shot_tagger: OVERRUN record of an entry without the flag");
 
     a_resync_ahead :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) resync |-> round_diff(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) resync |-> int'(round_diff(
         decide_round, base_q
-    ) >= 0)
-    else $error("zq_shot_tagger: resynchronisation behind the window base");
+    )) >= int'(Held))
+    else $error("zq_shot_tagger: resynchronisation inside or behind the window");
   end
 
   a_normal_open :

@@ -5,7 +5,8 @@ module zq_tagger_lookup
     parameter zq_cfg_t Cfg = ZqCfgIq,
     localparam int unsigned Held = Cfg.held_rounds,
     localparam int unsigned CtxW = $clog2(Held),
-    localparam int unsigned DeadlineW = ZqTimeoutW + 1
+    localparam int unsigned DeadlineW = ZqTimeoutW + 1,
+    localparam int unsigned Groups = (Cfg.build == ZqBuildAdc) ? ZqFeedlines : 1
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -21,7 +22,9 @@ module zq_tagger_lookup
     input  zq_round_t                           next_i,
     input  zq_round_t                           read_round_i,
     input  logic                                decide_mapped_i,
-    input  zq_round_t                           oor_round_i,
+    input  logic                                decide_lead_i,
+    input  logic             [      Groups-1:0] decide_group_i,
+    input  zq_round_t        [      Groups-1:0] oor_round_i,
     output logic                                lookup_valid_o,
     output zq_tag_entry_t                       lookup_o,
     output zq_round_t                           lookup_round_o,
@@ -35,8 +38,16 @@ module zq_tagger_lookup
   typedef logic [Held-1:0] ctx_vec_t;
   typedef logic [DeadlineW-1:0] deadline_t;
 
+  typedef logic [Groups-1:0] group_t;
+
   function automatic logic one_step(zq_round_t distance);
     return (distance == '0) || (distance == zq_round_t'(1));
+  endfunction
+
+  // Channel group, one-hot: the feedline in the ADC build, one group in the IQ build.
+  function automatic group_t group_of(logic [$clog2(ZqFeedlines)-1:0] feedline);
+    if (Groups == 1) return group_t'(1);
+    return group_t'(1) << feedline;
   endfunction
 
   zq_tag_entry_t lookup_d;
@@ -54,6 +65,9 @@ module zq_tagger_lookup
   logic entry_bank;
   logic entry_overrun;
   logic entry_far;
+  logic entry_lead;
+  group_t point_group;
+  zq_round_t stored_round;
 
   // Copy of the round for the next point's distances, as the original also indexes the context
   // state and carries a heavy load.
@@ -88,6 +102,7 @@ module zq_tagger_lookup
     lookup_d.bank = entry_bank;
     lookup_d.overrun = entry_overrun;
     lookup_d.far_trigger = entry_far;
+    lookup_d.lead = entry_lead;
   end
 
   // ENTRY INFORMATION
@@ -99,6 +114,7 @@ module zq_tagger_lookup
     assign entry_bank = info_i.bank;
     assign entry_overrun = info_i.overrun;
     assign entry_far = info_i.out_of_range;
+    assign entry_lead = info_i.lead;
     assign unused_time = ^time_i;
   end else begin : g_iq_info
     logic unused_info;
@@ -107,6 +123,7 @@ module zq_tagger_lookup
     assign entry_bank = 1'b0;
     assign entry_overrun = 1'b0;
     assign entry_far = 1'b0;
+    assign entry_lead = 1'b1;
     assign unused_info = ^info_i;
   end
 
@@ -115,7 +132,18 @@ module zq_tagger_lookup
   // read stage picks the distance that matches what that entry did. A restart never meets a
   // point in flight (a_restart_idle), so it is left out here.
   assign point_round = point_i.round;
-  assign oor_moves   = decide_mapped_i;
+  assign point_group = group_of(point_i.channel[ZqToneW+:$clog2(ZqFeedlines)]);
+
+  // The pending round of a group moves with every mapped lead entry of the group, whatever its
+  // status, so the entry deciding now is forwarded by its group alone.
+  assign oor_moves   = decide_mapped_i && decide_lead_i && (decide_group_i == point_group);
+
+  always_comb begin
+    stored_round = '0;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      stored_round |= oor_round_i[g] & {ZqRoundW{point_group[g]}};
+    end
+  end
 
   always_comb begin
     distance_d.base = point_round - window_base_i;
@@ -130,16 +158,19 @@ module zq_tagger_lookup
       distance_d.last = point_round + ~lookup_round_q;
       distance_d.last_same = point_round == lookup_round_q;
       distance_d.chain_last = one_step(point_round - lookup_round_q);
+      distance_d.same_group_last = group_of(lookup_q.point.channel[ZqToneW+:$clog2(ZqFeedlines)]) ==
+          point_group;
     end else begin
       distance_d.last = distance_d.decide;
       distance_d.last_same = point_round == read_round_i;
       distance_d.chain_last = one_step(point_round - read_round_i);
+      distance_d.same_group_last = decide_group_i == point_group;
     end
 
     if (oor_moves) begin
       distance_d.chain_stored = one_step(point_round - read_round_i);
     end else begin
-      distance_d.chain_stored = one_step(point_round - oor_round_i);
+      distance_d.chain_stored = one_step(point_round - stored_round);
     end
   end
 

@@ -6,7 +6,8 @@ module zq_tagger_window
     localparam int unsigned Held = Cfg.held_rounds,
     localparam int unsigned CtxW = $clog2(Held),
     localparam int unsigned SpanW = CtxW + 1,
-    localparam int unsigned Positions = Cfg.channels
+    localparam int unsigned Positions = Cfg.channels,
+    localparam int unsigned Groups = (Cfg.build == ZqBuildAdc) ? ZqFeedlines : 1
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -15,6 +16,8 @@ module zq_tagger_window
     // the entry deciding now
     input  logic                                    decide_mapped_i,
     input  logic                                    decide_oor_i,
+    input  logic                                    decide_lead_i,
+    input  logic      [   Groups-1:0]               decide_group_i,
     input  zq_round_t                               decide_round_i,
     input  zq_round_t                               round_next_i,
     input  logic      [     Held-1:0]               ctx_select_i,
@@ -47,8 +50,8 @@ module zq_tagger_window
     output logic      [    SpanW-1:0]               held_count_o,
     output logic                                    newest_valid_o,
     output zq_round_t                               newest_round_o,
-    output logic                                    oor_valid_o,
-    output zq_round_t                               oor_round_o,
+    output logic      [   Groups-1:0]               oor_valid_o,
+    output zq_round_t [   Groups-1:0]               oor_round_o,
     output logic      [  ZqSlotW-1:0]               slot_offset_o,
     output logic                                    handover_o,
     output logic      [     Held-1:0]               free_o,
@@ -94,8 +97,8 @@ module zq_tagger_window
 
   logic init_q;
   logic resync_q;
-  logic oor_valid_q;
-  zq_round_t oor_round_q;
+  logic [Groups-1:0] oor_valid_q;  // pending out-of-range entry of each channel group
+  zq_round_t [Groups-1:0] oor_round_q;
   slot_t slot_offset_q;
 
   span_t held_count;
@@ -172,7 +175,7 @@ module zq_tagger_window
       newest_valid_q <= 1'b0;
       init_q <= 1'b1;
       resync_q <= 1'b0;
-      oor_valid_q <= 1'b0;
+      oor_valid_q <= '0;
       oor_round_q <= '0;
       slot_offset_q <= '0;
     end else begin
@@ -186,7 +189,7 @@ module zq_tagger_window
         next_q <= round_start_i;
         timer_next_q <= round_start_i[SpanW-1:0];
         newest_valid_q <= 1'b0;
-        oor_valid_q <= 1'b0;
+        oor_valid_q <= '0;
       end else begin
         if (resync_i || opening_i) begin
           next_q <= round_next_i;
@@ -194,9 +197,17 @@ module zq_tagger_window
           newest_q <= decide_round_i;
           newest_valid_q <= 1'b1;
         end
-        if (decide_mapped_i) begin
-          oor_valid_q <= decide_oor_i && !resync_i;
-          oor_round_q <= decide_round_i;
+        // Any other mapped status and a resync clear every group, and a lead entry out of range
+        // becomes its group's pending entry.
+        if (decide_mapped_i && (!decide_oor_i || resync_i)) begin
+          oor_valid_q <= '0;
+        end else if (decide_mapped_i && decide_lead_i) begin
+          oor_valid_q <= oor_valid_q | decide_group_i;
+        end
+        for (int unsigned g = 0; g < Groups; g++) begin
+          if (decide_mapped_i && decide_lead_i && decide_group_i[g]) begin
+            oor_round_q[g] <= decide_round_i;
+          end
         end
       end
     end

@@ -2,24 +2,22 @@
 module zq_trig_expander
   import zq_pkg::*;
 #(
-    // Unused: the unit exists only in the ADC build.
-    /* verilator lint_off UNUSEDPARAM */
     parameter zq_cfg_t Cfg = ZqCfgAdc
-    /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              restart_i,
-    input  logic            [ZqFeedlines-1:0] entry_valid_i,
-    input  zq_trig_entry_t  [ZqFeedlines-1:0] entry_i,
-    output logic            [ZqFeedlines-1:0] entry_ready_o,
-    output logic            [ZqFeedlines-1:0] room_o,
-    output logic                              point_valid_o,
-    output zq_point_t                         point_o,
-    output zq_entry_info_t                    info_o,
-    output logic            [ZqFeedlines-1:0] desc_valid_o,
-    output zq_window_desc_t [ZqFeedlines-1:0] desc_o,
-    output logic                              busy_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               restart_i,
+    input  zq_map_entry_t   [Cfg.channels-1:0] map_i,
+    input  logic            [ ZqFeedlines-1:0] entry_valid_i,
+    input  zq_trig_entry_t  [ ZqFeedlines-1:0] entry_i,
+    output logic            [ ZqFeedlines-1:0] entry_ready_o,
+    output logic            [ ZqFeedlines-1:0] room_o,
+    output logic                               point_valid_o,
+    output zq_point_t                          point_o,
+    output zq_entry_info_t                     info_o,
+    output logic            [ ZqFeedlines-1:0] desc_valid_o,
+    output zq_window_desc_t [ ZqFeedlines-1:0] desc_o,
+    output logic                               busy_o
 );
 
   localparam int unsigned F = ZqFeedlines;
@@ -37,6 +35,10 @@ module zq_trig_expander
     $error("zq_trig_expander: the round robin is written for four feedlines");
   end
 
+  if (Cfg.channels < F * ZqTones) begin : g_bad_channels
+    $error("zq_trig_expander: the channel map must cover every tone of every feedline");
+  end
+
   // Heads of the two queues of every feedline, [class][feedline]
   logic [Classes-1:0][F-1:0] head_valid;
   zq_trig_entry_t [Classes-1:0][F-1:0] head;
@@ -47,6 +49,9 @@ module zq_trig_expander
   tones_t [Classes-1:0][F-1:0] remaining;
   tones_t [Classes-1:0][F-1:0] next_tone;  // one-hot, lowest remaining tone
   logic [Classes-1:0][F-1:0] last_tone;
+  tones_t [F-1:0] enabled;
+  tones_t [Classes-1:0][F-1:0] lead_tone;  // one-hot, lowest enabled tone of the mask
+  logic [Classes-1:0][F-1:0] lead;
 
   // QUEUES
   for (genvar f = 0; f < F; f++) begin : g_feedline
@@ -109,11 +114,23 @@ module zq_trig_expander
   end
 
   // TONE OF EACH HEAD
+  // The channel map is static while triggers are queued, so the lead tone of a head holds.
+  for (genvar f = 0; f < F; f++) begin : g_enabled
+    for (genvar t = 0; t < ZqTones; t++) begin : g_tone
+      assign enabled[f][t] = map_i[f*ZqTones+t].enable;
+    end
+  end
+
   for (genvar c = 0; c < Classes; c++) begin : g_class_tone
     for (genvar f = 0; f < F; f++) begin : g_head_tone
+      tones_t mapped;
+
       assign remaining[c][f] = head[c][f].trig.tone_mask & ~granted_q[c][f];
       assign next_tone[c][f] = remaining[c][f] & (~remaining[c][f] + tones_t'(1));
       assign last_tone[c][f] = (remaining[c][f] & ~next_tone[c][f]) == '0;
+      assign mapped = head[c][f].trig.tone_mask & enabled[f];
+      assign lead_tone[c][f] = mapped & (~mapped + tones_t'(1));
+      assign lead[c][f] = (next_tone[c][f] & lead_tone[c][f]) != '0;
     end
   end
 
@@ -186,6 +203,7 @@ module zq_trig_expander
   // ENTRY OUT
   zq_trig_entry_t granted_entry;
   tones_t granted_tone;
+  logic granted_lead;
   logic [ZqToneW-1:0] tone_index;
   logic point_valid_q;
   zq_point_t point_q;
@@ -193,6 +211,7 @@ module zq_trig_expander
 
   assign granted_entry = head[grant_class][grant_feedline];
   assign granted_tone  = next_tone[grant_class][grant_feedline];
+  assign granted_lead  = lead[grant_class][grant_feedline];
 
   always_comb begin
     tone_index = '0;
@@ -225,6 +244,7 @@ module zq_trig_expander
       info_q.bank <= granted_entry.bank;
       info_q.overrun <= granted_entry.overrun;
       info_q.out_of_range <= granted_entry.out_of_range;
+      info_q.lead <= granted_lead;
     end
   end
 
@@ -259,6 +279,13 @@ module zq_trig_expander
   a_restart_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) restart_i |-> !(|head_valid) && !(|entry_valid_i))
   else $error("zq_trig_expander: restart with triggers queued");
+
+  a_lead_mapped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      point_valid_o && info_o.lead |-> map_i[point_o.channel[$clog2(
+      Cfg.channels
+  )-1:0]].enable)
+  else $error("zq_trig_expander: lead entry on a disabled channel");
 
   a_entry_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(entry_valid_i))

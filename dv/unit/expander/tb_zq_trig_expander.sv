@@ -28,6 +28,7 @@ module tb_zq_trig_expander;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic restart = 1'b0;
+  zq_map_entry_t [ZqCfgAdc.channels-1:0] map = '0;
   logic [F-1:0] entry_valid = '0;
   zq_trig_entry_t [F-1:0] entry = '0;
   logic [F-1:0] entry_ready;
@@ -47,6 +48,7 @@ module tb_zq_trig_expander;
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .restart_i    (restart),
+      .map_i        (map),
       .entry_valid_i(entry_valid),
       .entry_i      (entry),
       .entry_ready_o(entry_ready),
@@ -104,6 +106,8 @@ module tb_zq_trig_expander;
   longint phase_start = 0;
   int phase_count = 0;
   int window_wait_max = 0;  // acceptance to the last grant of a window trigger
+  int leads = 0;
+  int map_changes = 0;
 
   function automatic void error(string what);
     errors++;
@@ -122,6 +126,22 @@ module tb_zq_trig_expander;
     expect_valid = 0;
     next_entry_valid = '0;
     offer_valid = '0;
+  endfunction
+
+  // The channel map is static and changes here only while nothing is queued.
+  function automatic void random_map();
+    for (int c = 0; c < ZqCfgAdc.channels; c++) begin
+      map[c] = zq_map_entry_t'({$urandom, $urandom});
+      map[c].enable = $urandom_range(99) < 70;
+    end
+  endfunction
+
+  // Lead entry: the tone is enabled and no lower tone of the mask is.
+  function automatic bit lead_of(int f, logic [ZqTones-1:0] mask, int tone);
+    for (int t = 0; t < tone; t++) begin
+      if (mask[t] && map[f*ZqTones+t].enable) return 0;
+    end
+    return map[f*ZqTones+tone].enable;
   endfunction
 
   function automatic bit model_idle();
@@ -297,6 +317,8 @@ module tb_zq_trig_expander;
     expect_info.bank = head.bank;
     expect_info.overrun = head.overrun;
     expect_info.out_of_range = head.out_of_range;
+    expect_info.lead = lead_of(grant_feedline, head.trig.tone_mask, tone);
+    if (expect_info.lead) leads++;
 
     if ((head.trig.tone_mask & ~granted[grant_class][grant_feedline]) == '0) begin
       longint waited;
@@ -386,6 +408,8 @@ module tb_zq_trig_expander;
       end else if (mode == ModeRestart) begin
         offer_valid = '0;
         if (model_idle() && !busy && mode_left > 1) begin
+          random_map();
+          map_changes++;
           next_restart = 1;
           restarts++;
           mode_left = 1;
@@ -438,6 +462,7 @@ module tb_zq_trig_expander;
     if (!(test inside {"random", "zero_gap"})) $fatal(1, "expander: no test named %s", test);
     zero_gap = test == "zero_gap";
     model_reset();
+    random_map();
     foreach (mode_count[m]) mode_count[m] = 0;
     mode_left = 300;
     if (zero_gap) begin
@@ -484,6 +509,9 @@ module tb_zq_trig_expander;
     if (window_full < 10) error("window queue never full");
     if (overrun_full < 10) error("OVERRUN queue never full");
     if (restarts < 2) error("too few restarts");
+    if (leads < 1000 || leads > grants[WindowClass] + grants[OverrunClass] - 1000) begin
+      error($sformatf("%0d lead entries, too few or too many", leads));
+    end
     if (resets < 2) error("too few resets");
 
     $display("expander: %0d cycles, %0d triggers, %0d window and %0d OVERRUN grants", cyc,
@@ -492,6 +520,7 @@ module tb_zq_trig_expander;
              contested_cycles, empty_masks, empty_window_descs, held_offers);
     $display("expander: queues full %0d window, %0d OVERRUN; %0d restarts, %0d resets",
              window_full, overrun_full, restarts, resets);
+    $display("expander: %0d lead entries, %0d channel maps", leads, map_changes + 1);
     if (errors != 0) $fatal(1, "expander: %0d errors", errors);
     $display("expander: PASS");
     $finish;

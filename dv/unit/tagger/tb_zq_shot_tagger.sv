@@ -13,6 +13,7 @@ module tb_zq_shot_tagger
   localparam int unsigned OpenRounds = Cfg.open_rounds;
   localparam int unsigned HeldRounds = Cfg.held_rounds;
   localparam int unsigned DrainLimit = 20000;
+  localparam int unsigned Groups = Adc ? ZqFeedlines : 1;
 
   // DUT
   logic clk_i = 1'b0;
@@ -144,8 +145,8 @@ module tb_zq_shot_tagger
   round_t rounds[int unsigned];
   int unsigned m_base;
   int unsigned m_next;
-  bit m_oor_valid;
-  int unsigned m_oor_round;
+  bit m_oor_valid[Groups];  // pending out-of-range entry of each channel group
+  int unsigned m_oor_round[Groups];
   bit m_skip_pending;
   int unsigned m_skip_first;
   int unsigned m_skip_last;
@@ -175,7 +176,8 @@ module tb_zq_shot_tagger
   // Planned effect of the record seen this cycle, applied after the handover.
   bit plan_valid;
   bit plan_in_range;
-  bit plan_behind;
+  bit plan_near;
+  bit plan_lead;
   zq_status_e plan_status;
   longint plan_period;
   zq_record_t plan_rec;
@@ -233,7 +235,7 @@ module tb_zq_shot_tagger
     rounds.delete();
     m_base = 0;
     m_next = 0;
-    m_oor_valid = 0;
+    m_oor_valid = '{default: 0};
     m_skip_pending = 0;
     m_slot_offset = 0;
     m_generation = 0;
@@ -246,17 +248,18 @@ module tb_zq_shot_tagger
     rounds.delete();
     m_base = start;
     m_next = start;
-    m_oor_valid = 0;
+    m_oor_valid = '{default: 0};
     m_skip_pending = 0;
     m_slot_offset = start;
     if (Adc) m_generation = (m_generation + 1) & 32'hFFF;
   endtask
 
   // Status that the rules give a record, as the model sees it. A timer close that the DUT reveals
-  // in the observed status is taken over. Behind tells that the round lies behind the window base.
+  // in the observed status is taken over. Near tells that the round lies less than the held
+  // rounds past the window base, which only a far entry can be while OUT_OF_RANGE.
   task automatic model_status(input zq_record_t r, input longint period, input bit far,
                               input zq_status_e observed, output zq_status_e expected,
-                              output bit in_range, output bit behind);
+                              output bit in_range, output bit near);
     int d;
     int unsigned y;
     int unsigned p;
@@ -269,7 +272,7 @@ module tb_zq_shot_tagger
     data = map[r.channel].role == ZqRoleData;
     d = rdiff(y, m_base);
     in_range = 0;
-    behind = d < 0;
+    near = d < int'(HeldRounds);
     if (!map[r.channel].enable) begin
       expected = ZqStUnmapped;
     end else if (Adc && far) begin
@@ -304,21 +307,23 @@ module tb_zq_shot_tagger
     end
   endtask
 
-  // A far entry behind the window base is OUT_OF_RANGE but cannot resynchronise.
+  // Resynchronisation: a lead OUT_OF_RANGE entry pairs with the pending one of its channel group,
+  // unless it lies near the window base; any other mapped status clears every pending entry.
   task automatic model_apply(input zq_record_t r, input zq_status_e status, input bit in_range,
-                             input bit behind, input longint period);
+                             input bit near, input bit lead, input longint period);
     int unsigned y;
     int unsigned p;
+    int unsigned g;
+    int step;
     y = int'(r.round);
     p = position_of(int'(r.channel));
+    g = Adc ? (int'(r.channel) / ZqTones) % ZqFeedlines : 0;
     m_resync = 0;
     if (!map[r.channel].enable) return;
     if (status == ZqStOutOfRange) begin
-      if (m_oor_valid && !behind && (rdiff(
-              y, m_oor_round
-          ) == 0 || rdiff(
-              y, m_oor_round
-          ) == 1)) begin
+      if (!lead) return;
+      step = rdiff(y, m_oor_round[g]);
+      if (m_oor_valid[g] && !near && (step == 0 || step == 1)) begin
         m_resync = 1;
         if (Adc) m_generation = (m_generation + 1) & 32'hFFF;
         rounds.delete();
@@ -329,14 +334,14 @@ module tb_zq_shot_tagger
         m_slot_offset = (m_slot_offset + y + 1 - m_base) & 32'h7F;
         m_base = r16(y + 1);
         m_next = r16(y + 1);
-        m_oor_valid = 0;
+        m_oor_valid = '{default: 0};
       end else begin
-        m_oor_valid = 1;
-        m_oor_round = y;
+        m_oor_valid[g] = 1;
+        m_oor_round[g] = y;
       end
       return;
     end
-    m_oor_valid = 0;
+    m_oor_valid = '{default: 0};
     if (!in_range) return;
     while (rdiff(
         y, m_next
@@ -499,7 +504,8 @@ module tb_zq_shot_tagger
           overrun  = Adc && s.info.overrun && map[s.point.channel].enable;
           observed = overrun ? rule_seen : rec.status;
           model_status(rec, s.period, s.info.out_of_range, observed, expected_status, plan_in_range,
-                       plan_behind);
+                       plan_near);
+          plan_lead = !Adc || s.info.lead;
           if (rec.status != (overrun ? ZqStOverrun : expected_status))
             fail($sformatf(
                  "ch %0d round %0d: status %s, expected %s%s",
@@ -557,7 +563,8 @@ module tb_zq_shot_tagger
       end
 
       m_resync = 0;
-      if (plan_valid) model_apply(plan_rec, plan_status, plan_in_range, plan_behind, plan_period);
+      if (plan_valid)
+        model_apply(plan_rec, plan_status, plan_in_range, plan_near, plan_lead, plan_period);
       if (resync_seen != m_resync)
         fail($sformatf("resync output %0d, model %0d", resync_seen, m_resync));
       else if (m_resync && resync_round_seen != plan_rec.round)
@@ -609,7 +616,8 @@ module tb_zq_shot_tagger
   // The IQ build ignores the entry information, which is random there. In the ADC build, an entry
   // that joins no round takes a random bank, to show that the bank comes from the entry.
   task automatic send(input int unsigned channel, input int unsigned round_number,
-                      input bit final_round = 0, input bit overrun = 0, input bit far = 0);
+                      input bit final_round = 0, input bit overrun = 0, input bit far = 0,
+                      input bit lead = 1);
     sent_t s;
     @(negedge clk_i);
     point_valid = 1'b1;
@@ -617,6 +625,7 @@ module tb_zq_shot_tagger
     if (Adc) begin
       info.overrun = overrun;
       info.out_of_range = far;
+      info.lead = lead;
       if (far || !map[channel].enable) begin
         info.bank = 1'($urandom);
       end else begin
@@ -625,6 +634,7 @@ module tb_zq_shot_tagger
     end else begin
       info.overrun = 1'($urandom);
       info.out_of_range = 1'($urandom);
+      info.lead = 1'($urandom);
       info.bank = 1'($urandom);
     end
     point.i = 16'($urandom);
@@ -1343,58 +1353,232 @@ module tb_zq_shot_tagger
     expect_no_close("far");
 
     // An OVERRUN far entry starts a resynchronisation, a far entry completes it
-    send(10, 1002, 0, 1, 1);
-    send(11, 1002, 0, 0, 1);
+    send(10, 1040, 0, 1, 1);
+    send(11, 1041, 0, 0, 1);
     settle();
     expect_statuses("far resync", {ZqStOverrun, ZqStOutOfRange});
-    expect_skip("far resync", 1002, 1002);
+    expect_skip("far resync", 1002, 1041);
     expect_no_close("far resync");
 
-    // Far entries behind the window base cannot resynchronise, one at the base can
-    send(10, 1001, 0, 0, 1);
-    send(11, 1001, 0, 0, 1);
-    send(12, 1002, 0, 0, 1);
-    send(13, 1003, 0, 0, 1);
+    // Far entries behind the window base or inside the window cannot complete a pair, one 32
+    // past the base can
+    send(10, 1041, 0, 0, 1);
+    send(11, 1041, 0, 0, 1);
+    send(12, 1042, 0, 0, 1);
+    send(13, 1043, 0, 0, 1);
+    send(10, 1080, 0, 0, 1);
+    send(11, 1081, 0, 0, 1);
     settle();
-    expect_statuses("far behind", {ZqStOutOfRange, ZqStOutOfRange, ZqStOutOfRange, ZqStOutOfRange});
-    expect_skip("far behind", 1003, 1003);
+    expect_statuses("far behind", {
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange
+                    });
+    expect_skip("far behind", 1042, 1081);
     expect_no_close("far behind");
 
     // A round of the new generation, then a resynchronisation by distance
-    send(10, 1004);
-    send(11, 1004);
-    send(12, 1004);
-    send(13, 1004);
-    send(10, 1100);
-    send(11, 1101);
+    send(10, 1082);
+    send(11, 1082);
+    send(12, 1082);
+    send(13, 1082);
+    send(10, 1140);
+    send(11, 1141);
     settle();
     expect_statuses("generation", {
                     ZqStNormal, ZqStNormal, ZqStNormal, ZqStNormal, ZqStOutOfRange, ZqStOutOfRange
                     });
-    expect_close("generation", 1004, 0, 4, 256'hF, 0);
-    expect_skip("generation", 1005, 1101);
+    expect_close("generation", 1082, 0, 4, 256'hF, 0);
+    expect_skip("generation", 1083, 1141);
     expect_no_close("generation");
 
     // A resynchronisation in the cycle of a handover: that round keeps the old generation
-    send(10, 1102);
-    send(10, 1116);
-    send(10, 1132);
-    send(11, 1200);
-    send(11, 1200);
+    send(10, 1142);
+    send(10, 1156);
+    send(10, 1172);
+    send(11, 1240);
+    send(11, 1240);
     settle();
     expect_statuses("handover generation", {
                     ZqStNormal, ZqStNormal, ZqStNormal, ZqStOutOfRange, ZqStOutOfRange});
-    expect_close("handover generation", 1102, 0, 1, 256'h1, 3);
-    expect_close("handover generation", 1103, 0, 0, '0, 4);
-    expect_skip("handover generation", 1104, 1200);
+    expect_close("handover generation", 1142, 0, 1, 256'h1, 3);
+    expect_close("handover generation", 1143, 0, 0, '0, 4);
+    expect_skip("handover generation", 1144, 1240);
     expect_no_close("handover generation");
     drain();
     expect_sum("adc", ZqCntOverrun, 3);
-    expect_sum("adc", ZqCntOutOfRange, 10);
+    expect_sum("adc", ZqCntOutOfRange, 12);
     expect_sum("adc", ZqCntResync, 4);
     if (m_generation != ((first_generation + 4) & 32'hFFF))
       fail($sformatf("adc: model generation %0d, expected %0d", m_generation, first_generation + 4
            ));
+    close_log.delete();
+  endtask
+
+  // Checks 0 and 1 of every feedline, channel 2 disabled.
+  task automatic feedline_map();
+    map = '0;
+    for (int unsigned f = 0; f < ZqFeedlines; f++) begin
+      set_channel(ZqTones * f, 1, ZqRoleCheck, 2 * f);
+      set_channel(ZqTones * f + 1, 1, ZqRoleCheck, 2 * f + 1);
+    end
+    set_channel(2, 0, ZqRoleCheck, 7);
+    check_count = 8;
+    data_count  = 0;
+  endtask
+
+  // ADC build: pairs of lead entries per feedline. Each trigger here has tones 0 and 1, the first
+  // its lead entry, and the entries of feedlines that send together alternate as the expander
+  // grants them.
+  task automatic test_adc_resync();
+    feedline_map();
+
+    // A single far trigger does not resynchronise
+    do_restart(100);
+    clear_logs();
+    timeout = 300;
+    send(0, 500, 0, 0, 1, 1);
+    send(1, 500, 0, 0, 1, 0);
+    send(8, 100);
+    settle();
+    expect_statuses("single far", {ZqStOutOfRange, ZqStOutOfRange, ZqStNormal});
+    expect_no_close("single far");
+    expect_sum("single far", ZqCntResync, 0);
+
+    // Feedlines 0 and 1 resume together at 500 and 600: 501 resynchronises first, then 602
+    // of feedline 1, which leaves feedline 0 behind the window base
+    do_restart(100);
+    clear_logs();
+    send(0, 500, 0, 0, 1, 1);
+    send(8, 600, 0, 0, 1, 1);
+    send(1, 500, 0, 0, 1, 0);
+    send(9, 600, 0, 0, 1, 0);
+    send(0, 501, 0, 0, 1, 1);
+    send(8, 601, 0, 0, 1, 1);
+    send(1, 501, 0, 0, 1, 0);
+    send(9, 601, 0, 0, 1, 0);
+    send(8, 602, 0, 0, 1, 1);
+    send(0, 502, 0, 0, 0, 1);
+    send(1, 502, 0, 0, 0, 0);
+    settle();
+    expect_statuses("resume 500 600", {
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStLate,
+                    ZqStLate
+                    });
+    expect_skip("resume 500 600", 100, 501);
+    expect_skip("resume 500 600", 502, 602);
+    expect_no_close("resume 500 600");
+    expect_sum("resume 500 600", ZqCntResync, 2);
+
+    // Feedlines 0 and 1 resume together at 500 and 502: 501 wins, and the far entry of 503
+    // lies inside the new window, so both feedlines join from their next trigger
+    do_restart(100);
+    clear_logs();
+    send(0, 500, 0, 0, 1, 1);
+    send(8, 502, 0, 0, 1, 1);
+    send(1, 500, 0, 0, 1, 0);
+    send(9, 502, 0, 0, 1, 0);
+    send(0, 501, 0, 0, 1, 1);
+    send(8, 503, 0, 0, 1, 1);
+    send(1, 501, 0, 0, 1, 0);
+    send(9, 503, 0, 0, 1, 0);
+    send(0, 502, 0, 0, 0, 1);
+    send(8, 504, 0, 0, 0, 1);
+    send(1, 502, 0, 0, 0, 0);
+    send(9, 504, 0, 0, 0, 0);
+    settle();
+    expect_statuses("resume 500 502", {
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStOutOfRange,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal
+                    });
+    expect_skip("resume 500 502", 100, 501);
+    expect_no_close("resume 500 502");
+    drain();
+    expect_close("resume 500 502", 502, 0, 2, 256'h3, 6);
+    expect_close("resume 500 502", 503, 0, 0, '0, 8);
+    expect_close("resume 500 502", 504, 0, 2, 256'hC, 6);
+    expect_sum("resume 500 502", ZqCntResync, 1);
+
+    // All four feedlines resume together at 700
+    do_restart(100);
+    clear_logs();
+    for (int unsigned f = 0; f < ZqFeedlines; f++) send(ZqTones * f, 700, 0, 0, 1, 1);
+    for (int unsigned f = 0; f < ZqFeedlines; f++) send(ZqTones * f + 1, 700, 0, 0, 1, 0);
+    for (int unsigned f = 0; f < ZqFeedlines; f++) send(ZqTones * f, 701, 0, 0, 1, 1);
+    for (int unsigned f = 0; f < ZqFeedlines; f++) send(ZqTones * f + 1, 701, 0, 0, 1, 0);
+    for (int unsigned f = 0; f < ZqFeedlines; f++) send(ZqTones * f, 702, 0, 0, 0, 1);
+    for (int unsigned f = 0; f < ZqFeedlines; f++) send(ZqTones * f + 1, 702, 0, 0, 0, 0);
+    settle();
+    for (int i = 0; i < 16; i++) begin
+      if (status_log.size() != 0 && status_log[0] == ZqStOutOfRange) void'(status_log.pop_front());
+    end
+    expect_statuses("resume four", {
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal
+                    });
+    expect_skip("resume four", 100, 701);
+    expect_close("resume four", 702, 0, 8, 256'hFF, 0);
+    expect_no_close("resume four");
+    expect_sum("resume four", ZqCntOutOfRange, 16);
+
+    // A LATE entry clears the pending entries, an UNMAPPED lead changes nothing
+    do_restart(100);
+    clear_logs();
+    send(8, 100);
+    send(0, 400, 0, 0, 1, 1);
+    send(9, 50);
+    send(0, 401, 0, 0, 1, 1);
+    send(2, 401, 0, 0, 1, 1);
+    send(0, 402, 0, 0, 1, 1);
+    settle();
+    expect_statuses(
+        "late clears", {
+        ZqStNormal, ZqStOutOfRange, ZqStLate, ZqStOutOfRange, ZqStUnmapped, ZqStOutOfRange});
+    expect_skip("late clears", 100, 402);
+    expect_no_close("late clears");
+
+    // Far entries inside the window cannot complete a pair, an entry 32 past the base can
+    do_restart(100);
+    clear_logs();
+    send(8, 100);
+    send(0, 120, 0, 0, 1, 1);
+    send(0, 121, 0, 0, 1, 1);
+    send(0, 160);
+    send(1, 161);
+    settle();
+    expect_statuses("far inside", {
+                    ZqStNormal, ZqStOutOfRange, ZqStOutOfRange, ZqStOutOfRange, ZqStOutOfRange});
+    expect_skip("far inside", 100, 161);
+    expect_no_close("far inside");
+    drain();
     close_log.delete();
   endtask
 
@@ -1527,8 +1711,8 @@ module tb_zq_shot_tagger
   // In the ADC build, one entry in 20 is an OVERRUN entry and one in 40 is far.
   task automatic send_flagged(input int unsigned channel, input int unsigned round_number,
                               input bit final_round = 0);
-    send(channel, round_number, final_round, $urandom_range(0, 19) == 0, $urandom_range(0, 39
-         ) == 0);
+    send(channel, round_number, final_round, $urandom_range(0, 19) == 0, $urandom_range(0, 39) == 0,
+         $urandom_range(0, 3) != 0);
   endtask
 
   task automatic test_random(input int unsigned rounds_n, input int unsigned timeout_cycles);
@@ -1612,12 +1796,12 @@ module tb_zq_shot_tagger
     swaps_done = 0;
     if (!$value$plusargs("rounds=%d", random_rounds)) random_rounds = 400;
     if (!$value$plusargs("test=%s", only)) only = "all";
-    if (!(only inside {"all", "rounds", "order", "timer", "resync", "swap", "adc", "restart",
-                       "reset", "random"}))
+    if (!(only inside {"all", "rounds", "order", "timer", "resync", "swap", "adc", "adc_resync",
+                       "restart", "reset", "random"}))
       $fatal(1, "tb_zq_shot_tagger: no test named %s", only);
     // The swap cases expect the bank chosen at the decide stage, which the ADC build takes from
     // the trigger path instead, and the ADC cases need the ADC build.
-    if ((Adc && only == "swap") || (!Adc && only == "adc"))
+    if ((Adc && only == "swap") || (!Adc && only inside {"adc", "adc_resync"}))
       $fatal(1, "tb_zq_shot_tagger: test %s does not apply to this build", only);
     base_map();
     #1 rst_ni = 1'b0;
@@ -1650,6 +1834,10 @@ module tb_zq_shot_tagger
       drain();
       base_map();
       test_adc();
+    end
+    if (Adc && (only == "all" || only == "adc_resync")) begin
+      drain();
+      test_adc_resync();
     end
     if (only == "all" || only == "restart") begin
       drain();
