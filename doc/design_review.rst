@@ -258,6 +258,56 @@ Changes made during design
   ``ZqLaneLatency + 1`` closed rounds can be on their way to the assembler,
   and up to ``DEPTH + 1`` wait for the decoder, so 64 slots could collide.
 
+Review of the resynchronisation rule
+------------------------------------
+
+The resynchronisation of the ADC build was changed to pair lead entries per
+feedline. The changed specification was read with the requirements by a
+reader who had no part in it, and cases were worked through it before the
+RTL was written. The first three rows came up while the change was written,
+the last from the reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 34 20
+
+   * - Far triggers of rounds 500 and 600 accepted together on feedlines 0 and
+       1 give alternating OUT_OF_RANGE entries, which never form a pair, so
+       no feedline resynchronises and no frame leaves while both send.
+     - high
+     - One pending entry per channel group (per feedline in the ADC build, one
+       group in the IQ build), which only mapped entries other than
+       OUT_OF_RANGE and resynchronisations clear.
+     - ``tagger_adc_resync`` (feedlines resuming at 500 and 600, at 500 and
+       502, and all four at 700); ``adc_resync``
+   * - A single far trigger with two enabled tones resynchronises on its own,
+       because its entries are consecutive OUT_OF_RANGE entries of one round.
+       One stray trigger then abandons every held round and can leave the
+       other feedlines LATE for many rounds.
+     - medium
+     - Only the lead entry of a trigger (its first enabled tone, marked by the
+       expander) can start or complete a pair.
+     - ``tagger_adc_resync`` (single far trigger); ``expander`` (lead flag)
+   * - After feedline 0 resynchronises at 501, the entries of feedline 1's far
+       trigger of 503, accepted before the window base moved, pair with each
+       other and resynchronise again, abandoning round 502 of feedline 0.
+     - medium
+     - A far entry that finds ``d < 32`` when tagged can become a pending
+       entry but cannot complete a pair. This also covers a far entry behind
+       the window base.
+     - ``tagger_adc_resync`` (resuming at 500 and 502, far entries inside the
+       window), ``tagger_adc`` (far entries behind the base)
+   * - Feedlines 0 and 1 resume at round 1,000 and feedlines 2 and 3 at 1,100.
+       Feedline 0 resynchronises, and every in-range entry of feedlines 0
+       and 1 clears the pending entries of 2 and 3, so their checks are
+       timeout erasures in every later frame and nothing names the feedlines.
+     - medium
+     - None in the design. The specification states the outcome and that only
+       the counters show it, and the known issues propose a status per
+       feedline. Letting such a feedline move the window would make in-step
+       feedlines take turns with it.
+     - ``tagger_adc_resync`` (resuming at 500 and 600); ``adc_resync``
+
 Faults found in the RTL
 -----------------------
 

@@ -195,11 +195,17 @@ Weaknesses
 ADC build
 ~~~~~~~~~
 
-* Two far triggers of different rounds accepted together on two feedlines
-  give interleaved OUT_OF_RANGE entries, which never form a pair for a
-  resynchronisation. Feedlines that resume after an outage two or more rounds
-  apart may stay out of range until one of them sends alone. The design and
-  the model agree, and no change was made.
+* A feedline whose rounds lie 32 or more past the window after a
+  resynchronisation, or behind it, stays OUT_OF_RANGE (or LATE) for as long
+  as the other feedlines send in range, which is the specification's limit.
+  Its checks then become timeout erasures in every frame, and only
+  ``CNT_OUT_OF_RANGE``, ``CNT_TIMEOUT`` or ``CNT_LATE`` show it. A status bit
+  per feedline, set after a number of consecutive far or LATE lead entries of
+  that feedline, would let firmware see it and restart.
+* A resynchronisation pairs two triggers of one feedline, not two entries, so
+  that one stray far trigger cannot move the window. After an outage the
+  rounds of the first two triggers of the feedline that pairs first are both
+  lost, one round more than pairing entries would lose.
 * No test sends an entry that meets its round inside the timer interval
   (``TIMEOUT`` to ``TIMEOUT + 24`` cycles after opening), because the model
   takes the earliest expiry. That part of the tagger is tested in the IQ
