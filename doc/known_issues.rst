@@ -62,8 +62,9 @@ Failing tests
   or the stated figures are wrong. It is listed in
   ``dv/tests/known_failing.list`` and does not fail ``make test``.
 
-* ``adc_far_trigger``, ``adc_random_1`` to ``adc_random_3`` and
-  ``adc_model_random_1`` to ``adc_model_random_3`` fail on this branch because its ADC block model, and the
+* ``adc_far_trigger``, ``adc_random_1`` to ``adc_random_3``,
+  ``adc_random_stress_4`` and ``adc_model_random_1`` to
+  ``adc_model_random_4`` fail on this branch because its ADC block model, and the
   far-trigger test's own expectation, still resynchronise on two consecutive
   OUT_OF_RANGE entries of one trigger. The specification now pairs lead
   entries of two far triggers per feedline, which the design follows. They are
