@@ -164,8 +164,6 @@ Weaknesses
   period by that estimate (see ``tools/README.rst``), which keeps a margin
   but does not remove the cause. The feedback latency of the IQ build is 24
   cycles, the limit, so no stage can be added on the feedback path.
-* The tagger's timer assertion allows expiry up to ``TIMEOUT + 25`` cycles,
-  one more than the specification's interval.
 * The tagger checks only the oldest open round against its timer each cycle,
   so rounds opened together close on consecutive cycles. This stays inside
   the specified interval of ``TIMEOUT`` to ``TIMEOUT + 24`` cycles.
@@ -262,18 +260,17 @@ Weaknesses
 ADC build
 ~~~~~~~~~
 
-* The specification now pairs out-of-range lead entries per feedline, so
-  feedlines that resume after an outage at different rounds resynchronise
-  within two triggers. The design still pairs any two consecutive
-  OUT_OF_RANGE entries, so interleaved entries of different rounds never pair
-  and a single far trigger of two mapped tones resynchronises. ``adc_resync``
-  checks the recovery cases and fails until the design follows the rule.
-* Under the per-feedline pairs, feedlines that resume 32 or more rounds
-  beyond the window that the first pair sets stay out of range for as long
-  as the other feedlines send rounds in range, because every mapped entry
-  that is not OUT_OF_RANGE clears every feedline's pending entry. The
-  specification states the case of rounds behind the window base (LATE) but
-  not this one. ``adc_resync`` accepts it in its phase a hundred rounds apart.
+* A feedline whose rounds lie 32 or more past the window after a
+  resynchronisation, or behind it, stays OUT_OF_RANGE (or LATE) for as long
+  as the other feedlines send in range, which is the specification's limit.
+  Its checks then become timeout erasures in every frame, and only
+  ``CNT_OUT_OF_RANGE``, ``CNT_TIMEOUT`` or ``CNT_LATE`` show it. A status bit
+  per feedline, set after a number of consecutive far or LATE lead entries of
+  that feedline, would let firmware see it and restart.
+* A resynchronisation pairs two triggers of one feedline, not two entries, so
+  that one stray far trigger cannot move the window. After an outage the
+  rounds of the first two triggers of the feedline that pairs first are both
+  lost, one round more than pairing entries would lose.
 * No test sends an entry that meets its round inside the timer interval
   (``TIMEOUT`` to ``TIMEOUT + 24`` cycles after opening), because the model
   takes the earliest expiry. That part of the tagger is tested in the IQ
@@ -324,9 +321,6 @@ ADC build
   simulation assertion bounds it. The register file also reads the ADC range
   verdict three cycles after the address, by its fixed state sequence, with
   no assertion on that timing.
-* The expander keeps room in both of a feedline's queues for a trigger whose
-  class is not known yet, and does not count the grants of the same cycle,
-  so a trigger can be held off with only one trigger queued.
 * The highest round that ``R_swap`` is taken from lags the triggers by one
   cycle. This is correct only because every trigger ready is low in the cycle
   a swap request takes effect. The tagger's resynchronisation output leaves
