@@ -8,12 +8,12 @@ open; a release closes them.
 Features not built
 ------------------
 
-* ``make coverage`` reports line and branch coverage of the IQ build's
-  top-level tests in Verilator. The ADC build's testbench, the unit
-  testbenches and the test plan's cover points are not part of that run, and
-  it has not been rerun since the statistics and the ADC build were added.
-* ``make equiv`` of the whole block has not been run, and CI runs neither
-  ``make coverage`` nor ``make pnr``. No SymbiYosys proof of the round buffer
+* ``make coverage`` now runs every testbench of both builds and counts the
+  test plan's cover points, but it has not completed over the whole test list
+  (see the coverage items below), so no line, branch or cover-point figure of
+  the full run exists yet.
+* ``make equiv`` of the whole block has not been run, and CI does not run
+  ``make pnr``. No SymbiYosys proof of the round buffer
   or the swap has been written yet. The properties are written as concurrent
   assertions in the RTL and run in every simulation.
 * ``make pnr`` takes the IQ build whole with 32 channels in place of 256, and
@@ -32,9 +32,8 @@ Features not built
   build's synthesized netlist) has been written but not run, and neither has
   ``make equiv`` of either build. The reset test bench passed on the IQ
   build's RTL only.
-* Now that every unit runs at the top level, CI should also run coverage and
-  formal proofs. It runs lint, elab, the tests, the mutants and the mutant
-  proofs only.
+* CI runs lint, elab, the tests, coverage, the mutants and the mutant proofs,
+  but no formal proofs, because ``make formal`` does not exist yet.
 
 Missed targets
 --------------
@@ -89,8 +88,47 @@ found these:
   Verilator is at fault.
 * ``top_random_init`` failed in Verilator on a RAM wrapper's address check in
   the first cycle of reset, where the requester still showed its random start
-  state. The wrapper checks now apply out of reset only. The coverage run has
-  not been repeated since.
+  state. The wrapper checks now apply out of reset only. The IQ build's tests
+  have not been run in Verilator since.
+* The unit test ``lane`` fails in Verilator at cycle 30474: a firmware read
+  returns a stored word where the testbench's mirror expects 0. It passes in
+  the simulator, whose random stream for the same seed differs. Not yet
+  diagnosed.
+* The unit tests ``regfile_adc`` and ``regfile_adc_2`` fail in Verilator: a
+  read of ``CHANNEL_MAP[31]`` returns the 0x00001234 just written where the
+  testbench's model expects 0. Both pass in the simulator. Not yet diagnosed.
+* These three and the two random tests above are listed in
+  ``dv/tests/known_failing_verilator.list``.
+
+Coverage
+~~~~~~~~
+
+* ``make coverage`` has not completed over the whole test list, so the 90%
+  line and branch figures and the cover points are not yet shown for either
+  build. On a machine with a load near 60, building the two top-level
+  testbenches took about an hour each (Verilator's own step 611 and 818 CPU
+  seconds, then 154 MB of C++ at ``-O0``), and an ADC test ran about 18 times
+  longer than in the simulator. All unit tests and 10 of the 24 ADC top-level
+  tests were run, and no IQ top-level test. The partial figures are in the
+  coverage and test plan: 99.4% of the ADC build's lines and 98.7% of its
+  branches, and 58 of its 75 cover points.
+* The IQ coverage model built before the last change to the cover points
+  stopped every IQ test on a covergroup that was declared but not
+  constructed. The fix (the ADC register value point moved into the ADC
+  build's own cover file) has passed Verilator's lint with each build and a
+  short run of the IQ build with its cover points under a small harness, but
+  the IQ testbench's model has not been rebuilt and run with it.
+* From the runs so far, the full coverage run will take far longer than CI's
+  half-hour aim. At the rates seen, the whole list costs roughly 12,000 CPU
+  seconds of runs at ``-O0`` (about five times the simulator's), or about 25
+  minutes on 8 cores, plus 15 to 20 minutes of builds. A build at ``-Os`` or
+  ``-O2`` may be faster in total but was not measured.
+* The likelihood-tie point reads the LLR unit's clamp register five cycles
+  after the unit's input. If the stages of ``zq_llr`` change, the bind must
+  follow.
+* A refusal that none of the listed SLVERR causes explains is not reported.
+* The cover points are compiled into the Verilator models only. The
+  simulator does not see them.
 
 Mutants
 -------
@@ -137,8 +175,6 @@ Weaknesses
   period by that estimate (see ``tools/README.rst``), which keeps a margin
   but does not remove the cause. The feedback latency of the IQ build is 24
   cycles, the limit, so no stage can be added on the feedback path.
-* The tagger's timer assertion allows expiry up to ``TIMEOUT + 25`` cycles,
-  one more than the specification's interval.
 * The tagger checks only the oldest open round against its timer each cycle,
   so rounds opened together close on consecutive cycles. This stays inside
   the specified interval of ``TIMEOUT`` to ``TIMEOUT + 24`` cycles.
@@ -182,7 +218,8 @@ Weaknesses
   low-order errors. Exact low bits rest on the small-amplitude phases and the
   ``nco_phase``, ``fresh`` and ``limits`` tests.
 * The spur check runs on ten FREQ values through the design (76 through the
-  model) and is too slow for the coverage run in Verilator.
+  model). In the coverage run in Verilator it took 949 s on a loaded machine,
+  the longest unit test there.
 * The kernel filter's firmware write relies on the tap SRAM holding its read
   data for a cycle, which holds because the datapath never reads a bank that
   firmware reaches.
@@ -234,18 +271,17 @@ Weaknesses
 ADC build
 ~~~~~~~~~
 
-* The specification now pairs out-of-range lead entries per feedline, so
-  feedlines that resume after an outage at different rounds resynchronise
-  within two triggers. The design still pairs any two consecutive
-  OUT_OF_RANGE entries, so interleaved entries of different rounds never pair
-  and a single far trigger of two mapped tones resynchronises. ``adc_resync``
-  checks the recovery cases and fails until the design follows the rule.
-* Under the per-feedline pairs, feedlines that resume 32 or more rounds
-  beyond the window that the first pair sets stay out of range for as long
-  as the other feedlines send rounds in range, because every mapped entry
-  that is not OUT_OF_RANGE clears every feedline's pending entry. The
-  specification states the case of rounds behind the window base (LATE) but
-  not this one. ``adc_resync`` accepts it in its phase a hundred rounds apart.
+* A feedline whose rounds lie 32 or more past the window after a
+  resynchronisation, or behind it, stays OUT_OF_RANGE (or LATE) for as long
+  as the other feedlines send in range, which is the specification's limit.
+  Its checks then become timeout erasures in every frame, and only
+  ``CNT_OUT_OF_RANGE``, ``CNT_TIMEOUT`` or ``CNT_LATE`` show it. A status bit
+  per feedline, set after a number of consecutive far or LATE lead entries of
+  that feedline, would let firmware see it and restart.
+* A resynchronisation pairs two triggers of one feedline, not two entries, so
+  that one stray far trigger cannot move the window. After an outage the
+  rounds of the first two triggers of the feedline that pairs first are both
+  lost, one round more than pairing entries would lose.
 * No test sends an entry that meets its round inside the timer interval
   (``TIMEOUT`` to ``TIMEOUT + 24`` cycles after opening), because the model
   takes the earliest expiry. That part of the tagger is tested in the IQ
@@ -296,9 +332,6 @@ ADC build
   simulation assertion bounds it. The register file also reads the ADC range
   verdict three cycles after the address, by its fixed state sequence, with
   no assertion on that timing.
-* The expander keeps room in both of a feedline's queues for a trigger whose
-  class is not known yet, and does not count the grants of the same cycle,
-  so a trigger can be held off with only one trigger queued.
 * The highest round that ``R_swap`` is taken from lags the triggers by one
   cycle. This is correct only because every trigger ready is low in the cycle
   a swap request takes effect. The tagger's resynchronisation output leaves
@@ -312,8 +345,6 @@ ADC build
   the same bank is dropped, as in the IQ build's banks. It cannot happen while
   the register file refuses parameter accesses during a swap, and it is
   asserted against.
-* The mutant rows m033 to m035 and m039 name lines that have moved. The run
-  finds them by their text, which is unique.
 * Both builds' testbenches use one frame sink, whose ready patterns are
   declared in ``dv/tb/tb_sink_pkg.sv``. The ADC testbench package still
   declares its own copy of that enum, in the same order, and the sink takes
