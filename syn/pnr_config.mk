@@ -42,6 +42,7 @@ export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))pnr_floorplan.tcl
 # extraction, not from the global route estimate they were repaired on.
 export SETUP_SLACK_MARGIN ?= 20
 export HOLD_SLACK_MARGIN ?= 15
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))pnr_post_cts.tcl
 
 # SIGN-OFF REPORT
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_signoff.tcl
