@@ -28,6 +28,12 @@ Features not built
   record join, the parameter flops, the lane merge and the register file's
   ADC part are laid out as units of their own, so the wires between them,
   the lanes and the feedlines are timed only by the port delays.
+* The routed netlist of the reduced feedline was not proved equal to its
+  RTL. The equivalence check ran out of its 1,800 s budget with all 72,092
+  compare points undecided (exit 2). The reference keeps the registers that
+  are marked to be kept in all eight tones, while the layout flow removed
+  those without a load, which may hinder the register matching. This was not
+  investigated further.
 * ``make gate`` (one top-level test and a reset from unknown values on each
   build's synthesized netlist) has been written but not run, and neither has
   ``make equiv`` of either build. The reset test bench passed on the IQ
