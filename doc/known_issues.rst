@@ -30,10 +30,10 @@ Features not built
   the lanes and the feedlines are timed only by the port delays.
 * The routed netlist of the reduced feedline was not proved equal to its
   RTL. The equivalence check ran out of its 1,800 s budget with all 72,092
-  compare points undecided (exit 2). The reference keeps the registers that
-  are marked to be kept in all eight tones, while the layout flow removed
-  those without a load, which may hinder the register matching. This was not
-  investigated further.
+  compare points undecided (exit 2). Synthesis keeps the registers marked
+  to be kept in all eight tones (17,460 registers), and the layout flow
+  removed those without a load (5,079 registers after routing), which may
+  hinder the register matching. This was not investigated further.
 * ``make gate`` (one top-level test and a reset from unknown values on each
   build's synthesized netlist) has been written but not run, and neither has
   ``make equiv`` of either build. The reset test bench passed on the IQ
