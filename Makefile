@@ -163,7 +163,7 @@ endef
 gate: gate-iq gate-adc
 
 gate-iq: $(B)/macros.txt
-	$(call gate_run,iq,$(SYN_DIR)/$(TOP).v,$(COV_F),top_smoke)
+	$(call gate_run,iq,$(SYN_DIR)/$(TOP).v,dv/tb/tb.f,top_smoke)
 
 gate-adc: $(B)/macros.txt
 	$(call gate_run,adc,$(B)/synth_adc/$(ADC_TOP).v,dv/tb_adc/tb_adc.f,adc_smoke)

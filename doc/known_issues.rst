@@ -34,10 +34,14 @@ Features not built
   to be kept in all eight tones (17,460 registers), and the layout flow
   removed those without a load (5,079 registers after routing), which may
   hinder the register matching. This was not investigated further.
-* ``make gate`` (one top-level test and a reset from unknown values on each
-  build's synthesized netlist) has been written but not run, and neither has
-  ``make equiv`` of either build. The reset test bench passed on the IQ
-  build's RTL only.
+* ``make gate-iq`` was run once on the IQ build's synthesized netlist. Its
+  reset from unknown values passes (every AXI4-Lite ready and valid, the
+  point stream's ready, the detector stream's valid and the feedback valid
+  known in the 64 cycles checked). Its top-level test (``top_smoke``) does
+  not compile, because the testbench sets the ``Cfg`` parameter of
+  ``zq_iq_top``, which the netlist does not have. ``make gate-adc`` has not
+  been run, as ``make synth-adc`` was not run in that round, and neither has
+  ``make equiv`` of either build.
 * CI runs lint, elab, the tests, coverage, the mutants and the mutant proofs,
   but no formal proofs, because ``make formal`` does not exist yet.
 
