@@ -354,22 +354,47 @@ round in that same cycle. The request takes effect between the acceptance of
 its write and its write response, so ``R_swap - 1`` is at least the newest
 round opened by points accepted before the write was accepted, and at most
 the newest opened by points accepted up to the write response. With no round
-opened since the last reset or restart, ``R_swap`` is ``h``. While the
-swap is pending, a record whose round ``r`` has ``diff(r, R_swap) < 0`` uses
-the old bank and every other record uses the new bank, so the bank is a
-function of the round alone and no round mixes parameter sets. Records that do
-not open or join a round (LATE, OUT_OF_RANGE) follow the same rule.
+opened since the last reset or restart, ``R_swap`` is ``h``.
 
-The swap completes, and the old bank becomes the shadow bank, when
-``diff(h, R_swap) >= 0`` and no old-bank record is still waiting for its
-parameter read. When no round has been opened since the last reset or
-restart, ``R_swap`` is ``h`` and the swap completes as soon as no old-bank
-record is waiting, which is at once unless LATE records are passing.
-``CTRL.RESTART`` completes a pending swap. While a
-swap is pending, reads and writes of the parameter window and a second swap
-request are refused with SLVERR, change nothing, and are counted in
-``CNT_REFUSED``. Both banks can be read by the datapath then, and each bank is
-a single-port memory.
+A record takes its bank in the cycle in which it is measured against the
+window base (cycle ``t + 3`` for a point accepted in cycle ``t``), from the
+state of that cycle. While a swap is pending, a record of round ``r`` takes
+the new bank when ``diff(r, R_swap) >= 0`` or when the **round condition**
+``diff(h, R_swap) >= 0`` holds, and the old bank otherwise. With no swap
+pending, including the cycle in which a request takes effect, it takes the
+active bank. Every record reports the bank it took, UNMAPPED records included.
+
+The rule keeps every round in one bank:
+
+* Every record of a round at or above ``R_swap`` takes the new bank.
+* The round condition holds only once every round below ``R_swap`` has been
+  handed over or abandoned, so every record that fills a frame position of
+  such a round took the old bank. Before the condition holds, the bank is a
+  function of the round alone.
+* Records of rounds below ``R_swap`` that follow the condition are LATE (or
+  UNMAPPED), fill no frame position, and take the new bank, which the swap is
+  about to make active. They therefore never hold the swap off.
+
+The swap completes, and the old bank becomes the shadow bank, in the first
+cycle in which the round condition holds and no classified record takes or
+reads the old bank. A classified record reads its bank in the cycle after it
+takes it. Let ``X`` be the first cycle after the one in which the request
+takes effect in which the condition holds. No record takes the old bank in
+``X``, so the swap completes in ``X``, or in ``X + 1`` when a record that took
+the old bank in ``X - 1`` reads it in ``X``, whatever the input. In the cycle
+in which the request takes effect the swap completes only when no round has
+been opened since the last reset or restart (counting an entry of that
+cycle) and no classified record takes or reads the old bank in that cycle.
+``STATUS.ACTIVE_BANK`` shows the new bank from the cycle after completion.
+
+``CTRL.RESTART`` completes a pending swap. It is accepted only while the block
+is drained, when no record is left to read a bank. A resynchronisation moves
+``h`` in cycle ``e + 4`` (see `Rounds`_), and the round condition is taken
+with that value from then on. While a swap is pending, reads and writes of the
+parameter window and a second swap request are refused with SLVERR, change
+nothing, and are counted in ``CNT_REFUSED``. Both banks can be read by the
+datapath then, and each bank is a single-port memory. Firmware therefore never
+reaches a bank that the datapath reads.
 
 Detector frames
 ---------------
@@ -656,6 +681,10 @@ case                                             outcome
 ===============================================  =====================================================
 AXI4-Lite read and write waiting in one cycle    the write is served first
 swap request in the same cycle as an entry       the entry counts toward ``R_swap`` and uses the old bank
+record below ``R_swap`` while a swap is pending  the old bank before the round condition holds, the new
+                                                 bank from then on (LATE)
+swap pending and ``CTRL.RESTART``                the restart completes the swap
+swap pending and a resynchronisation             the round condition is taken with the new ``h``
 swap request while pending                       SLVERR, counted, nothing changes
 parameter window access while a swap is pending  SLVERR, counted, nothing changes
 static write while not drained                   SLVERR, counted, nothing changes
@@ -1100,8 +1129,10 @@ trigger is ever lost.
 In the cycle ``c`` in which a trigger is accepted, three things are decided
 against the state of that cycle, for each of the four ports independently:
 
-* Its **bank** is ``bank_for_round`` of its round: the new bank when a swap is
-  pending and ``diff(round, R_swap) >= 0``, and the active bank otherwise.
+* Its **bank** is the bank that the rule of `Parameter banks and the swap`_
+  gives its round with ``h`` as it is in cycle ``c``: while a swap is pending,
+  the new bank when ``diff(round, R_swap) >= 0`` or ``diff(h, R_swap) >= 0``,
+  and the old bank otherwise; the active bank when no swap is pending.
   Every record of the trigger, its window's kernel taps, ``K`` and output shifts
   use this bank.
 * Its **range verdict**: the trigger is *far* when ``diff(round, h) >= 32``,
@@ -1255,12 +1286,34 @@ The swap in the ADC build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Mixture parameters, kernel taps, ``K`` and output shifts form one parameter
-set and swap together. A swap completes when ``diff(h, R_swap) >= 0`` and
-nothing of the old bank is in flight: no trigger of the cycle chooses the old
-bank, no record of an old-bank trigger has yet to enter its lane, and no
-old-bank window is pending or running in a front end. While a swap is
-pending, ``PARAM``, ``KERNEL_LEN``, ``OUT_SHIFT`` and ``KERNEL_DATA`` accesses
-are refused with SLVERR and counted in ``CNT_REFUSED``.
+set and swap together. A trigger takes its bank in its acceptance cycle
+``c``, by the rule of `Parameter banks and the swap`_ with ``h``, ``R_swap``
+and the swap state of cycle ``c`` (see `Triggers`_). Its window, and every
+record of it, use that bank, and the records report it.
+
+The swap completes in the first cycle, from the one in which the request
+takes effect, in which the round condition holds and nothing of the old bank
+is in flight: no trigger of the cycle takes the old bank, no record of an
+old-bank trigger has yet to enter its lane, and no old-bank window is pending
+or running in a front end. In the cycle in which the request takes effect
+this needs, as in the IQ build, that no round has been opened (the highest
+round is clear).
+
+A trigger accepted once the round condition holds takes the new bank, so
+only what was accepted before holds the swap off. Let ``X`` be as in the IQ
+build. An old-bank trigger accepted in cycle ``X - 1`` or earlier starts its
+window at most 8 cycles after its acceptance (``ALIGN``), the window ends at
+most 1,200 cycles later, and its records enter their lane within 22 cycles of
+its last sample. OVERRUN records enter their lane within
+``ZqOverrunFbBound`` of their trigger's acceptance. The swap therefore
+completes at most 1,240 cycles after ``X``, whatever the triggers.
+
+A front end's ``bank_busy_o[b]`` covers its windows of bank ``b`` from the
+cycle after acceptance to the result, so a late trigger's window, which
+takes the new bank, never holds the swap off. While a swap is pending,
+``PARAM``, ``KERNEL_LEN``, ``OUT_SHIFT`` and ``KERNEL_DATA`` accesses are
+refused with SLVERR and counted in ``CNT_REFUSED``, so firmware reaches
+neither a bank in use nor the active bank.
 
 Drain in the ADC build
 ~~~~~~~~~~~~~~~~~~~~~~
