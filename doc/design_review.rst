@@ -325,3 +325,14 @@ long random runs were added on further seeds.
      - low
      - The specification now gives 31.
      - ``tb_zq_detector_assembler``
+   * - ADC build. A queue-full drop releases an incomplete head round in cycle
+       D. Its record that reaches the assembler in cycle D - 1 is checked in
+       cycle D, finds the slot leaving and is neither written nor counted in
+       ``CNT_DISCARDED``.
+     - low
+     - The specification fixes the boundary: records are checked in the
+       cycle after they arrive, against the queue after that cycle's drop,
+       so records from cycle D - 1 on are discarded and counted. The round
+       buffer counts the record that finds its slot leaving.
+     - ``tb_zq_assembler_adc`` (capacity drop while the missing records
+       arrive, exact count and drop cycle)

@@ -1277,6 +1277,15 @@ last records exist. The assembler therefore tracks every round by its records:
   resynchronisation that reach the assembler after its skip report are
   discarded and counted. Earlier ones are written, hidden by the new round's
   arrival mask and not counted, as in the IQ build.
+* A record reaches the assembler in the cycle in which it leaves the merge,
+  and it is checked by the rules above in the next cycle, against the queue
+  and the kept rounds as they are after that cycle's take or drop. A record
+  of a round dropped in cycle ``D`` (the event cycle of
+  ``CNT_DROPPED_ROUNDS``) is therefore written into the round's slot, which
+  the drop releases, when it reaches the assembler in cycle ``D - 2`` or
+  earlier, and it is discarded and counted when it reaches it in cycle
+  ``D - 1`` or later. Every record that fills a frame position is either
+  written or discarded and counted, never both and never neither.
 
 Only records that fill their frame position write a slot: NORMAL records,
 and OVERRUN records where the rules would give NORMAL. The record carries this

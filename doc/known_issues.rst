@@ -218,9 +218,6 @@ ADC build
   measured. The swap and restart tests use kernels of at most 24 taps.
 * The model does not check ``trig_ready_o`` against the expander's room rule.
   It reports only a trigger accepted into a full queue.
-* A record that reaches the assembler one or two cycles before its round is
-  dropped by the queue-full rule is neither written nor counted. The
-  specification does not fix that boundary.
 * A kernel access through ``KERNEL_DATA`` waits for the front end's answer
   with no timeout, so a lost answer would hang the register interface. Only a
   simulation assertion bounds it. The register file also reads the ADC range

@@ -243,8 +243,9 @@ module zq_round_buffer #(
     assign abandoned_late = keep && !owned && skip;
 
     // WRITE STAGE
-    // A record whose round leaves the queue in its check cycle is neither written nor counted
-    // as discarded. This happens only to a round dropped before it was complete.
+    // A record whose round leaves the queue in its check cycle is discarded and counted, as
+    // after the leave, because the slot count it would add to has just been cleared. This
+    // happens only to a round dropped before it was complete.
     logic put_valid_q;
     logic put_q;
     logic put_discard_q;
@@ -261,7 +262,7 @@ module zq_round_buffer #(
       end else begin
         put_valid_q <= record_valid_q;
         put_q <= record_valid_q && keep && !abandoned_late && !(owned && leaving);
-        put_discard_q <= record_valid_q && (!keep || abandoned_late);
+        put_discard_q <= record_valid_q && (!keep || abandoned_late || (owned && leaving));
       end
     end
 

@@ -84,6 +84,7 @@ module tb_zq_assembler_adc;
   int frames_before = 0;
   int gaps_before = 0;
   int dropped_before = 0;
+  int drop_cycles[$];  // phase cycles of drops, from the assembler's registered increment
 
   // Cycle from which each round may be emitted: its handover plus the queue delay, and its
   // last counted record, from the phase start and then in absolute cycles
@@ -293,8 +294,10 @@ module tb_zq_assembler_adc;
   task automatic play(int length);
     phase_start = cycle;
     foreach (complete_in[k]) complete_at[k] = longint'(phase_start) + longint'(complete_in[k]);
+    drop_cycles.delete();
     for (int t = 0; t < length; t++) begin
       @(negedge clk_i);
+      if (t > 0 && counter_inc_o[ZqCntDroppedRounds] != 0) drop_cycles.push_back(t - 1);
       if (t == ready_cycle) tready_mode = 0;
       if (t == snap_cycle) begin
         snap_frames  = dut_frames - frames_before;
@@ -625,16 +628,17 @@ module tb_zq_assembler_adc;
 
   // A round short of records is dropped at once when the 31st token enters the queue, 21
   // cycles after its handover, while its missing records arrive one a cycle around that time.
-  // Those from the drop on are discarded. The specification does not fix the drop to the cycle,
-  // so records within two cycles of it may go either way; the others must not. The rounds
-  // after it reuse its slot 128 rounds later in the same generation, so a record counted
-  // into the freed slot would complete that round early.
+  // A record is checked in the cycle after it reaches the assembler, so those that reach it
+  // from the cycle before the drop on are discarded and counted, and the earlier ones are
+  // written into the released slot. The rounds after it reuse its slot 128 rounds later in the
+  // same generation, so a record counted into the freed slot would complete that round early.
   task automatic phase_drop_edge(string name, int start, ref int end_round);
     localparam int unsigned Behind = QueueEntries - 2;
     localparam int unsigned Spread = 12;
     localparam int unsigned After = 140;
     localparam int unsigned Spacing = 20;  // the records of a round fit between handovers
-    int r, t, last, drop_at, sure, unsure, discards_before, seen;
+    int r, t, last, drop_at, want, discards_before, seen;
+    int pinned[$];
     logic [Positions-1:0] mask;
     begin_phase(16, 0, 16, start, 1'b0, end_round);
     r = start;
@@ -649,8 +653,7 @@ module tb_zq_assembler_adc;
       measure[position_key(gen, r, p)] = {1'b0, 1'b0, 8'(llr)};
       at = p < 4 ? t - 20 + p : drop_at - int'(Spread / 2) + p - 4;
       pin_record(at, adc_result(r, 0, p, ZqStNormal, llr, 1'b0, 1'b0, dut_gen));
-      if (at >= drop_at + 2) sure++;
-      else if (at >= drop_at - 2) unsure++;
+      if (p >= 4) pinned.push_back(at);
     end
     add_token(t, ZqCloseRound, 0, r, r, 1'b0, mask);
     r++;
@@ -663,12 +666,18 @@ module tb_zq_assembler_adc;
     last = place_records();
     play(last + 10);
     wait_drained();
-    seen = dut_discards - discards_before;
-    if (seen < sure || seen > sure + unsure) begin
-      fail($sformatf("%s: %0d records discarded, expected %0d to %0d", name, seen, sure,
-                     sure + unsure));
+    if (drop_cycles.size() == 0 || drop_cycles[0] != drop_at) begin
+      fail($sformatf("%s: first drop in cycle %0d, expected in cycle %0d", name,
+                     drop_cycles.size() ? drop_cycles[0] : -1, drop_at));
     end
-    want_discards += seen;
+    want = 0;
+    foreach (pinned[i]) if (pinned[i] >= drop_at - 1) want++;
+    seen = dut_discards - discards_before;
+    if (seen != want) begin
+      fail($sformatf("%s: %0d records discarded, expected %0d (those from cycle %0d on)", name,
+                     seen, want, drop_at - 1));
+    end
+    want_discards += want;
     end_phase(name, r);
     if (out_seq.size() == 0 || out_seq[0].kind != 2 || out_seq[0].first != (start & 16'hFFFF)) begin
       fail($sformatf("%s: the head round was not dropped first", name));
