@@ -120,8 +120,10 @@ code     status              classified   in the frame       on feedback   count
 =======  ==================  ===========  =================  ============  ===============
 
 A classified record uses the parameter bank chosen for its round (see
-`Parameter banks and the swap`_). A record that is not classified has LLR 0,
-hard decision 0, leak flag 0 and its erasure flag set. An UNMAPPED record
+`Parameter banks and the swap`_). A LATE or UNMAPPED record near the end of a
+swap can be swap-late, as that section defines, and is then not classified
+whatever its status. A record that is not classified has LLR 0, hard decision
+0, leak flag 0 and its erasure flag set. An UNMAPPED record
 still reports the qubit field of its channel's map word and the bank that the
 rule gives its round.
 
@@ -337,7 +339,7 @@ field               width       meaning
 ``llr``             8           s8 LLR, 0 when not classified
 ``hard``            1           1 exactly when ``llr < 0``
 ``leak``            1           leakage declared
-``erasure``         1           not classified (UNMAPPED, OVERRUN)
+``erasure``         1           not classified (UNMAPPED, OVERRUN, swap-late)
 ``bank``            1           parameter bank used
 ==================  ==========  ========================================
 
@@ -358,34 +360,41 @@ opened since the last reset or restart, ``R_swap`` is ``h``.
 
 A record takes its bank in the cycle in which it is measured against the
 window base (cycle ``t + 3`` for a point accepted in cycle ``t``), from the
-state of that cycle. While a swap is pending, a record of round ``r`` takes
-the new bank when ``diff(r, R_swap) >= 0`` or when the **round condition**
-``diff(h, R_swap) >= 0`` holds, and the old bank otherwise. With no swap
-pending, including the cycle in which a request takes effect, it takes the
-active bank. Every record reports the bank it took, UNMAPPED records included.
+state of that cycle. While a swap is pending, a record whose round ``r`` has
+``diff(r, R_swap) < 0`` takes the old bank and every other record takes the
+new bank, so the bank is a function of the round alone and no round mixes
+parameter sets. With no swap pending, including the cycle in which a request
+takes effect, a record takes the active bank. Every record reports the bank it
+takes, UNMAPPED records included.
 
-The rule keeps every round in one bank:
+The **round condition** of a pending swap is ``diff(h, R_swap) >= 0``. It
+holds only once every round below ``R_swap`` has been handed over or
+abandoned. A record that takes its bank in a cycle from the first one in
+which the condition holds through the one in which the swap completes, and
+whose round is below ``R_swap``, is **swap-late**. Such a record is LATE (or
+UNMAPPED) and fills no frame position. A swap-late record:
 
-* Every record of a round at or above ``R_swap`` takes the new bank.
-* The round condition holds only once every round below ``R_swap`` has been
-  handed over or abandoned, so every record that fills a frame position of
-  such a round took the old bank. Before the condition holds, the bank is a
-  function of the round alone.
-* Records of rounds below ``R_swap`` that follow the condition are LATE (or
-  UNMAPPED), fill no frame position, and take the new bank, which the swap is
-  about to make active. They therefore never hold the swap off.
+* is not classified and reads no bank: LLR 0, hard decision 0, leak flag 0
+  and its erasure flag set, on the feedback port and in the statistics;
+* keeps its status and its counter (``CNT_LATE`` or ``CNT_UNMAPPED``), and
+  reports the old bank;
+* is not labelled, so the statistics treat it as every record that is not
+  classified: it updates neither the moments nor the histogram, is not
+  counted in ``CNT_STAT_SKIPPED``, and is stored by a running capture like any
+  record.
 
 The swap completes, and the old bank becomes the shadow bank, in the first
 cycle in which the round condition holds and no classified record takes or
 reads the old bank. A classified record reads its bank in the cycle after it
 takes it. Let ``X`` be the first cycle after the one in which the request
-takes effect in which the condition holds. No record takes the old bank in
-``X``, so the swap completes in ``X``, or in ``X + 1`` when a record that took
-the old bank in ``X - 1`` reads it in ``X``, whatever the input. In the cycle
-in which the request takes effect the swap completes only when no round has
-been opened since the last reset or restart (counting an entry of that
-cycle) and no classified record takes or reads the old bank in that cycle.
-``STATUS.ACTIVE_BANK`` shows the new bank from the cycle after completion.
+takes effect in which the condition holds. From ``X`` on, records of rounds
+below ``R_swap`` are swap-late and read nothing, so the swap completes in
+``X``, or in ``X + 1`` when a record that took the old bank in ``X - 1``
+reads it in ``X``, whatever the input. In the cycle in which the request
+takes effect the swap completes only when no round has been opened since the
+last reset or restart (counting an entry of that cycle) and no classified
+record takes or reads the old bank in that cycle. ``STATUS.ACTIVE_BANK`` shows
+the new bank from the cycle after completion.
 
 ``CTRL.RESTART`` completes a pending swap. It is accepted only while the block
 is drained, when no record is left to read a bank. A resynchronisation moves
@@ -393,8 +402,19 @@ is drained, when no record is left to read a bank. A resynchronisation moves
 with that value from then on. While a swap is pending, reads and writes of the
 parameter window and a second swap request are refused with SLVERR, change
 nothing, and are counted in ``CNT_REFUSED``. Both banks can be read by the
-datapath then, and each bank is a single-port memory. Firmware therefore never
-reaches a bank that the datapath reads.
+datapath then, and each bank is a single-port memory.
+
+The rule gives these properties, which hold in both builds:
+
+* While a swap is pending, the bank that a record reports and reads is a
+  function of its round alone. No record of a round below ``R_swap`` reads
+  the new bank, and none at or above it reads the old bank.
+* Every record that fills a frame position of one round reads one bank.
+* Firmware never reaches the active bank, nor a bank that a record or (in the
+  ADC build) a window is still to read.
+* Once the round condition holds, the swap completes within the bound of its
+  build: one cycle in the IQ build (two when the condition already held when
+  the request took effect), and the bound of `The swap in the ADC build`_.
 
 Detector frames
 ---------------
@@ -681,8 +701,8 @@ case                                             outcome
 ===============================================  =====================================================
 AXI4-Lite read and write waiting in one cycle    the write is served first
 swap request in the same cycle as an entry       the entry counts toward ``R_swap`` and uses the old bank
-record below ``R_swap`` while a swap is pending  the old bank before the round condition holds, the new
-                                                 bank from then on (LATE)
+record below ``R_swap`` while a swap is pending  the old bank before the round condition holds; from then
+                                                 until completion swap-late, not classified
 swap pending and ``CTRL.RESTART``                the restart completes the swap
 swap pending and a resynchronisation             the round condition is taken with the new ``h``
 swap request while pending                       SLVERR, counted, nothing changes
@@ -723,7 +743,7 @@ records. Firmware freezes the moments and the histogram to read them, clears
 them, and arms the capture.
 
 A record is **labelled** when it is classified (every status but UNMAPPED and
-OVERRUN) and its prepared label is 0, 1 or 2. Only labelled records update the
+OVERRUN, and not swap-late) and its prepared label is 0, 1 or 2. Only labelled records update the
 moments and the histogram, because only they carry an I and Q from a real
 measurement with a known state. Timeout erasures are not records and never
 reach the unit.
@@ -899,8 +919,9 @@ window uses its trigger's bank for its whole length.
 
 A trigger is **OVERRUN** when its window would start before the previous
 window ends, that is ``S < E``, where ``E`` is one past the last sample of the
-latest window since reset (0 after reset). An OVERRUN trigger has no window
-and leaves ``E`` as it was. ``S = E`` (zero gap) is legal, and so is any gap.
+latest window since reset (0 after reset), or when ``trig_swap_late_i`` is
+high in its acceptance cycle (a swap-late trigger, see `The swap in the ADC
+build`_). An OVERRUN trigger has no window and leaves ``E`` as it was. ``S = E`` (zero gap) is legal, and so is any gap.
 Because a window lasts at least 60 cycles and ``ALIGN`` is under 8 cycles, at
 most one window waits to start while another runs.
 
@@ -919,6 +940,7 @@ field              width     meaning
 ``timestamp``      u64       ``S``, also for an OVERRUN trigger
 ``overrun``        1         OVERRUN
 ``bank``           1         ``trig_bank_i`` in the acceptance cycle
+``swap_late``      1         ``trig_swap_late_i`` in the acceptance cycle
 =================  ========  =====================================================
 
 ``trig_bank_i`` is the bank that the epoch controller chooses for the trigger
@@ -1032,6 +1054,7 @@ port                   direction  type                      contents
 ``trig_valid_i``       in         logic                     trigger offered
 ``trig_i``             in         ``zq_trigger_t``          lane, tone mask, round, final, prepared
 ``trig_bank_i``        in         logic                     bank chosen for the offered trigger
+``trig_swap_late_i``   in         logic                     offered trigger is swap-late (no window)
 ``trig_ready_o``       out        logic                     trigger accepted when valid
 ``entry_valid_o``      out        logic                     accepted trigger out of the queue
 ``entry_o``            out        ``zq_trig_entry_t``
@@ -1130,11 +1153,13 @@ In the cycle ``c`` in which a trigger is accepted, three things are decided
 against the state of that cycle, for each of the four ports independently:
 
 * Its **bank** is the bank that the rule of `Parameter banks and the swap`_
-  gives its round with ``h`` as it is in cycle ``c``: while a swap is pending,
-  the new bank when ``diff(round, R_swap) >= 0`` or ``diff(h, R_swap) >= 0``,
-  and the old bank otherwise; the active bank when no swap is pending.
-  Every record of the trigger, its window's kernel taps, ``K`` and output shifts
-  use this bank.
+  gives its round: while a swap is pending, the new bank when
+  ``diff(round, R_swap) >= 0`` and the old bank otherwise; the active bank
+  when no swap is pending. The trigger is **swap-late** when a swap is
+  pending, the round condition ``diff(h, R_swap) >= 0`` holds with ``h`` as
+  it is in cycle ``c``, and ``diff(round, R_swap) < 0``. Every record of the
+  trigger reports this bank, and a trigger that is not swap-late uses it for
+  its window's kernel taps, ``K`` and output shifts and for its records.
 * Its **range verdict**: the trigger is *far* when ``diff(round, h) >= 32``,
   with ``h`` the window base as it is in cycle ``c``. Every entry of a far
   trigger is OUT_OF_RANGE at the tagger (or UNMAPPED, or OVERRUN, see below),
@@ -1189,7 +1214,8 @@ second entry of a pair. It becomes the first entry ``y1`` of the next pair
 instead.
 
 Every entry of an OVERRUN trigger whose channel is enabled gets the status
-OVERRUN, whatever status the rules give it. Its effect on the rounds is that of
+OVERRUN, whatever status the rules give it, unless the trigger is swap-late
+(see `The swap in the ADC build`_). Its effect on the rounds is that of
 the status the rules give: it fills its frame position, as an erasure, only
 where it would otherwise be NORMAL, and it counts toward a resynchronisation
 where it would be OUT_OF_RANGE. A record with status OVERRUN is counted in
@@ -1295,34 +1321,41 @@ The swap in the ADC build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Mixture parameters, kernel taps, ``K`` and output shifts form one parameter
-set and swap together. A trigger takes its bank in its acceptance cycle
-``c``, by the rule of `Parameter banks and the swap`_ with ``h``, ``R_swap``
-and the swap state of cycle ``c`` (see `Triggers`_). Its window, and every
-record of it, use that bank, and the records report it.
+set and swap together. A trigger takes its bank, and is found swap-late or
+not, in its acceptance cycle ``c`` (see `Triggers`_).
+
+A swap-late trigger uses no bank. Its front end treats it as OVERRUN: it has
+no window and leaves ``E`` as it was, and its entries pass the expander's
+OVERRUN queue. Its entries get the status that the rules of `Tagging in the
+ADC build`_ give an entry of a trigger that is not OVERRUN, which is LATE (or
+UNMAPPED) because its round is behind the window base. Their records are
+swap-late records as in the IQ build: not classified, I and Q of 0, the old
+bank reported, counted in ``CNT_LATE`` (or ``CNT_UNMAPPED``) and never in
+``CNT_OVERRUN``, and no frame position filled.
 
 The swap completes in the first cycle, from the one in which the request
 takes effect, in which the round condition holds and nothing of the old bank
-is in flight: no trigger of the cycle takes the old bank, no record of an
-old-bank trigger has yet to enter its lane, and no old-bank window is pending
-or running in a front end. In the cycle in which the request takes effect
-this needs, as in the IQ build, that no round has been opened (the highest
-round is clear).
+is in flight: no trigger of the cycle that is not swap-late takes the old
+bank, no record of such an old-bank trigger has yet to enter its lane, and no
+old-bank window is pending or running in a front end. In the cycle in which
+the request takes effect this needs, as in the IQ build, that no round has
+been opened (the highest round is clear).
 
-A trigger accepted once the round condition holds takes the new bank, so
-only what was accepted before holds the swap off. Let ``X`` be as in the IQ
-build. An old-bank trigger accepted in cycle ``X - 1`` or earlier starts its
-window at most 8 cycles after its acceptance (``ALIGN``), the window ends at
-most 1,200 cycles later, and its records enter their lane within 22 cycles of
-its last sample. OVERRUN records enter their lane within
+Once the round condition holds, a trigger takes the new bank or is swap-late,
+so only what was accepted before holds the swap off. Let ``X`` be as in the
+IQ build. An old-bank trigger accepted in cycle ``X - 1`` or earlier starts
+its window at most 8 cycles after its acceptance (``ALIGN``), the window ends
+at most 1,200 cycles later, and its records enter their lane within 22 cycles
+of its last sample. OVERRUN records enter their lane within
 ``ZqOverrunFbBound`` of their trigger's acceptance. The swap therefore
 completes at most 1,240 cycles after ``X``, whatever the triggers.
 
 A front end's ``bank_busy_o[b]`` covers its windows of bank ``b`` from the
-cycle after acceptance to the result, so a late trigger's window, which
-takes the new bank, never holds the swap off. While a swap is pending,
-``PARAM``, ``KERNEL_LEN``, ``OUT_SHIFT`` and ``KERNEL_DATA`` accesses are
-refused with SLVERR and counted in ``CNT_REFUSED``, so firmware reaches
-neither a bank in use nor the active bank.
+cycle after acceptance to the result, and a swap-late trigger opens none.
+While a swap is pending, ``PARAM``, ``KERNEL_LEN``, ``OUT_SHIFT`` and
+``KERNEL_DATA`` accesses are refused with SLVERR and counted in
+``CNT_REFUSED``, so firmware reaches neither a bank in use nor the active
+bank.
 
 Drain in the ADC build
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1402,11 +1435,13 @@ ADC internal interfaces
 =======================  ==========================================  ==================================================
 unit                     inputs                                      outputs
 =======================  ==========================================  ==================================================
-``zq_trig_select``       trigger ports and each feedline's ready,    ``bank_o[4]`` and ``out_of_range_o[4]`` to the
-                         epoch state, ``base_i``, channel map,       feedlines, ``newest_valid_o``, ``newest_round_o``,
-                         tagger resync (``resync_i``,                ``bank_select_valid_o``, ``bank_select_o`` to the
-                         ``resync_round_i``), ``restart_i``, lane    epoch, ``inflight_o[1:0]`` (records of each bank
-                         entries (valid and bank per lane)           between acceptance and their lane)
+``zq_trig_select``       trigger ports and each feedline's ready,    ``bank_o[4]``, ``swap_late_o[4]`` and
+                         epoch state, ``base_i``, channel map,       ``out_of_range_o[4]`` to the feedlines,
+                         tagger resync (``resync_i``,                ``newest_valid_o``, ``newest_round_o``,
+                         ``resync_round_i``), ``restart_i``, lane    ``bank_select_valid_o``, ``bank_select_o`` to the
+                         entries (valid and bank per lane)           epoch, ``inflight_o[1:0]`` (records of each bank
+                                                                     between acceptance and their lane, swap-late
+                                                                     records not counted)
 ``zq_trig_expander``     feedline ``entry`` streams, ``restart_i``   ``entry_ready_o[4]``, ``room_o[4]`` (a trigger may
                                                                      be accepted), tagger entry (``point_valid_o``,
                                                                      ``point_o``, ``info_o``, ``zq_entry_info_t``),
