@@ -55,12 +55,15 @@ Failing tests
 -------------
 
 * ``top_random_6`` (the random test with seed 6, found by a sweep of other
-  seeds) fails: three frames leave on the port one or two cycles before the
-  earliest cycle at which the model lets their round wait, by the
-  specification's handover figures (handover at ``max(c + 5, p + 1)``,
-  waiting from the handover plus 21). We have not yet found whether the design
-  or the stated figures are wrong. It is listed in
-  ``dv/tests/known_failing.list`` and does not fail ``make test``.
+  seeds) fails in the reference model, not in the design. Three rounds were
+  closed by their timers inside the timer interval (round 41850: opened in
+  cycle 6430, ``TIMEOUT`` 446, expiry in cycle 6877, handover in 6881), and an
+  entry of a round 16 later, accepted a few cycles after the expiry, found
+  them closed. The model took that entry's force-close as the exact closing
+  cycle, so it placed the handover 9 cycles later than the design's and the
+  frame looked early. The model must allow the timer's closing there. The
+  test is listed in ``dv/tests/known_failing.list`` until the model is
+  changed, and does not fail ``make test``.
 
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
