@@ -4,7 +4,9 @@ NPROC := $(shell nproc)
 
 # simulator
 SIM := poppy
-SIM_FLAGS ?= --threads 1
+# A run ends at its 100th error, so that a fault that fires an assertion on every cycle is
+# reported in seconds instead of at the wall-clock limit.
+SIM_FLAGS ?= --threads 1 --stop-after-errors 100
 SIM_TEST := tools/sim_test.sh
 
 # elaboration check
