@@ -336,3 +336,57 @@ long random runs were added on further seeds.
        buffer counts the record that finds its slot leaving.
      - ``tb_zq_assembler_adc`` (capacity drop while the missing records
        arrive, exact count and drop cycle)
+
+Review of the swap progress rule
+--------------------------------
+
+The rule that lets a pending swap complete within a stated bound was read in
+the same way, with the requirements and the changed specification, and these
+cases were worked through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 34 20
+
+   * - LATE records of rounds below ``R_swap`` every second cycle, or every
+       cycle, hold a swap pending for as long as they come, also when no round
+       has been opened.
+     - medium
+     - From the round condition on, records of rounds below ``R_swap`` are
+       swap-late: not classified, no bank read, the old bank reported. The
+       swap completes within one cycle of the condition in the IQ build and
+       within 1,240 cycles in the ADC build, where a swap-late trigger opens no
+       window.
+     - ``tb_zq_swap``, ``tb_zq_swap_adc`` (floods every cycle and every second
+       cycle, a request with no round opened)
+   * - ADC build. The round condition holds, an old-bank window still runs,
+       and two far resynchronisations move ``h`` by more than half the round
+       range past ``R_swap``. The condition turns false, the swap stalls for
+       about 32,000 rounds and new rounds take the old bank.
+     - medium
+     - The round condition is kept once it holds, until the swap completes or
+       a new request or restart clears it. A swap-late entry that is
+       OUT_OF_RANGE after such a jump acts on a resynchronisation like any
+       other.
+     - epoch assertion on the completion bound, run in every simulation;
+       ``tb_zq_swap`` for the bound itself
+   * - A feedline that lags a few rounds sends LATE triggers while a swap
+       drains. Its records are swap-late, so for up to 1,240 cycles its
+       feedback records carry a hard decision of 0 that a consumer ignoring
+       the erasure flag would act on.
+     - medium
+     - The specification now says that a record with its erasure flag set
+       carries no decision and names swap-late records among the causes.
+       Listed as a limit.
+     - none (a statement of the interface)
+   * - A trigger that is swap-late and would also be OVERRUN by its window
+       start left the front end's window state and its status open. The
+       OVERRUN bound of the ADC build was derived before swap-late triggers
+       shared the OVERRUN queues. The IQ build stated no record boundary for
+       a queue-full drop.
+     - low
+     - The specification says that a swap-late trigger leaves ``E`` as it was
+       and takes the status of the rules, that the OVERRUN bound already
+       counts every queue place as filled, and that the IQ build drops only
+       waiting rounds, so the boundary cannot arise there.
+     - ``tb_zq_swap_adc``; ``tb_zq_assembler_adc`` for the boundary

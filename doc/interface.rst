@@ -343,6 +343,12 @@ field               width       meaning
 ``bank``            1           parameter bank used
 ==================  ==========  ========================================
 
+A record with its erasure flag set carries no decision: its hard decision of
+0 does not say that the qubit was found in state 0, and the feedback consumer
+must treat the record as a missing measurement. UNMAPPED, OVERRUN and
+swap-late records are the causes (see `Parameter banks and the swap`_ for the
+last).
+
 Parameter banks and the swap
 ----------------------------
 
@@ -367,17 +373,21 @@ parameter sets. With no swap pending, including the cycle in which a request
 takes effect, a record takes the active bank. Every record reports the bank it
 takes, UNMAPPED records included.
 
-The **round condition** of a pending swap is ``diff(h, R_swap) >= 0``. It
-holds only once every round below ``R_swap`` has been handed over or
-abandoned. A record that takes its bank in a cycle from the first one in
-which the condition holds through the one in which the swap completes, and
-whose round is below ``R_swap``, is **swap-late**. Such a record is LATE (or
-UNMAPPED) and fills no frame position. A swap-late record:
+The **round condition** of a pending swap holds from the first cycle in which
+``diff(h, R_swap) >= 0`` until the swap completes. It is kept once it holds,
+whatever ``h`` does after, so a resynchronisation that moves ``h`` by more
+than half the round range cannot undo it. It first holds only once every
+round below ``R_swap`` has been handed over or abandoned. A record that takes
+its bank while the condition holds, and whose round is below ``R_swap``, is
+**swap-late**. Such a record is LATE (or UNMAPPED, or OUT_OF_RANGE after a
+long resynchronisation) and fills no frame position. A swap-late record:
 
 * is not classified and reads no bank: LLR 0, hard decision 0, leak flag 0
   and its erasure flag set, on the feedback port and in the statistics;
-* keeps its status and its counter (``CNT_LATE`` or ``CNT_UNMAPPED``), and
-  reports the old bank;
+* keeps its status, its counter (``CNT_LATE``, ``CNT_UNMAPPED`` or
+  ``CNT_OUT_OF_RANGE``) and its effect on the rounds (an OUT_OF_RANGE one
+  counts toward a resynchronisation like any other), and reports the old
+  bank;
 * is not labelled, so the statistics treat it as every record that is not
   classified: it updates neither the moments nor the histogram, is not
   counted in ``CNT_STAT_SKIPPED``, and is stored by a running capture like any
@@ -385,7 +395,7 @@ UNMAPPED) and fills no frame position. A swap-late record:
 
 The swap completes, and the old bank becomes the shadow bank, in the first
 cycle in which the round condition holds and no classified record takes or
-reads the old bank. A classified record reads its bank in the cycle after it
+reads the old bank. A new request or ``CTRL.RESTART`` clears the condition. A classified record reads its bank in the cycle after it
 takes it. Let ``X`` be the first cycle after the one in which the request
 takes effect in which the condition holds. From ``X`` on, records of rounds
 below ``R_swap`` are swap-late and read nothing, so the swap completes in
@@ -398,7 +408,7 @@ the new bank from the cycle after completion.
 
 ``CTRL.RESTART`` completes a pending swap. It is accepted only while the block
 is drained, when no record is left to read a bank. A resynchronisation moves
-``h`` in cycle ``e + 4`` (see `Rounds`_), and the round condition is taken
+``h`` in cycle ``e + 4`` (see `Rounds`_), and the round condition is tested
 with that value from then on. While a swap is pending, reads and writes of the
 parameter window and a second swap request are refused with SLVERR, change
 nothing, and are counted in ``CNT_REFUSED``. Both banks can be read by the
@@ -453,7 +463,9 @@ resynchronisation has moved the round number. Records of abandoned rounds are
 written and then hidden, as above, and are not counted. The queue of waiting rounds and
 skipped ranges holds 32 entries. When repeated resynchronisations fill 31 of
 them behind a stalled decoder, the oldest waiting round is dropped as under
-the DEPTH rule.
+the DEPTH rule. The IQ build drops only waiting rounds, whose counted records
+have all reached their slot, so no record of a dropped round is still on its
+way (the boundary of `Frames in the ADC build`_ cannot arise).
 
 A gap frame names its range by its first and last round and also carries
 the number of rounds in it, because several long resynchronisations behind a
@@ -704,7 +716,8 @@ swap request in the same cycle as an entry       the entry counts toward ``R_swa
 record below ``R_swap`` while a swap is pending  the old bank before the round condition holds; from then
                                                  until completion swap-late, not classified
 swap pending and ``CTRL.RESTART``                the restart completes the swap
-swap pending and a resynchronisation             the round condition is taken with the new ``h``
+swap pending and a resynchronisation             the round condition is tested with the new ``h``, and
+                                                 once it holds it is kept
 swap request while pending                       SLVERR, counted, nothing changes
 parameter window access while a swap is pending  SLVERR, counted, nothing changes
 static write while not drained                   SLVERR, counted, nothing changes
@@ -1156,8 +1169,8 @@ against the state of that cycle, for each of the four ports independently:
   gives its round: while a swap is pending, the new bank when
   ``diff(round, R_swap) >= 0`` and the old bank otherwise; the active bank
   when no swap is pending. The trigger is **swap-late** when a swap is
-  pending, the round condition ``diff(h, R_swap) >= 0`` holds with ``h`` as
-  it is in cycle ``c``, and ``diff(round, R_swap) < 0``. Every record of the
+  pending, its round condition holds in cycle ``c`` (tested with ``h`` as it
+  is then), and ``diff(round, R_swap) < 0``. Every record of the
   trigger reports this bank, and a trigger that is not swap-late uses it for
   its window's kernel taps, ``K`` and output shifts and for its records.
 * Its **range verdict**: the trigger is *far* when ``diff(round, h) >= 32``,
@@ -1325,13 +1338,15 @@ set and swap together. A trigger takes its bank, and is found swap-late or
 not, in its acceptance cycle ``c`` (see `Triggers`_).
 
 A swap-late trigger uses no bank. Its front end treats it as OVERRUN: it has
-no window and leaves ``E`` as it was, and its entries pass the expander's
-OVERRUN queue. Its entries get the status that the rules of `Tagging in the
-ADC build`_ give an entry of a trigger that is not OVERRUN, which is LATE (or
-UNMAPPED) because its round is behind the window base. Their records are
+no window and leaves ``E`` as it was, also when ``S < E`` would make it
+OVERRUN anyway, and its entries pass the expander's OVERRUN queue. Its
+entries get the status that the rules of `Tagging in the ADC build`_ give an
+entry of a trigger that is not OVERRUN: LATE, UNMAPPED, or OUT_OF_RANGE when a
+long resynchronisation has moved ``h`` far past its round, which then acts as
+any OUT_OF_RANGE entry on a resynchronisation. Their records are
 swap-late records as in the IQ build: not classified, I and Q of 0, the old
-bank reported, counted in ``CNT_LATE`` (or ``CNT_UNMAPPED``) and never in
-``CNT_OVERRUN``, and no frame position filled.
+bank reported, counted by their status and never in ``CNT_OVERRUN``, and no
+frame position filled.
 
 The swap completes in the first cycle, from the one in which the request
 takes effect, in which the round condition holds and nothing of the old bank
@@ -1347,7 +1362,9 @@ IQ build. An old-bank trigger accepted in cycle ``X - 1`` or earlier starts
 its window at most 8 cycles after its acceptance (``ALIGN``), the window ends
 at most 1,200 cycles later, and its records enter their lane within 22 cycles
 of its last sample. OVERRUN records enter their lane within
-``ZqOverrunFbBound`` of their trigger's acceptance. The swap therefore
+``ZqOverrunFbBound`` of their trigger's acceptance. That bound already takes
+every queue place ahead of a record as filled, whatever its trigger, so it
+holds with swap-late triggers in the OVERRUN queues too. The swap therefore
 completes at most 1,240 cycles after ``X``, whatever the triggers.
 
 A front end's ``bank_busy_o[b]`` covers its windows of bank ``b`` from the
