@@ -302,8 +302,9 @@ long random runs were added on further seeds.
    * - LATE records below ``R_swap`` every second cycle hold a swap pending,
        also when no round has been opened.
      - low
-     - None; the rule waits for every old-bank record. Listed.
-     - directed unit simulation only
+     - Fixed later by the swap-late rule, see the review of the swap progress
+       rule below.
+     - ``tb_zq_swap``, ``tb_zq_swap_adc``
    * - The slot checks of the round buffer judged a round pending by a 16-bit
        distance, which aliases once 2^16 rounds are pending behind a stalled
        decoder, so an assertion fired on correct behaviour.

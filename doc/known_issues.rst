@@ -124,11 +124,12 @@ Weaknesses
 * Inside that interval the reference model follows the design's outcome, so a
   fault that closes a round early but still inside the interval would not be
   seen.
-* A swap completes only when no old-bank record is choosing or reading its
-  bank. LATE records for rounds below ``R_swap`` arriving every second cycle
-  or faster hold it pending for as long as they come, also when no round has
-  been opened (seen in ``top_swap_unmapped`` and the tagger unit test, which
-  allow it).
+* Swap-late records (records of rounds below ``R_swap`` while a swap drains)
+  carry no hard decision for active reset: their erasure flag is set and
+  their hard decision is 0. This lasts at most two cycles in the IQ build and
+  up to 1,240 cycles in the ADC build, where a swap-late trigger also opens
+  no window. The specification tells the feedback consumer to treat such a
+  record as a missing measurement.
 * A classified record whose channel's parameters were never written gives an
   unknown LLR in simulation. Firmware must load the bank before enabling.
 * The specification leaves open when the emitter takes the oldest waiting

@@ -100,7 +100,8 @@ module zq_adc_lanes
         .busy_o      (join_busy[f])
     );
 
-    assign enter_valid_o[f] = join_valid;
+    // Swap-late records were never counted in flight.
+    assign enter_valid_o[f] = join_valid && !join_rec.swap_late;
     assign enter_bank_o[f]  = join_valid && join_rec.bank;
 
     zq_param_flops #(

@@ -56,6 +56,7 @@ module zq_adc_top
   // EPOCH
   logic active_bank;
   logic swap_pending;
+  logic swap_reached;
   zq_round_t r_swap;
   logic swap_done;
   logic newest_valid;
@@ -68,6 +69,7 @@ module zq_adc_top
   // TRIGGER PATH
   logic [Feedlines-1:0] trig_bank;
   logic [Feedlines-1:0] trig_far;
+  logic [Feedlines-1:0] trig_swap_late;
   logic [Feedlines-1:0] room;
   logic [Feedlines-1:0] entry_valid;
   zq_trig_entry_t [Feedlines-1:0] entry;
@@ -182,6 +184,7 @@ module zq_adc_top
       .trig_ready_i       (trig_ready_o),
       .active_bank_i      (active_bank),
       .swap_pending_i     (swap_pending),
+      .swap_reached_i     (swap_reached),
       .r_swap_i           (r_swap),
       .base_i             (base),
       .map_i              (channel_map),
@@ -191,6 +194,7 @@ module zq_adc_top
       .lane_enter_valid_i (enter_valid),
       .lane_enter_bank_i  (enter_bank),
       .bank_o             (trig_bank),
+      .swap_late_o        (trig_swap_late),
       .out_of_range_o     (trig_far),
       .newest_valid_o     (newest_valid),
       .newest_round_o     (newest_round),
@@ -235,6 +239,7 @@ module zq_adc_top
         .trig_i             (trig_i[f]),
         .trig_bank_i        (trig_bank[f]),
         .trig_out_of_range_i(trig_far[f]),
+        .trig_swap_late_i   (trig_swap_late[f]),
         .trig_ready_o       (trig_ready_o[f]),
         .entry_valid_o      (entry_valid[f]),
         .entry_o            (entry[f]),
@@ -310,6 +315,7 @@ module zq_adc_top
       .restart_i          (restart),
       .active_bank_i      (active_bank),
       .swap_pending_i     (swap_pending),
+      .swap_reached_i     (swap_reached),
       .r_swap_i           (r_swap),
       .rec_valid_o        (rec_valid),
       .rec_o              (rec),
@@ -354,6 +360,7 @@ module zq_adc_top
       .bank_busy_i        (bank_busy),
       .active_bank_o      (active_bank),
       .swap_pending_o     (swap_pending),
+      .swap_reached_o     (swap_reached),
       .r_swap_o           (r_swap),
       .swap_done_o        (swap_done),
       .counter_inc_o      (epoch_inc)
@@ -498,6 +505,26 @@ module zq_adc_top
   a_restart_drained :
   assert property (@(posedge clk_i) disable iff (!rst_sync_n) restart |-> drained_q)
   else $error("zq_adc_top: round state restarted while not drained");
+
+  // A swap completes within the specification's bound once its round condition holds.
+  localparam int unsigned SwapDrainBound = 1240;
+  localparam int unsigned SwapDrainW = $clog2(SwapDrainBound + 2);
+  logic [SwapDrainW-1:0] swap_drain_q;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      swap_drain_q <= '0;
+    end else if (!swap_reached) begin
+      swap_drain_q <= '0;
+    end else if (swap_drain_q <= SwapDrainW'(SwapDrainBound)) begin
+      swap_drain_q <= swap_drain_q + SwapDrainW'(1);
+    end
+  end
+
+  a_swap_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+      swap_reached |-> swap_drain_q <= SwapDrainW'(SwapDrainBound))
+  else $error("zq_adc_top: swap pending %0d cycles past its round condition", SwapDrainBound);
 
   a_fw_not_at_swap :
   assert property (@(posedge clk_i) disable iff (!rst_sync_n)

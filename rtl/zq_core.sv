@@ -37,6 +37,7 @@ module zq_core
   // EPOCH
   logic active_bank;
   logic swap_pending;
+  logic swap_reached;
   zq_round_t r_swap;
   logic swap_done;
 
@@ -155,6 +156,7 @@ module zq_core
       .restart_i          (restart),
       .active_bank_i      (active_bank),
       .swap_pending_i     (swap_pending),
+      .swap_reached_i     (swap_reached),
       .r_swap_i           (r_swap),
       .rec_valid_o        (rec_valid),
       .rec_o              (rec),
@@ -188,6 +190,7 @@ module zq_core
       .bank_busy_i        (bank_busy),
       .active_bank_o      (active_bank),
       .swap_pending_o     (swap_pending),
+      .swap_reached_o     (swap_reached),
       .r_swap_o           (r_swap),
       .swap_done_o        (swap_done),
       .counter_inc_o      (epoch_inc)
@@ -308,6 +311,26 @@ module zq_core
   a_restart_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) restart |-> drained_q)
   else $error("zq_core: round state restarted while not drained");
+
+  // A swap completes within the specification's bound once its round condition holds.
+  localparam int unsigned SwapDrainBound = 1;
+  localparam int unsigned SwapDrainW = $clog2(SwapDrainBound + 2);
+  logic [SwapDrainW-1:0] swap_drain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_drain_q <= '0;
+    end else if (!swap_reached) begin
+      swap_drain_q <= '0;
+    end else if (swap_drain_q <= SwapDrainW'(SwapDrainBound)) begin
+      swap_drain_q <= swap_drain_q + SwapDrainW'(1);
+    end
+  end
+
+  a_swap_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      swap_reached |-> swap_drain_q <= SwapDrainW'(SwapDrainBound))
+  else $error("zq_core: swap pending %0d cycles past its round condition", SwapDrainBound);
 
   a_fw_not_at_swap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap_done |-> !fw_req)

@@ -19,6 +19,7 @@ module zq_epoch
     input  logic            [1:0] bank_busy_i,
     output logic                  active_bank_o,
     output logic                  swap_pending_o,
+    output logic                  swap_reached_o,
     output zq_round_t             r_swap_o,
     output logic                  swap_done_o,
     output zq_counter_inc_t       counter_inc_o
@@ -26,6 +27,7 @@ module zq_epoch
 
   logic active_q;
   logic pending_q;
+  logic reached_q;  // round condition seen since the request
   zq_round_t r_swap_q;
   logic done_q;
 
@@ -38,7 +40,10 @@ module zq_epoch
 
   // A record choosing the old bank this cycle, or still to read it, holds the swap off.
   assign old_in_use = (bank_select_valid_i && (bank_select_i == active_q)) || bank_busy_i[active_q];
-  assign reached = round_diff(base_i, r_swap_q) >= 0;
+
+  // The condition is kept once seen, because a resynchronisation can move the base more than
+  // half the round range past R_swap.
+  assign reached = pending_q && (reached_q || (round_diff(base_i, r_swap_q) >= 0));
   assign request = swap_req_i && !pending_q;
 
   assign complete_pending = pending_q && ((reached && !old_in_use) || restart_i);
@@ -49,10 +54,12 @@ module zq_epoch
     if (!rst_ni) begin
       active_q <= 1'b0;
       pending_q <= 1'b0;
+      reached_q <= 1'b0;
       r_swap_q <= '0;
       done_q <= 1'b0;
     end else begin
       done_q <= done;
+      reached_q <= reached && !complete_pending;
       if (done) begin
         active_q <= !active_q;
       end
@@ -72,6 +79,7 @@ module zq_epoch
 
   assign active_bank_o = active_q;
   assign swap_pending_o = pending_q;
+  assign swap_reached_o = reached;
   assign r_swap_o = r_swap_q;
   assign swap_done_o = done_q;
 
@@ -99,10 +107,13 @@ module zq_epoch
 
   a_done_reached :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      complete_pending && !restart_i |-> round_diff(
-      base_i, r_swap_q
-  ) >= 0 && !old_in_use)
+      complete_pending && !restart_i |-> reached && !old_in_use)
   else $error("zq_epoch: swap completed before the window passed R_swap");
+
+  a_reached_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reached && !done && !swap_req_i && !restart_i |=> reached)
+  else $error("zq_epoch: round condition lost while the swap is pending");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -39,7 +39,7 @@ module zq_lane
   // PARAMETER READ
   logic rec_classified;
 
-  assign rec_classified = classified(rec_i.status);
+  assign rec_classified = classified(rec_i.status) && !rec_i.swap_late;
   assign param_rd_valid_o = rec_valid_i && rec_classified;
   assign param_rd_bank_o = rec_i.bank;
   assign param_rd_channel_o = rec_i.channel;
@@ -158,7 +158,7 @@ module zq_lane
 
   rec_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid_i |-> !$isunknown(
-      {rec_i.status, rec_i.bank, rec_i.channel}
+      {rec_i.status, rec_i.bank, rec_i.swap_late, rec_i.channel}
   ))
   else $error("unknown record control fields");
   /* verilator lint_on SYNCASYNCNET */

@@ -204,6 +204,7 @@ package zq_pkg;
     logic [ZqShotW-1:0]  shot;
     logic [ZqTimeW-1:0]  timestamp;
     logic                bank;         // ADC build: bank chosen at trigger acceptance
+    logic                swap_late;    // ADC build: trigger swap-late at acceptance
     logic                overrun;      // ADC build: entry of an OVERRUN trigger
     logic                far_trigger;  // ADC build: trigger out of range at acceptance
   } zq_tag_entry_t;
@@ -239,6 +240,7 @@ package zq_pkg;
     logic                  bank;
     logic                  overrun;      // entry of an OVERRUN trigger, ADC build
     logic                  in_frame;     // fills its frame position
+    logic                  swap_late;    // not classified, its round is behind a pending swap
     zq_gen_t               generation;
     logic [ZqSlotW-1:0]    slot;
   } zq_record_t;
@@ -492,6 +494,7 @@ package zq_pkg;
     logic [ZqTimeW-1:0] timestamp;     // first sample of the window, after alignment
     logic               overrun;
     logic               bank;
+    logic               swap_late;     // no window, see the swap
     logic               out_of_range;  // out of range at acceptance
   } zq_trig_entry_t;
 
@@ -567,6 +570,7 @@ package zq_pkg;
 
   // information that comes with each tagger entry in the ADC build
   typedef struct packed {
+    logic               swap_late;
     logic [ZqTimeW-1:0] timestamp;
     logic               bank;
     logic               overrun;
@@ -646,6 +650,12 @@ package zq_pkg;
                                           zq_round_t round);
     if (swap_pending && round_diff(round, r_swap) >= 0) return !active_bank;
     return active_bank;
+  endfunction
+
+  // A record below R_swap once the round condition of the pending swap holds reads no bank.
+  function automatic logic swap_late_for_round(logic swap_reached, zq_round_t r_swap,
+                                               zq_round_t round);
+    return swap_reached && round_diff(round, r_swap) < 0;
   endfunction
 
 endpackage

@@ -284,7 +284,7 @@ module zq_record_join
 
   overrun_status_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      overrun_arrive |-> rec_i.status inside {ZqStOverrun, ZqStUnmapped})
+      overrun_arrive && !rec_i.swap_late |-> rec_i.status inside {ZqStOverrun, ZqStUnmapped})
   else $error("OVERRUN-trigger record with status %0d", rec_i.status);
 
   inputs_known_a :

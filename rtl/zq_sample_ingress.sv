@@ -12,6 +12,7 @@ module zq_sample_ingress
     input  zq_trigger_t                     trig_i,
     input  logic                            trig_bank_i,
     input  logic                            trig_out_of_range_i,
+    input  logic                            trig_swap_late_i,
     output logic                            trig_ready_o,
     input  logic           [  ZqDecimW-1:0] decim_i,
     input  logic           [ZqBoxcarsW-1:0] boxcars_i,
@@ -117,6 +118,7 @@ module zq_sample_ingress
   logic queue_ready;
   logic accept;
   logic overrun;
+  logic no_window;
   logic [OffsetW-1:0] offset;
   logic [StampLoW-1:0] stamp_lo;
   logic stamp_carry;
@@ -141,14 +143,18 @@ module zq_sample_ingress
   assign overrun = staged_window_q || delayed_window_q || end_far_q ||
       ((NearW'(offset) + NearW'(4)) < NearW'(end_dist_q[NearW-2:0]));
 
+  // A swap-late trigger is OVERRUN for its window, so it opens none and leaves E as it was.
+  assign no_window = overrun || trig_swap_late_i;
+
   assign stamp_lo = {count_lo_q, 2'b00} + StampLoW'(offset);
   assign stamp_carry = wrap_near_q && (offset >= {wrap_gap_q, 2'b00});
 
   always_comb begin
     entry_in.trig = trig_i;
     entry_in.timestamp = {stamp_carry ? count_hi_inc_q : count_hi_q, stamp_lo};
-    entry_in.overrun = overrun;
+    entry_in.overrun = no_window;
     entry_in.bank = trig_bank_i;
+    entry_in.swap_late = trig_swap_late_i;
     entry_in.out_of_range = trig_out_of_range_i;
   end
 
@@ -197,7 +203,7 @@ module zq_sample_ingress
       end_dist_q <= '0;
       end_far_q <= 1'b0;
     end else begin
-      staged_window_q <= accept && !overrun;
+      staged_window_q <= accept && !no_window;
       if (accept) begin
         staged_offset_q <= offset;
         staged_bank_q   <= trig_bank_i;

@@ -17,6 +17,7 @@ module zq_shot_tagger
     input  logic                               restart_i,
     input  logic                               active_bank_i,
     input  logic                               swap_pending_i,
+    input  logic                               swap_reached_i,
     input  zq_round_t                          r_swap_i,
     output logic                               rec_valid_o,
     output zq_record_t                         rec_o,
@@ -410,6 +411,7 @@ module zq_shot_tagger
   // An OVERRUN entry on an enabled channel acts on the rounds by the status of the rules, and
   // only its record and counter show OVERRUN.
   logic bank;
+  logic swap_late;
   logic overrun;
   zq_gen_t generation;
 
@@ -418,9 +420,13 @@ module zq_shot_tagger
     logic unused_epoch;
 
     assign bank = entry.bank;
-    assign overrun = entry.overrun && entry.mapped;
+    assign swap_late = entry.swap_late;
+    // A swap-late trigger has no window, and its entries keep the status of the rules.
+    assign overrun = entry.overrun && entry.mapped && !entry.swap_late;
     assign generation = generation_q;
-    assign unused_epoch = ^{active_bank_i, swap_pending_i, r_swap_i, entry.far_trigger};
+    assign unused_epoch = ^{
+      active_bank_i, swap_pending_i, swap_reached_i, r_swap_i, entry.far_trigger
+    };
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -432,8 +438,9 @@ module zq_shot_tagger
   end else begin : g_iq
     logic unused_entry;
 
-    assign unused_entry = ^{entry.bank, entry.far_trigger};
+    assign unused_entry = ^{entry.bank, entry.far_trigger, entry.swap_late};
     assign bank = bank_for_round(active_bank_i, swap_pending_i, r_swap_i, decide_round);
+    assign swap_late = swap_late_for_round(swap_reached_i, r_swap_i, decide_round);
     assign overrun = 1'b0;
     assign generation = '0;
   end
@@ -567,6 +574,7 @@ module zq_shot_tagger
     rec_d.bank = bank;
     rec_d.overrun = entry.overrun;
     rec_d.in_frame = decide_normal;
+    rec_d.swap_late = swap_late;
     rec_d.generation = generation;
     rec_d.slot = entry.point.round[ZqSlotW-1:0] - slot_offset_q;
   end
@@ -644,7 +652,7 @@ module zq_shot_tagger
   assign newest_round_o = (opening || resync) ? decide_round : newest_q;
   assign held_o = held_count != '0;
   assign busy_o = point_valid_i || lookup_valid_q || read_valid_q || skip_pending_q;
-  assign bank_select_valid_o = read_valid_q && entry.mapped;
+  assign bank_select_valid_o = read_valid_q && entry.mapped && !swap_late;
   assign bank_select_o = bank;
   assign resync_o = resync;
   assign resync_round_o = decide_round;

@@ -53,6 +53,7 @@ module zq_tagger_lookup
   logic [ZqTimeW-1:0] entry_time;
   logic entry_bank;
   logic entry_overrun;
+  logic entry_swap_late;
   logic entry_far;
 
   // Copy of the round for the next point's distances, as the original also indexes the context
@@ -86,6 +87,7 @@ module zq_tagger_lookup
     lookup_d.shot = '0;
     lookup_d.timestamp = entry_time;
     lookup_d.bank = entry_bank;
+    lookup_d.swap_late = entry_swap_late;
     lookup_d.overrun = entry_overrun;
     lookup_d.far_trigger = entry_far;
   end
@@ -97,6 +99,7 @@ module zq_tagger_lookup
 
     assign entry_time = info_i.timestamp;
     assign entry_bank = info_i.bank;
+    assign entry_swap_late = info_i.swap_late;
     assign entry_overrun = info_i.overrun;
     assign entry_far = info_i.out_of_range;
     assign unused_time = ^time_i;
@@ -105,6 +108,7 @@ module zq_tagger_lookup
 
     assign entry_time = time_i;
     assign entry_bank = 1'b0;
+    assign entry_swap_late = 1'b0;
     assign entry_overrun = 1'b0;
     assign entry_far = 1'b0;
     assign unused_info = ^info_i;

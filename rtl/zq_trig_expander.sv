@@ -224,6 +224,7 @@ module zq_trig_expander
       info_q.timestamp <= granted_entry.timestamp;
       info_q.bank <= granted_entry.bank;
       info_q.overrun <= granted_entry.overrun;
+      info_q.swap_late <= granted_entry.swap_late;
       info_q.out_of_range <= granted_entry.out_of_range;
     end
   end

@@ -11,6 +11,7 @@ module zq_trig_select
     input  logic          [ ZqFeedlines-1:0] trig_ready_i,
     input  logic                             active_bank_i,
     input  logic                             swap_pending_i,
+    input  logic                             swap_reached_i,
     input  zq_round_t                        r_swap_i,
     input  zq_round_t                        base_i,
     input  zq_map_entry_t [Cfg.channels-1:0] map_i,
@@ -20,6 +21,7 @@ module zq_trig_select
     input  logic          [ ZqFeedlines-1:0] lane_enter_valid_i,
     input  logic          [ ZqFeedlines-1:0] lane_enter_bank_i,
     output logic          [ ZqFeedlines-1:0] bank_o,
+    output logic          [ ZqFeedlines-1:0] swap_late_o,
     output logic          [ ZqFeedlines-1:0] out_of_range_o,
     output logic                             newest_valid_o,
     output zq_round_t                        newest_round_o,
@@ -91,6 +93,7 @@ module zq_trig_select
     assign records[f] = ZqToneCountW'($countones(trig_i[f].tone_mask));
 
     assign bank_o[f] = bank_for_round(active_bank_i, swap_pending_i, r_swap_i, trig_i[f].round);
+    assign swap_late_o[f] = swap_late_for_round(swap_reached_i, r_swap_i, trig_i[f].round);
     assign out_of_range_o[f] = far[f];
   end
 
@@ -103,6 +106,7 @@ module zq_trig_select
   zq_round_t [F-1:0] cand_round_q;
   logic [F-1:0] accept_q;
   logic [F-1:0] bank_q;
+  logic [F-1:0] swap_late_q;
   logic [F-1:0][ZqToneCountW-1:0] records_q;
   logic resync_q;
   zq_round_t resync_round_q;
@@ -113,6 +117,7 @@ module zq_trig_select
       cand_round_q <= '0;
       accept_q <= '0;
       bank_q <= '0;
+      swap_late_q <= '0;
       records_q <= '0;
       resync_q <= 1'b0;
       resync_round_q <= '0;
@@ -120,6 +125,7 @@ module zq_trig_select
       cand_valid_q <= restart_i ? '0 : accept & in_window & mapped;
       accept_q <= accept;
       bank_q <= bank_o;
+      swap_late_q <= swap_late_o;
       resync_q <= resync_i && !restart_i;
       for (int f = 0; f < F; f++) begin
         if (accept[f]) begin
@@ -196,8 +202,9 @@ module zq_trig_select
   // BANK SELECT
   logic [F-1:0] chose_active;
 
-  assign chose_active = accept & ~(bank_o ^{F{active_bank_i}});
-  assign bank_select_valid_o = |accept;
+  // A swap-late trigger reads no bank, so it neither chooses one nor counts in flight.
+  assign chose_active = accept & ~swap_late_o & ~(bank_o ^{F{active_bank_i}});
+  assign bank_select_valid_o = |(accept & ~swap_late_o);
   assign bank_select_o = (|chose_active) ? active_bank_i : !active_bank_i;
 
   // RECORDS IN FLIGHT
@@ -212,7 +219,7 @@ module zq_trig_select
       adding[b] = 1'b0;
       leave[b] = '0;
       for (int f = 0; f < F; f++) begin
-        if (accept_q[f] && (bank_q[f] == 1'(b))) begin
+        if (accept_q[f] && !swap_late_q[f] && (bank_q[f] == 1'(b))) begin
           add[b] += add_t'(records_q[f]);
           adding[b] |= records_q[f] != '0;
         end

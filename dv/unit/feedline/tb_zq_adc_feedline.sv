@@ -122,6 +122,7 @@ module tb_zq_adc_feedline;
       .trig_i       (trig),
       .trig_bank_i  (trig_bank),
       .trig_out_of_range_i(trig_far),
+      .trig_swap_late_i   (1'b0),
       .trig_ready_o (trig_ready),
       .entry_valid_o(entry_valid),
       .entry_o      (entry),

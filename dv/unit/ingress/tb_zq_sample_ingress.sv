@@ -46,6 +46,7 @@ module tb_zq_sample_ingress;
       .trig_i            (trig),
       .trig_bank_i       (trig_bank),
       .trig_out_of_range_i(trig_far),
+      .trig_swap_late_i   (1'b0),
       .trig_ready_o      (trig_ready),
       .decim_i           (decim),
       .boxcars_i         (boxcars),
@@ -218,6 +219,7 @@ module tb_zq_sample_ingress;
         exp.overrun = start < end_sample;
         exp.bank = trig_bank;
         exp.out_of_range = trig_far;
+        exp.swap_late = 1'b0;
         entries.push_back(exp);
         accepted++;
         if ((4 * (cyc % WrapCycle) + longint'(trig.lane) + longint'(align)) >= 4 * WrapCycle) begin

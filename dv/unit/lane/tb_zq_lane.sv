@@ -495,6 +495,7 @@ module tb_zq_lane;
     f.rec.timestamp = {$urandom, $urandom};
     f.rec.status = pick_status();
     f.rec.bank = 1'($urandom);
+    f.rec.swap_late = 1'b0;
 
     f.classified = is_classified(f.rec.status);
     if (f.classified) begin

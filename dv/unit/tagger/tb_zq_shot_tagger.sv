@@ -32,6 +32,7 @@ module tb_zq_shot_tagger
 
   logic active_bank;
   logic swap_pending;
+  logic swap_reached;
   zq_round_t r_swap;
   logic swap_done;
   zq_counter_inc_t epoch_inc;
@@ -68,6 +69,7 @@ module tb_zq_shot_tagger
       .restart_i          (restart),
       .active_bank_i      (active_bank),
       .swap_pending_i     (swap_pending),
+      .swap_reached_i     (swap_reached),
       .r_swap_i           (r_swap),
       .rec_valid_o        (rec_valid),
       .rec_o              (rec),
@@ -101,14 +103,18 @@ module tb_zq_shot_tagger
       .bank_busy_i        (bank_busy),
       .active_bank_o      (active_bank),
       .swap_pending_o     (swap_pending),
+      .swap_reached_o     (swap_reached),
       .r_swap_o           (r_swap),
       .swap_done_o        (swap_done),
       .counter_inc_o      (epoch_inc)
   );
 
   // The lane reads its bank in the cycle a classified record arrives.
-  assign bank_busy[0] = (rec_valid && !rec.bank && (rec.status != ZqStUnmapped)) || force_busy[0];
-  assign bank_busy[1] = (rec_valid && rec.bank && (rec.status != ZqStUnmapped)) || force_busy[1];
+  logic rec_reads;
+
+  assign rec_reads = rec_valid && (rec.status != ZqStUnmapped) && !rec.swap_late;
+  assign bank_busy[0] = (rec_reads && !rec.bank) || force_busy[0];
+  assign bank_busy[1] = (rec_reads && rec.bank) || force_busy[1];
 
   always #5 clk_i = ~clk_i;
 
@@ -480,7 +486,8 @@ module tb_zq_shot_tagger
               fail($sformatf("timestamp %0d, expected %0d", rec.timestamp, s.period));
             if (rec.bank != bank_for_round(prev_active, prev_pending, prev_r_swap, rec.round))
               fail($sformatf("round %0d bank %0d", rec.round, rec.bank));
-            if (rec.status != ZqStUnmapped && !swap_pending && rec.bank != active_bank)
+            if (rec.status != ZqStUnmapped && !rec.swap_late && !swap_pending &&
+                rec.bank != active_bank)
               fail($sformatf("round %0d reads the shadow bank", rec.round));
           end
           if (rec.overrun != (Adc && s.info.overrun))

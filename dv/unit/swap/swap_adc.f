@@ -1,0 +1,4 @@
+-f rtl/zq_macros_sim.f
+-f rtl/zq_adc.f
++incdir+dv/unit/swap
+dv/unit/swap/tb_zq_swap_adc.sv
