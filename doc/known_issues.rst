@@ -27,10 +27,13 @@ Features not built
 Missed targets
 --------------
 
-* ``make synth`` of the IQ build meets 600 MHz by its layout estimate (+34 ps)
-  but not with an ideal clock and fan-out wires (-28.0 ps, on the low half of
-  the statistics moments' saturating add, which synthesis built as a ripple
-  chain).
+* ``make synth`` of the IQ build meets 600 MHz by its layout estimate (+18 ps)
+  but not with an ideal clock and fan-out wires (-40.6 ps, on the lane's
+  likelihood products, below). The statistics' worst path there is +48.5 ps,
+  on the high half of the moments' saturating add, which missed by 28.0 ps
+  before the add was restructured. The moments' products now take three
+  stages, because whole byte products in one stage missed by up to 93.7 ps in
+  one run.
 * ``make synth-adc`` of the ADC build meets 600 MHz by its layout estimate
   (+52 ps) but not with an ideal clock and fan-out wires (-25.2 ps on three
   endpoints: a product of a lane's likelihood stage, and two sums of a kernel
@@ -104,6 +107,8 @@ Mutants
   register file never sends state 3, so it is proved equivalent under that
   rule by k-induction in SymbiYosys (``m053.sby``). Its firmware read data is
   compared only once a read has loaded it, as the register has no reset.
+* m042 and m043 name lines of the statistics store, to which the clear walk
+  moved from the moments.
 * m037 left the table because its line is gone (the oscillator's phase steps
   are now split adds), and m058 was drawn for the oscillator in its place.
 
@@ -187,12 +192,20 @@ Weaknesses
 * Saturation of ``COUNT``, ``SUM_I``, ``SUM_Q`` and of a histogram bin cannot
   be reached in simulation time and is not tested. ``SUM_II``, ``SUM_QQ`` and
   ``SUM_IQ`` saturate in ``stats_saturation``.
-* The statistics clear's RAM walk runs one cycle (moments) or two cycles
-  (histogram) past the window that ``STATS_STATUS`` shows. Firmware reads
+* The statistics clear's RAM walk runs two cycles past the window that
+  ``STATS_STATUS`` shows, in the moments and in the histogram. Firmware reads
   wait for it, so it is not visible at the ports.
-* The clear walk, the firmware read port and the RAM hook-up of the moments
-  and of the histogram are written out twice, once in each module. One shared
-  store module would serve both.
+* Synthesis of the statistics as a top of their own (``make synth
+  TOP=zq_cal_stats SYN_DIR=build/synth_stats``) meets 600 MHz by its layout
+  estimate (+9 ps) but not with an ideal clock (-37.4 ps, on the high half of
+  the moments' saturating add, where the limit check selects every bit of a
+  field). The same high-half logic had +2.5 ps in an earlier run of this top
+  and +48.5 ps in the IQ build's latest run. A further stage in that add would
+  lengthen the loop that forwards a record's result to the next record of the
+  same entry.
+* The histogram and the moments each keep two assertions on their own record
+  take and freeze inputs (no record taken during a clear, firmware reads only
+  while frozen), which read alike.
 * ``CNT_STAT_OVERFLOW`` and ``CNT_STAT_SKIPPED`` are read by the testbench
   only at quiet points, so their delay bound of 16 cycles is not checked.
 * The statistics add about 24,800 um2, mostly 62 register-file macros.
@@ -251,6 +264,11 @@ ADC build
   register and the assertions of ``zq_param_bank`` (about 40 lines; the
   channel fields are unpacked by one package function for both). One core
   with the lane section as a build choice, and one shared firmware read
-  stage, would serve both builds. The ADC register testbench, the ADC
-  assembler testbench and the ADC frame sink likewise repeat parts of their IQ
-  counterparts.
+  stage, would serve both builds.
+* Both builds' testbenches use one frame sink, whose ready patterns are
+  declared in ``dv/tb/tb_sink_pkg.sv``. The ADC testbench package still
+  declares its own copy of that enum, in the same order, and the sink takes
+  the pattern as a number so that both enums can be passed. The register
+  file and assembler testbenches of the two builds share their AXI4-Lite
+  manager and their DUT harness, and keep their own register models,
+  stimulus and monitors.
