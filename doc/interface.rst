@@ -1497,14 +1497,14 @@ unit                          inputs                                      output
                               ``data_count_i``, ``timeout_i``,            point; ``close_valid_o``, ``close_o``
                               ``round_start_i``, ``restart_i``, epoch     (``zq_close_t``), ``close_mask_o`` (256-bit
                               state (``active_bank_i``,                   arrival mask by frame position);
-                              ``swap_pending_i``, ``r_swap_i``)           ``base_o``, ``newest_valid_o``,
-                                                                          ``newest_round_o``, ``held_o``, ``busy_o``,
+                              ``swap_pending_i``, ``swap_reached_i``,     ``base_o``, ``newest_valid_o``,
+                              ``r_swap_i``)                               ``newest_round_o``, ``held_o``, ``busy_o``,
                                                                           ``bank_select_valid_o``,
                                                                           ``bank_select_o``, counter increments
 ``zq_epoch``                  ``swap_req_i``, ``restart_i``,              ``active_bank_o``, ``swap_pending_o``,
-                              ``newest_valid_i``, ``newest_round_i``,     ``r_swap_o``, ``swap_done_o``
-                              ``base_i``, ``bank_select_valid_i``,
-                              ``bank_select_i``, ``bank_busy_i[1:0]``
+                              ``newest_valid_i``, ``newest_round_i``,     ``r_swap_o``, ``swap_done_o``,
+                              ``base_i``, ``bank_select_valid_i``,        ``swap_reached_o`` (the kept round
+                              ``bank_select_i``, ``bank_busy_i[1:0]``     condition)
 ``zq_param_bank``             datapath read (``rd_valid_i``,              ``rd_param_o`` (``zq_param_set_t``) two cycles
                               ``rd_bank_i``, ``rd_channel_i``); firmware  after the read; ``fw_rdata_o`` two cycles after
                               port to the shadow bank (``fw_req_i``,      a firmware read, held until the
