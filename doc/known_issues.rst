@@ -68,6 +68,13 @@ Failing tests
   test is listed in ``dv/tests/known_failing.list`` until the model is
   changed, and does not fail ``make test``.
 
+* ``top_swap_unmapped`` fails against the reference model of this branch,
+  which still gives LATE records of rounds below ``R_swap`` the old bank after
+  the round condition holds. The design makes them swap-late as the
+  specification now says (``tb_zq_swap`` checks this), and the model that
+  follows the specification is kept with the top-level testbench. The test is
+  in ``dv/tests/known_failing.list`` until the two meet.
+
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
 found these:

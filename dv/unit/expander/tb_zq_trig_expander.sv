@@ -171,6 +171,7 @@ module tb_zq_trig_expander;
     offer[f].timestamp = {32'($urandom), 32'($urandom)};
     offer[f].overrun = $urandom_range(99) < overrun_percent;
     offer[f].bank = 1'($urandom);
+    offer[f].swap_late = offer[f].overrun && ($urandom_range(99) < 20);
     offer[f].out_of_range = $urandom_range(99) < 10;
   endfunction
 
@@ -272,6 +273,7 @@ module tb_zq_trig_expander;
     expect_info.timestamp = head.timestamp;
     expect_info.bank = head.bank;
     expect_info.overrun = head.overrun;
+    expect_info.swap_late = head.swap_late;
     expect_info.out_of_range = head.out_of_range;
 
     if ((head.trig.tone_mask & ~granted[grant_class][grant_feedline]) == '0) begin
