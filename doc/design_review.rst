@@ -369,8 +369,10 @@ cases were worked through it.
        a new request or restart clears it. A swap-late entry that is
        OUT_OF_RANGE after such a jump acts on a resynchronisation like any
        other.
-     - epoch assertion on the completion bound, run in every simulation;
-       ``tb_zq_swap`` for the bound itself
+     - completion-bound assertions in both tops and a kept-condition
+       assertion in the epoch, run in every simulation; ``tb_zq_swap`` and
+       ``tb_zq_swap_adc`` for the bound itself. No test drives the
+       half-range jump.
    * - A feedline that lags a few rounds sends LATE triggers while a swap
        drains. Its records are swap-late, so for up to 1,240 cycles its
        feedback records carry a hard decision of 0 that a consumer ignoring
