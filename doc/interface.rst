@@ -120,8 +120,10 @@ code     status              classified   in the frame       on feedback   count
 =======  ==================  ===========  =================  ============  ===============
 
 A classified record uses the parameter bank chosen for its round (see
-`Parameter banks and the swap`_). A record that is not classified has LLR 0,
-hard decision 0, leak flag 0 and its erasure flag set. An UNMAPPED record
+`Parameter banks and the swap`_). A LATE or UNMAPPED record near the end of a
+swap can be swap-late, as that section defines, and is then not classified
+whatever its status. A record that is not classified has LLR 0, hard decision
+0, leak flag 0 and its erasure flag set. An UNMAPPED record
 still reports the qubit field of its channel's map word and the bank that the
 rule gives its round.
 
@@ -359,9 +361,15 @@ field               width       meaning
 ``llr``             8           s8 LLR, 0 when not classified
 ``hard``            1           1 exactly when ``llr < 0``
 ``leak``            1           leakage declared
-``erasure``         1           not classified (UNMAPPED, OVERRUN)
+``erasure``         1           not classified (UNMAPPED, OVERRUN, swap-late)
 ``bank``            1           parameter bank used
 ==================  ==========  ========================================
+
+A record with its erasure flag set carries no decision: its hard decision of
+0 does not say that the qubit was found in state 0, and the feedback consumer
+must treat the record as a missing measurement. UNMAPPED, OVERRUN and
+swap-late records are the causes (see `Parameter banks and the swap`_ for the
+last).
 
 Parameter banks and the swap
 ----------------------------
@@ -376,22 +384,69 @@ round in that same cycle. The request takes effect between the acceptance of
 its write and its write response, so ``R_swap - 1`` is at least the newest
 round opened by points accepted before the write was accepted, and at most
 the newest opened by points accepted up to the write response. With no round
-opened since the last reset or restart, ``R_swap`` is ``h``. While the
-swap is pending, a record whose round ``r`` has ``diff(r, R_swap) < 0`` uses
-the old bank and every other record uses the new bank, so the bank is a
-function of the round alone and no round mixes parameter sets. Records that do
-not open or join a round (LATE, OUT_OF_RANGE) follow the same rule.
+opened since the last reset or restart, ``R_swap`` is ``h``.
 
-The swap completes, and the old bank becomes the shadow bank, when
-``diff(h, R_swap) >= 0`` and no old-bank record is still waiting for its
-parameter read. When no round has been opened since the last reset or
-restart, ``R_swap`` is ``h`` and the swap completes as soon as no old-bank
-record is waiting, which is at once unless LATE records are passing.
-``CTRL.RESTART`` completes a pending swap. While a
-swap is pending, reads and writes of the parameter window and a second swap
-request are refused with SLVERR, change nothing, and are counted in
-``CNT_REFUSED``. Both banks can be read by the datapath then, and each bank is
-a single-port memory.
+A record takes its bank in the cycle in which it is measured against the
+window base (cycle ``t + 3`` for a point accepted in cycle ``t``), from the
+state of that cycle. While a swap is pending, a record whose round ``r`` has
+``diff(r, R_swap) < 0`` takes the old bank and every other record takes the
+new bank, so the bank is a function of the round alone and no round mixes
+parameter sets. With no swap pending, including the cycle in which a request
+takes effect, a record takes the active bank. Every record reports the bank it
+takes, UNMAPPED records included.
+
+The **round condition** of a pending swap holds from the first cycle in which
+``diff(h, R_swap) >= 0`` until the swap completes. It is kept once it holds,
+whatever ``h`` does after, so a resynchronisation that moves ``h`` by more
+than half the round range cannot undo it. It first holds only once every
+round below ``R_swap`` has been handed over or abandoned. A record that takes
+its bank while the condition holds, and whose round is below ``R_swap``, is
+**swap-late**. Such a record is LATE (or UNMAPPED, or OUT_OF_RANGE after a
+long resynchronisation) and fills no frame position. A swap-late record:
+
+* is not classified and reads no bank: LLR 0, hard decision 0, leak flag 0
+  and its erasure flag set, on the feedback port and in the statistics;
+* keeps its status, its counter (``CNT_LATE``, ``CNT_UNMAPPED`` or
+  ``CNT_OUT_OF_RANGE``) and its effect on the rounds (an OUT_OF_RANGE one
+  counts toward a resynchronisation like any other), and reports the old
+  bank;
+* is not labelled, so the statistics treat it as every record that is not
+  classified: it updates neither the moments nor the histogram, is not
+  counted in ``CNT_STAT_SKIPPED``, and is stored by a running capture like any
+  record.
+
+The swap completes, and the old bank becomes the shadow bank, in the first
+cycle in which the round condition holds and no classified record takes or
+reads the old bank. A new request or ``CTRL.RESTART`` clears the condition. A classified record reads its bank in the cycle after it
+takes it. Let ``X`` be the first cycle after the one in which the request
+takes effect in which the condition holds. From ``X`` on, records of rounds
+below ``R_swap`` are swap-late and read nothing, so the swap completes in
+``X``, or in ``X + 1`` when a record that took the old bank in ``X - 1``
+reads it in ``X``, whatever the input. In the cycle in which the request
+takes effect the swap completes only when no round has been opened since the
+last reset or restart (counting an entry of that cycle) and no classified
+record takes or reads the old bank in that cycle. ``STATUS.ACTIVE_BANK`` shows
+the new bank from the cycle after completion.
+
+``CTRL.RESTART`` completes a pending swap. It is accepted only while the block
+is drained, when no record is left to read a bank. A resynchronisation moves
+``h`` in cycle ``e + 4`` (see `Rounds`_), and the round condition is tested
+with that value from then on. While a swap is pending, reads and writes of the
+parameter window and a second swap request are refused with SLVERR, change
+nothing, and are counted in ``CNT_REFUSED``. Both banks can be read by the
+datapath then, and each bank is a single-port memory.
+
+The rule gives these properties, which hold in both builds:
+
+* While a swap is pending, the bank that a record reports and reads is a
+  function of its round alone. No record of a round below ``R_swap`` reads
+  the new bank, and none at or above it reads the old bank.
+* Every record that fills a frame position of one round reads one bank.
+* Firmware never reaches the active bank, nor a bank that a record or (in the
+  ADC build) a window is still to read.
+* Once the round condition holds, the swap completes within the bound of its
+  build: one cycle in the IQ build (two when the condition already held when
+  the request took effect), and the bound of `The swap in the ADC build`_.
 
 Detector frames
 ---------------
@@ -430,7 +485,9 @@ resynchronisation has moved the round number. Records of abandoned rounds are
 written and then hidden, as above, and are not counted. The queue of waiting rounds and
 skipped ranges holds 32 entries. When repeated resynchronisations fill 31 of
 them behind a stalled decoder, the oldest waiting round is dropped as under
-the DEPTH rule.
+the DEPTH rule. The IQ build drops only waiting rounds, whose counted records
+have all reached their slot, so no record of a dropped round is still on its
+way (the boundary of `Frames in the ADC build`_ cannot arise).
 
 A gap frame names its range by its first and last round and also carries
 the number of rounds in it, because several long resynchronisations behind a
@@ -678,6 +735,11 @@ case                                             outcome
 ===============================================  =====================================================
 AXI4-Lite read and write waiting in one cycle    the write is served first
 swap request in the same cycle as an entry       the entry counts toward ``R_swap`` and uses the old bank
+record below ``R_swap`` while a swap is pending  the old bank before the round condition holds; from then
+                                                 until completion swap-late, not classified
+swap pending and ``CTRL.RESTART``                the restart completes the swap
+swap pending and a resynchronisation             the round condition is tested with the new ``h``, and
+                                                 once it holds it is kept
 swap request while pending                       SLVERR, counted, nothing changes
 parameter window access while a swap is pending  SLVERR, counted, nothing changes
 static write while not drained                   SLVERR, counted, nothing changes
@@ -716,7 +778,7 @@ records. Firmware freezes the moments and the histogram to read them, clears
 them, and arms the capture.
 
 A record is **labelled** when it is classified (every status but UNMAPPED and
-OVERRUN) and its prepared label is 0, 1 or 2. Only labelled records update the
+OVERRUN, and not swap-late) and its prepared label is 0, 1 or 2. Only labelled records update the
 moments and the histogram, because only they carry an I and Q from a real
 measurement with a known state. Timeout erasures are not records and never
 reach the unit.
@@ -892,8 +954,9 @@ window uses its trigger's bank for its whole length.
 
 A trigger is **OVERRUN** when its window would start before the previous
 window ends, that is ``S < E``, where ``E`` is one past the last sample of the
-latest window since reset (0 after reset). An OVERRUN trigger has no window
-and leaves ``E`` as it was. ``S = E`` (zero gap) is legal, and so is any gap.
+latest window since reset (0 after reset), or when ``trig_swap_late_i`` is
+high in its acceptance cycle (a swap-late trigger, see `The swap in the ADC
+build`_). An OVERRUN trigger has no window and leaves ``E`` as it was. ``S = E`` (zero gap) is legal, and so is any gap.
 Because a window lasts at least 60 cycles and ``ALIGN`` is under 8 cycles, at
 most one window waits to start while another runs.
 
@@ -912,6 +975,7 @@ field              width     meaning
 ``timestamp``      u64       ``S``, also for an OVERRUN trigger
 ``overrun``        1         OVERRUN
 ``bank``           1         ``trig_bank_i`` in the acceptance cycle
+``swap_late``      1         ``trig_swap_late_i`` in the acceptance cycle
 =================  ========  =====================================================
 
 ``trig_bank_i`` is the bank that the epoch controller chooses for the trigger
@@ -1025,6 +1089,7 @@ port                   direction  type                      contents
 ``trig_valid_i``       in         logic                     trigger offered
 ``trig_i``             in         ``zq_trigger_t``          lane, tone mask, round, final, prepared
 ``trig_bank_i``        in         logic                     bank chosen for the offered trigger
+``trig_swap_late_i``   in         logic                     offered trigger is swap-late (no window)
 ``trig_ready_o``       out        logic                     trigger accepted when valid
 ``entry_valid_o``      out        logic                     accepted trigger out of the queue
 ``entry_o``            out        ``zq_trig_entry_t``
@@ -1130,10 +1195,14 @@ trigger is ever lost.
 In the cycle ``c`` in which a trigger is accepted, three things are decided
 against the state of that cycle, for each of the four ports independently:
 
-* Its **bank** is ``bank_for_round`` of its round: the new bank when a swap is
-  pending and ``diff(round, R_swap) >= 0``, and the active bank otherwise.
-  Every record of the trigger, its window's kernel taps, ``K`` and output shifts
-  use this bank.
+* Its **bank** is the bank that the rule of `Parameter banks and the swap`_
+  gives its round: while a swap is pending, the new bank when
+  ``diff(round, R_swap) >= 0`` and the old bank otherwise; the active bank
+  when no swap is pending. The trigger is **swap-late** when a swap is
+  pending, its round condition holds in cycle ``c`` (tested with ``h`` as it
+  is then), and ``diff(round, R_swap) < 0``. Every record of the
+  trigger reports this bank, and a trigger that is not swap-late uses it for
+  its window's kernel taps, ``K`` and output shifts and for its records.
 * Its **range verdict**: the trigger is *far* when ``diff(round, h) >= 32``,
   with ``h`` the window base as it is in cycle ``c``. Every entry of a far
   trigger is OUT_OF_RANGE at the tagger (or UNMAPPED, or OVERRUN, see below),
@@ -1234,7 +1303,8 @@ These rules bound the recovery after an outage:
   frame.
 
 Every entry of an OVERRUN trigger whose channel is enabled gets the status
-OVERRUN, whatever status the rules give it. Its effect on the rounds is that of
+OVERRUN, whatever status the rules give it, unless the trigger is swap-late
+(see `The swap in the ADC build`_). Its effect on the rounds is that of
 the status the rules give: it fills its frame position, as an erasure, only
 where it would otherwise be NORMAL, and it counts toward a resynchronisation
 where it would be OUT_OF_RANGE. A record with status OVERRUN is counted in
@@ -1322,6 +1392,15 @@ last records exist. The assembler therefore tracks every round by its records:
   resynchronisation that reach the assembler after its skip report are
   discarded and counted. Earlier ones are written, hidden by the new round's
   arrival mask and not counted, as in the IQ build.
+* A record reaches the assembler in the cycle in which it leaves the merge,
+  and it is checked by the rules above in the next cycle, against the queue
+  and the kept rounds as they are after that cycle's take or drop. A record
+  of a round dropped in cycle ``D`` (the event cycle of
+  ``CNT_DROPPED_ROUNDS``) is therefore written into the round's slot, which
+  the drop releases, when it reaches the assembler in cycle ``D - 2`` or
+  earlier, and it is discarded and counted when it reaches it in cycle
+  ``D - 1`` or later. Every record that fills a frame position is either
+  written or discarded and counted, never both and never neither.
 
 Only records that fill their frame position write a slot: NORMAL records,
 and OVERRUN records where the rules would give NORMAL. The record carries this
@@ -1331,12 +1410,45 @@ The swap in the ADC build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Mixture parameters, kernel taps, ``K`` and output shifts form one parameter
-set and swap together. A swap completes when ``diff(h, R_swap) >= 0`` and
-nothing of the old bank is in flight: no trigger of the cycle chooses the old
-bank, no record of an old-bank trigger has yet to enter its lane, and no
-old-bank window is pending or running in a front end. While a swap is
-pending, ``PARAM``, ``KERNEL_LEN``, ``OUT_SHIFT`` and ``KERNEL_DATA`` accesses
-are refused with SLVERR and counted in ``CNT_REFUSED``.
+set and swap together. A trigger takes its bank, and is found swap-late or
+not, in its acceptance cycle ``c`` (see `Triggers`_).
+
+A swap-late trigger uses no bank. Its front end treats it as OVERRUN: it has
+no window and leaves ``E`` as it was, also when ``S < E`` would make it
+OVERRUN anyway, and its entries pass the expander's OVERRUN queue. Its
+entries get the status that the rules of `Tagging in the ADC build`_ give an
+entry of a trigger that is not OVERRUN: LATE, UNMAPPED, or OUT_OF_RANGE when a
+long resynchronisation has moved ``h`` far past its round, which then acts as
+any OUT_OF_RANGE entry on a resynchronisation. Their records are
+swap-late records as in the IQ build: not classified, I and Q of 0, the old
+bank reported, counted by their status and never in ``CNT_OVERRUN``, and no
+frame position filled.
+
+The swap completes in the first cycle, from the one in which the request
+takes effect, in which the round condition holds and nothing of the old bank
+is in flight: no trigger of the cycle that is not swap-late takes the old
+bank, no record of such an old-bank trigger has yet to enter its lane, and no
+old-bank window is pending or running in a front end. In the cycle in which
+the request takes effect this needs, as in the IQ build, that no round has
+been opened (the highest round is clear).
+
+Once the round condition holds, a trigger takes the new bank or is swap-late,
+so only what was accepted before holds the swap off. Let ``X`` be as in the
+IQ build. An old-bank trigger accepted in cycle ``X - 1`` or earlier starts
+its window at most 8 cycles after its acceptance (``ALIGN``), the window ends
+at most 1,200 cycles later, and its records enter their lane within 22 cycles
+of its last sample. OVERRUN records enter their lane within
+``ZqOverrunFbBound`` of their trigger's acceptance. That bound already takes
+every queue place ahead of a record as filled, whatever its trigger, so it
+holds with swap-late triggers in the OVERRUN queues too. The swap therefore
+completes at most 1,240 cycles after ``X``, whatever the triggers.
+
+A front end's ``bank_busy_o[b]`` covers its windows of bank ``b`` from the
+cycle after acceptance to the result, and a swap-late trigger opens none.
+While a swap is pending, ``PARAM``, ``KERNEL_LEN``, ``OUT_SHIFT`` and
+``KERNEL_DATA`` accesses are refused with SLVERR and counted in
+``CNT_REFUSED``, so firmware reaches neither a bank in use nor the active
+bank.
 
 Drain in the ADC build
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1416,11 +1528,13 @@ ADC internal interfaces
 =======================  ==========================================  ==================================================
 unit                     inputs                                      outputs
 =======================  ==========================================  ==================================================
-``zq_trig_select``       trigger ports and each feedline's ready,    ``bank_o[4]`` and ``out_of_range_o[4]`` to the
-                         epoch state, ``base_i``, channel map,       feedlines, ``newest_valid_o``, ``newest_round_o``,
-                         tagger resync (``resync_i``,                ``bank_select_valid_o``, ``bank_select_o`` to the
-                         ``resync_round_i``), ``restart_i``, lane    epoch, ``inflight_o[1:0]`` (records of each bank
-                         entries (valid and bank per lane)           between acceptance and their lane)
+``zq_trig_select``       trigger ports and each feedline's ready,    ``bank_o[4]``, ``swap_late_o[4]`` and
+                         epoch state, ``base_i``, channel map,       ``out_of_range_o[4]`` to the feedlines,
+                         tagger resync (``resync_i``,                ``newest_valid_o``, ``newest_round_o``,
+                         ``resync_round_i``), ``restart_i``, lane    ``bank_select_valid_o``, ``bank_select_o`` to the
+                         entries (valid and bank per lane)           epoch, ``inflight_o[1:0]`` (records of each bank
+                                                                     between acceptance and their lane, swap-late
+                                                                     records not counted)
 ``zq_trig_expander``     feedline ``entry`` streams, channel map,    ``entry_ready_o[4]``, ``room_o[4]`` (a trigger may
                          ``restart_i``                               be accepted), tagger entry (``point_valid_o``,
                                                                      ``point_o``, ``info_o``, ``zq_entry_info_t``),
@@ -1487,14 +1601,14 @@ unit                          inputs                                      output
                               ``data_count_i``, ``timeout_i``,            point; ``close_valid_o``, ``close_o``
                               ``round_start_i``, ``restart_i``, epoch     (``zq_close_t``), ``close_mask_o`` (256-bit
                               state (``active_bank_i``,                   arrival mask by frame position);
-                              ``swap_pending_i``, ``r_swap_i``)           ``base_o``, ``newest_valid_o``,
-                                                                          ``newest_round_o``, ``held_o``, ``busy_o``,
+                              ``swap_pending_i``, ``swap_reached_i``,     ``base_o``, ``newest_valid_o``,
+                              ``r_swap_i``)                               ``newest_round_o``, ``held_o``, ``busy_o``,
                                                                           ``bank_select_valid_o``,
                                                                           ``bank_select_o``, counter increments
 ``zq_epoch``                  ``swap_req_i``, ``restart_i``,              ``active_bank_o``, ``swap_pending_o``,
-                              ``newest_valid_i``, ``newest_round_i``,     ``r_swap_o``, ``swap_done_o``
-                              ``base_i``, ``bank_select_valid_i``,
-                              ``bank_select_i``, ``bank_busy_i[1:0]``
+                              ``newest_valid_i``, ``newest_round_i``,     ``r_swap_o``, ``swap_done_o``,
+                              ``base_i``, ``bank_select_valid_i``,        ``swap_reached_o`` (the kept round
+                              ``bank_select_i``, ``bank_busy_i[1:0]``     condition)
 ``zq_param_bank``             datapath read (``rd_valid_i``,              ``rd_param_o`` (``zq_param_set_t``) two cycles
                               ``rd_bank_i``, ``rd_channel_i``); firmware  after the read; ``fw_rdata_o`` two cycles after
                               port to the shadow bank (``fw_req_i``,      a firmware read, held until the

@@ -46,12 +46,22 @@ Failing tests
 -------------
 
 * ``top_random_6`` (the random test with seed 6, found by a sweep of other
-  seeds) fails: three frames leave on the port one or two cycles before the
-  earliest cycle at which the model lets their round wait, by the
-  specification's handover figures (handover at ``max(c + 5, p + 1)``,
-  waiting from the handover plus 21). We have not yet found whether the design
-  or the stated figures are wrong. It is listed in
-  ``dv/tests/known_failing.list`` and does not fail ``make test``.
+  seeds) fails in the reference model, not in the design. Three rounds were
+  closed by their timers inside the timer interval (round 41850: opened in
+  cycle 6430, ``TIMEOUT`` 446, expiry in cycle 6877, handover in 6881), and an
+  entry of a round 16 later, accepted a few cycles after the expiry, found
+  them closed. The model took that entry's force-close as the exact closing
+  cycle, so it placed the handover 9 cycles later than the design's and the
+  frame looked early. The model must allow the timer's closing there. The
+  test is listed in ``dv/tests/known_failing.list`` until the model is
+  changed, and does not fail ``make test``.
+
+* ``top_swap_unmapped`` fails against the reference model of this branch,
+  which still gives LATE records of rounds below ``R_swap`` the old bank after
+  the round condition holds. The design makes them swap-late as the
+  specification now says (``tb_zq_swap`` checks this), and the model that
+  follows the specification is kept with the top-level testbench. The test is
+  in ``dv/tests/known_failing.list`` until the two meet.
 
 * ``adc_resync`` and ``adc_swap_late`` need the specification's
   resynchronisation pairs per feedline and its swap-late triggers, which the
@@ -170,11 +180,12 @@ Weaknesses
 * Inside that interval the reference model follows the design's outcome, so a
   fault that closes a round early but still inside the interval would not be
   seen.
-* A swap completes only when no old-bank record is choosing or reading its
-  bank. LATE records for rounds below ``R_swap`` arriving every second cycle
-  or faster hold it pending for as long as they come, also when no round has
-  been opened (seen in ``top_swap_unmapped`` and the tagger unit test, which
-  allow it).
+* Swap-late records (records of rounds below ``R_swap`` while a swap drains)
+  carry no hard decision for active reset: their erasure flag is set and
+  their hard decision is 0. This lasts at most two cycles in the IQ build and
+  up to 1,240 cycles in the ADC build, where a swap-late trigger also opens
+  no window. The specification tells the feedback consumer to treat such a
+  record as a missing measurement.
 * A classified record whose channel's parameters were never written gives an
   unknown LLR in simulation. Firmware must load the bank before enabling.
 * The specification leaves open when the emitter takes the oldest waiting

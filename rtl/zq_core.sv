@@ -27,6 +27,7 @@ module zq_core
     input  zq_kernel_fw_rsp_t                    kernel_fw_rsp_i,
     output logic                                 active_bank_o,
     output logic                                 swap_pending_o,
+    output logic                                 swap_reached_o,
     output zq_round_t                            r_swap_o,
     output zq_round_t                            base_o,
     output logic                                 resync_o,
@@ -63,6 +64,7 @@ module zq_core
   // EPOCH
   logic active_bank;
   logic swap_pending;
+  logic swap_reached;
   zq_round_t r_swap;
   logic swap_done;
   logic newest_valid;
@@ -119,6 +121,7 @@ module zq_core
   assign map_o = channel_map;
   assign active_bank_o = active_bank;
   assign swap_pending_o = swap_pending;
+  assign swap_reached_o = swap_reached;
   assign r_swap_o = r_swap;
   assign base_o = base;
 
@@ -180,6 +183,7 @@ module zq_core
       .restart_i          (restart),
       .active_bank_i      (active_bank),
       .swap_pending_i     (swap_pending),
+      .swap_reached_i     (swap_reached),
       .r_swap_i           (r_swap),
       .rec_valid_o        (rec_valid),
       .rec_o              (rec),
@@ -214,6 +218,7 @@ module zq_core
       .bank_busy_i        (bank_busy),
       .active_bank_o      (active_bank),
       .swap_pending_o     (swap_pending),
+      .swap_reached_o     (swap_reached),
       .r_swap_o           (r_swap),
       .swap_done_o        (swap_done),
       .counter_inc_o      (epoch_inc)
@@ -417,6 +422,26 @@ module zq_core
   a_restart_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni) restart |-> drained_q)
   else $error("zq_core: round state restarted while not drained");
+
+  // A swap completes within the specification's bound once its round condition holds.
+  localparam int unsigned SwapDrainBound = (Cfg.build == ZqBuildAdc) ? 1240 : 1;
+  localparam int unsigned SwapDrainW = $clog2(SwapDrainBound + 2);
+  logic [SwapDrainW-1:0] swap_drain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_drain_q <= '0;
+    end else if (!swap_reached) begin
+      swap_drain_q <= '0;
+    end else if (swap_drain_q <= SwapDrainW'(SwapDrainBound)) begin
+      swap_drain_q <= swap_drain_q + SwapDrainW'(1);
+    end
+  end
+
+  a_swap_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      swap_reached |-> swap_drain_q <= SwapDrainW'(SwapDrainBound))
+  else $error("zq_core: swap pending %0d cycles past its round condition", SwapDrainBound);
 
   a_fw_not_at_swap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -72,6 +72,7 @@ module zq_iq_top
       .kernel_fw_rsp_i         ('0),
       .active_bank_o           (),
       .swap_pending_o          (),
+      .swap_reached_o          (),
       .r_swap_o                (),
       .base_o                  (),
       .resync_o                (),
