@@ -45,7 +45,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv test coverage clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv test coverage formal clean
 
 all: lint elab test
 
@@ -168,6 +168,18 @@ $(COV_SIM): $(COV_SOURCES)
 coverage: $(COV_SIM)
 	COV_F=$(COV_F) COV_TOP=$(COV_TOP) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) \
 	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_SIM) $(COV_DIR) $(COV_TESTS)
+
+# proofs of the round queue and frame emitter
+FORMAL_PROOFS = dv/formal/zq_queue.sby:order dv/formal/zq_queue.sby:frame
+
+formal:
+	mkdir -p $(B)/formal
+	status=0; for proof in $(FORMAL_PROOFS); do \
+	  file=$${proof%%:*}; task=$${proof##*:}; name=$$(basename $$file .sby)_$$task; \
+	  result=PASS; sby -f -d $(B)/formal/$$name $$file $$task > $(B)/formal/$$name.log 2>&1 || result=FAIL; \
+	  [ $$result = PASS ] || status=1; \
+	  printf '%-16s %s  %s\n' $$name $$result "$$(grep -o 'Elapsed clock time.*' $(B)/formal/$$name.log | tail -1)"; \
+	done; exit $$status
 
 clean:
 	rm -rf $(B)
