@@ -292,6 +292,21 @@ module zq_queue_harness
     end
   end
 
+  // CHECK POSITIONS OF EACH SLICE
+  // Read from inside the emitter, since only the stored values tell checks from data.
+  logic frame_slice;
+  logic [3:0] slice_check;
+  logic [3:0] slice_check_expected;
+
+  assign frame_slice = u_frame_emitter.issue && !u_frame_emitter.gap_q;
+  assign slice_check = u_frame_emitter.issue_slice.check;
+
+  always_comb begin
+    for (int unsigned l = 0; l < 4; l++) begin
+      slice_check_expected[l] = {u_frame_emitter.issue_slice.group, 2'(l)} < ZqPosW'(Checks);
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_ni && Order) begin
@@ -320,6 +335,9 @@ module zq_queue_harness
       assert (!(beat_valid && out_count_q == BeatW'(OutBeats) && !beat_pop));
 
       // Checks are read once each, in their frame's first slices
+      if (frame_slice) begin
+        assert (slice_check == slice_check_expected);
+      end
       if (word_read && !mask_read) begin
         assert (group == group_q + (ZqPosW - 2)'(1));
       end
