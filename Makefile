@@ -169,8 +169,9 @@ coverage: $(COV_SIM)
 	COV_F=$(COV_F) COV_TOP=$(COV_TOP) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) \
 	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_SIM) $(COV_DIR) $(COV_TESTS)
 
-# proofs of the round queue and frame emitter
-FORMAL_PROOFS = dv/formal/zq_queue.sby:order dv/formal/zq_queue.sby:frame
+# proofs of the round queue and frame emitter, and of the swap in both builds
+FORMAL_PROOFS = dv/formal/zq_queue.sby:order dv/formal/zq_queue.sby:frame dv/formal/zq_swap.sby:iq \
+  dv/formal/zq_swap.sby:adc
 
 formal:
 	mkdir -p $(B)/formal

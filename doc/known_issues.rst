@@ -17,12 +17,32 @@ Features not built
   unit, and the 357 registers between its units are placed in none of them,
   so the wires across unit boundaries are timed only by the port delays. The
   ADC build's own units (trigger path, record joins, parameter flops, merge)
-  are not taken to a layout. No SymbiYosys proof of the round buffer or the
-  swap has been written yet. The properties are written as concurrent
-  assertions in the RTL and run in every simulation.
-* Now that every unit runs at the top level, CI should also run coverage and
-  formal proofs. It runs lint, elab, the tests, the mutants and the mutant
-  proofs only.
+  are not taken to a layout.
+* Now that every unit runs at the top level, CI should also run coverage. It
+  runs lint, elab, the tests, the mutants, the mutant proofs and ``make
+  formal``.
+* The proofs of ``make formal`` (listed in Formal proofs, Proof list) are
+  partial. The round queue and frame emitter are proved only to bounded
+  depths (27 cycles for round order and drops, 43 for the frame checks and
+  the output FIFO), because the solvers slow down steeply once rounds leave
+  the queue. Rounds take 21 cycles to reach the head, so the order proof sees
+  only the first few rounds leave. The round buffer itself (slot ownership,
+  arrival masks, the ADC build's slot counts and discards) is not in any
+  proof. Its 128 slots of 64 words are fixed by the slot field width, so the
+  configuration cannot size it down, and a proof at full size was not tried.
+  Its head flag and read data are free inputs of the queue proofs. The bound within which a waiting round
+  leaves is not proved. A harness check of it from the handover failed at a
+  40-cycle bound, because a burst of skips ahead of a round merges one token
+  a cycle into the pending gap, and a bound that covers that needs a depth
+  the bounded proof cannot reach. Simulation checks it with ``a_progress``.
+* The swap proofs take the epoch controller with a model of the bank users
+  that calls the same package functions as the tagger and the trigger
+  selection. The tagger, the trigger selection, the lanes and the feedlines'
+  bank-busy flags are not in the proof. The ADC build's window of up to 1,240
+  cycles is scaled down to 6 cycles. The rule that a record of a pending
+  swap reads the old bank below ``R_swap`` and the new one at or above it has
+  no concurrent assertion in the RTL of either build yet. The other swap
+  properties have theirs (see Formal proofs, Concurrent assertions in the RTL).
 
 Missed targets
 --------------
