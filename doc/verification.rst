@@ -16,8 +16,7 @@ of the IQ build's configuration, with an output FIFO of 8 beats, 2 checks, 0 to
 2 data entries and ``DEPTH`` from 1 to 3. The handover is free: a round token
 or a skip of 1 to 4 rounds in any cycle, rounds numbered from 0 after reset,
 each final or not. The round buffer is left out. Its head flag and read data
-are free inputs, and the boxplus and previous-value store of the emitter are
-black boxes, since no property reads an entry value. A model of the output
+are free inputs. A model of the output
 FIFO takes the beats and pops them when the decoder is ready.
 
 Rounds take 21 cycles from their handover to the head of the queue, so a
@@ -60,7 +59,8 @@ machine.
      - 27 cycles
      - abc bmc3
      - pass
-   * - Every job has a gap or a frame. The output FIFO never overflows. A
+   * - Every job has a gap or a frame, and waits at most 2 cycles for the
+       emitter once offered. The output FIFO never overflows. A
        frame reads its slices in order from its first, and every slice marks
        exactly the positions below ``CHECK_COUNT`` as checks, so each check
        appears once per frame. (``zq_queue.sby``, task ``frame``)

@@ -14,8 +14,6 @@ abc bmc3
 order: read_slang -D SYNTHESIS --top zq_queue_harness -G Order=1 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_fifo.sv zq_prev_store.sv zq_boxplus_table.sv zq_boxplus.sv zq_round_queue.sv zq_frame_emitter.sv zq_queue_harness.sv
 frame: read_slang -D SYNTHESIS --top zq_queue_harness -G Order=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_fifo.sv zq_prev_store.sv zq_boxplus_table.sv zq_boxplus.sv zq_round_queue.sv zq_frame_emitter.sv zq_queue_harness.sv
 hierarchy -top zq_queue_harness
-# The entry values of the emitter reach no property.
-blackbox zq_boxplus zq_prev_store
 proc
 flatten
 memory

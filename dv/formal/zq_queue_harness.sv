@@ -6,7 +6,8 @@ module zq_queue_harness
     parameter int unsigned Checks = 2,
     parameter int unsigned MaxDepth = 3,
     parameter int unsigned MaxSpan = 3,
-    parameter bit Order = 1'b1  // order and drop properties, else frame and progress properties
+    parameter int unsigned JobWait = 3,  // cycles an offered job waits for the emitter, at most
+    parameter bit Order = 1'b1  // order and drop properties, else frame and job properties
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -292,6 +293,20 @@ module zq_queue_harness
     end
   end
 
+  // JOB ACCEPTANCE
+  // Cycles that an offered job has waited for the emitter
+  logic [CountW-1:0] offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q <= '0;
+    end else if (!job_valid || job_ready) begin
+      offered_q <= '0;
+    end else if (offered_q != '1) begin
+      offered_q <= offered_q + CountW'(1);
+    end
+  end
+
   // CHECK POSITIONS OF EACH SLICE
   // Read from inside the emitter, since only the stored values tell checks from data.
   logic frame_slice;
@@ -333,6 +348,7 @@ module zq_queue_harness
     if (rst_ni && !Order) begin
       assert (job_valid -> (job_gap || job_frame));
       assert (!(beat_valid && out_count_q == BeatW'(OutBeats) && !beat_pop));
+      assert (offered_q < CountW'(JobWait));
 
       // Checks are read once each, in their frame's first slices
       if (frame_slice) begin
