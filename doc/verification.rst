@@ -58,7 +58,7 @@ machine.
      - as above
      - 27 cycles
      - abc bmc3
-     - pass
+     - pass, 14 s
    * - Every job has a gap or a frame, and waits at most 2 cycles for the
        emitter once offered. The output FIFO never overflows. A
        frame reads its slices in order from its first, and every slice marks
@@ -67,7 +67,7 @@ machine.
      - as above
      - 43 cycles
      - abc bmc3
-     - pass
+     - pass, 14 s (40 s on a busier machine)
    * - While a swap is pending, the bank of a record is a function of its
        round: the old bank below ``R_swap``, the new one at or above it. No
        swap-late record reads a bank. With no swap pending the shadow bank is
@@ -77,14 +77,14 @@ machine.
      - IQ build
      - unbounded
      - smtbmc yices, k-induction of 4 steps
-     - pass
+     - pass, 1 s
    * - The same properties, with the swap completing within ``X + 6`` for
        triggers that hold their bank 6 cycles at most.
        (``zq_swap.sby``, task ``adc``)
      - ADC build, banks held 1 to 6 cycles
      - unbounded
      - smtbmc yices, k-induction of 4 steps
-     - pass
+     - pass, 1 s
 
 Concurrent assertions in the RTL
 --------------------------------

@@ -81,6 +81,7 @@ make elab      # elaboration check of all three: no latch, loop, undriven or mul
 make test      # model self-tests, unit and top-level tests; ends with "N passed, N failed"
 make mutants   # planted one-line faults against the unit tests
 make mutants-equiv  # SymbiYosys proofs of the mutants recorded as equivalent
+make formal    # SymbiYosys proofs of the round queue, the frame emitter and the swap
 make coverage  # top-level tests in Verilator, line and branch coverage of rtl/
 make synth     # synthesis of the whole IQ build at 600 MHz, ASAP7 slow corner
 make synth-fe  # synthesis of one ADC feedline front end, the same corner
@@ -89,7 +90,8 @@ make pnr       # place and route of the lane, the assembler and the feedline's u
 ```
 
 `bash .ci/run` installs what the checks need and runs lint, elab, test,
-mutants and the proofs of the equivalent mutants. The tools behind each step,
+mutants, the proofs of the equivalent mutants and the formal proofs, which are
+listed with their sizes and depths in `doc/verification.rst`. The tools behind each step,
 and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
@@ -109,6 +111,7 @@ and their versions, are listed in `tools/README.rst`.
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
 | mutants, one-line faults across the units | every one killed or proved equivalent, at most two waived | 58 rows, 2 removed as their lines are gone: 51 killed, 3 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
+| formal proofs of round order, frame checks and the swap | proved at small sizes, a bounded proof states its depth | 4 of 4 pass in 34 s: round order and drops to 27 cycles, frame checks and output FIFO to 43, the swap in both builds' forms unbounded; the round buffer and the progress bound are not proved (see known issues) | `make formal` |
 | line and branch coverage of rtl/ by the top-level tests | 90% each | 99.1% of lines (1,162 of 1,172), 98.8% of branches (478 of 484), 30 tests, measured before the statistics, the tagger split and the split adds, not rerun since | `make coverage` |
 | IQ build setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +18 ps | `make synth` |
 | IQ build setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | -40.6 ps, missed (see known issues) | `make synth` |
