@@ -43,6 +43,8 @@ Features not built
   swap reads the old bank below ``R_swap`` and the new one at or above it has
   no concurrent assertion in the RTL of either build yet. The other swap
   properties have theirs (see Formal proofs, Concurrent assertions in the RTL).
+  Of the queue proofs, the drop rule and the wait of an offered job have no
+  concurrent assertion either.
 
 Missed targets
 --------------

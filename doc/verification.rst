@@ -105,6 +105,10 @@ Concurrent assertions in the RTL
        emitter)
    * - a waiting round leaves with the output ready
      - ``a_progress`` (round queue)
+   * - only the oldest round dropped, only above ``DEPTH``
+     - none, the drop condition is the queue's own expression
+   * - an offered job waits at most 2 cycles
+     - none, the bound holds only for frames of up to 4 entries
    * - bank by round while a swap is pending
      - none yet
    * - shadow bank and firmware
