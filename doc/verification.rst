@@ -15,7 +15,8 @@ The harness ``zq_queue_harness`` holds the round queue and the frame emitter
 of the IQ build's configuration, with an output FIFO of 8 beats, 2 checks, 0 to
 2 data entries and ``DEPTH`` from 1 to 3. The handover is free: a round token
 or a skip of 1 to 4 rounds in any cycle, rounds numbered from 0 after reset,
-each final or not. The round buffer is left out. Its head flag and read data
+each final or not. The slot and arrival count of a token are 0, because only
+the round buffer reads them. The round buffer is left out. Its head flag and read data
 are free inputs. A model of the output
 FIFO takes the beats and pops them when the decoder is ready.
 
