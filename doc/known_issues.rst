@@ -22,10 +22,13 @@ Features not built
   runs lint, elab, the tests, the mutants, the mutant proofs and ``make
   formal``.
 * The proofs of ``make formal`` (listed in Formal proofs, Proof list) are
-  partial. The round queue and frame emitter are proved only to bounded
-  depths (27 cycles for round order and drops, 43 for the frame checks and
-  the output FIFO), because the solvers slow down steeply once rounds leave
-  the queue. Rounds take 21 cycles to reach the head, so the order proof sees
+  partial. In ``make formal`` the round queue and frame emitter are proved
+  only to bounded depths (27 cycles for round order and drops, 43 for the
+  frame checks and the output FIFO), because the solvers slow down steeply
+  once rounds leave the queue. The frame properties are also proved
+  unbounded, but that proof takes about five minutes and is not in CI. Round
+  order and drops are not proved unbounded (abc pdr proved none of them in
+  seven minutes). Rounds take 21 cycles to reach the head, so the order proof sees
   only the first few rounds leave. The round buffer itself (slot ownership,
   arrival masks, the ADC build's slot counts and discards) is not in any
   proof. Its 128 slots of 64 words are fixed by the slot field width, so the

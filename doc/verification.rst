@@ -41,7 +41,9 @@ Proof list
 ----------
 
 The wall times were measured by ``make formal`` on the shared, loaded build
-machine.
+machine. The unbounded proof of the frame properties (``sby -f
+dv/formal/zq_queue.sby frame_pdr``) takes about five minutes, so ``make
+formal`` runs the bounded one and the unbounded one is run by hand.
 
 .. list-table::
    :header-rows: 1
@@ -66,9 +68,9 @@ machine.
        exactly the positions below ``CHECK_COUNT`` as checks, so each check
        appears once per frame. (``zq_queue.sby``, task ``frame``)
      - as above
-     - 43 cycles
-     - abc bmc3
-     - pass, 14 s (40 s on a busier machine)
+     - 43 cycles, and unbounded in task ``frame_pdr``
+     - abc bmc3, and abc pdr
+     - pass, 14 s (40 s on a busier machine), and pass, 314 s
    * - While a swap is pending, the bank of a record is a function of its
        round: the old bank below ``R_swap``, the new one at or above it. No
        swap-late record reads a bank. With no swap pending the shadow bank is

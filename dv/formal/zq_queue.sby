@@ -1,14 +1,17 @@
 [tasks]
 order
 frame
+frame_pdr frame
 
 [options]
-mode bmc
+~frame_pdr: mode bmc
+frame_pdr: mode prove
 order: depth 27
 frame: depth 43
 
 [engines]
-abc bmc3
+~frame_pdr: abc bmc3
+frame_pdr: abc pdr
 
 [script]
 order: read_slang -D SYNTHESIS --top zq_queue_harness -G Order=1 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_fifo.sv zq_prev_store.sv zq_boxplus_table.sv zq_boxplus.sv zq_round_queue.sv zq_frame_emitter.sv zq_queue_harness.sv
