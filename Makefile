@@ -39,7 +39,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv test accuracy-adc coverage clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv test accuracy-adc coverage formal clean
 
 all: lint elab test
 
@@ -163,6 +163,19 @@ accuracy-adc:
 coverage:
 	COV_OPT=$(COV_OPT) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_DIR) $(COV_TESTS)
+
+# proofs of the round queue and frame emitter, and of the swap in both builds
+FORMAL_PROOFS = dv/formal/zq_queue.sby:order dv/formal/zq_queue.sby:frame dv/formal/zq_swap.sby:iq \
+  dv/formal/zq_swap.sby:adc
+
+formal:
+	mkdir -p $(B)/formal
+	status=0; for proof in $(FORMAL_PROOFS); do \
+	  file=$${proof%%:*}; task=$${proof##*:}; name=$$(basename $$file .sby)_$$task; \
+	  result=PASS; sby -f -d $(B)/formal/$$name $$file $$task > $(B)/formal/$$name.log 2>&1 || result=FAIL; \
+	  [ $$result = PASS ] || status=1; \
+	  printf '%-16s %s  %s\n' $$name $$result "$$(grep -o 'Elapsed clock time.*' $(B)/formal/$$name.log | tail -1)"; \
+	done; exit $$status
 
 clean:
 	rm -rf $(B)
