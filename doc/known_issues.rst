@@ -54,14 +54,6 @@ Missed targets
 Failing tests
 -------------
 
-* ``top_random_6`` (the random test with seed 6, found by a sweep of other
-  seeds) fails: three frames leave on the port one or two cycles before the
-  earliest cycle at which the model lets their round wait, by the
-  specification's handover figures (handover at ``max(c + 5, p + 1)``,
-  waiting from the handover plus 21). We have not yet found whether the design
-  or the stated figures are wrong. It is listed in
-  ``dv/tests/known_failing.list`` and does not fail ``make test``.
-
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
 found these:
@@ -121,6 +113,12 @@ Weaknesses
 * Inside that interval the reference model follows the design's outcome, so a
   fault that closes a round early but still inside the interval would not be
   seen.
+* ``top_random_6`` failed because the reference model took the cycle of a
+  force-close as the closing cycle of every round it closed. A round whose
+  timer had already expired closed earlier, and its frame left one or two
+  cycles before the model allowed. The design and the specification's
+  handover figures were right. The model now takes a force-close as an upper
+  bound only, and the test passes.
 * A swap completes only when no old-bank record is choosing or reading its
   bank. LATE records for rounds below ``R_swap`` arriving every second cycle
   or faster hold it pending for as long as they come, also when no round has

@@ -364,13 +364,16 @@ static uint64_t timer_close_lo(const round_rec_t *rd)
 
 static void close_round(round_rec_t *rd, uint64_t close_hi);
 
-/* closed by an entry accepted at t (completion or force-close) */
-static void close_round_by_entry(round_rec_t *rd, uint64_t t)
+/* Closed by an entry accepted at t. The entry that completes a round found it
+   open, so t is its closing cycle. A force-close reads nothing of the round,
+   whose timer may have expired before t. */
+static void close_round_by_entry(round_rec_t *rd, uint64_t t, int completes)
 {
     if (rd->state == ROUND_CLOSED)
         return;
     close_round(rd, t);
-    rd->close_lo = t;
+    if (completes)
+        rd->close_lo = t;
 }
 
 static void close_round(round_rec_t *rd, uint64_t close_hi)
@@ -1618,7 +1621,7 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
             open_rounds(t, round);
             for (int j = 0; j < m.held_count; j++)
                 if (m.held[j]->state == ROUND_OPEN && diff16(round, m.held[j]->number) >= 16)
-                    close_round_by_entry(m.held[j], t);
+                    close_round_by_entry(m.held[j], t, 0);
             k = held_find(round);
             if (k >= 0 && m.held[k]->state == ROUND_OPEN && m.held[k]->kind == KIND_UNSET)
                 m.held[k]->kind = final_bit ? KIND_FINAL : KIND_REGULAR;
@@ -1692,7 +1695,7 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
         rd->arrival_time[ch] = t;
         rd->arrived_count++;
         if (rd->arrived_count >= expected_size(rd->kind))
-            close_round_by_entry(rd, t);
+            close_round_by_entry(rd, t, 1);
     }
 
     /* counters */
