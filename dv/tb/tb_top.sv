@@ -197,13 +197,19 @@ module tb;
                      record.leak, record.erasure, record.qubit, record.shot, llr, hard, leak,
                      erasure, qubit, shot));
 
-    // bank of in-frame records
-    if (record.status == ZqStNormal) begin
+    // one bank per round
+    // Every record that joins a round while it is open (NORMAL or EXTRA) must
+    // take the bank of the round's first such record. The entry is dropped
+    // when the round leaves the block, so a round number used again after a
+    // wrap starts afresh.
+    if (record.status == ZqStNormal || record.status == ZqStExtra) begin
       if (!bank_of_round.exists(int'(record.round))) bank_of_round[int'(record.round)] = record.bank;
       else if (bank_of_round[int'(record.round)] != int'(record.bank))
-        fail($sformatf("%s: round %0d mixes banks", where, record.round));
-      note_measurement(record, point);
+        fail($sformatf({"BANK MIX: %s: status %0d on bank %0d, earlier records of round %0d ",
+                        "on bank %0d"}, where, record.status, record.bank, record.round,
+                       bank_of_round[int'(record.round)]));
     end
+    if (record.status == ZqStNormal) note_measurement(record, point);
 
     // tallies and hooks
     status_tally[record.status]++;
@@ -344,11 +350,14 @@ module tb;
     int keys[$];
     int ahead;
     foreach (round_recs[key]) keys.push_back(key);
+    foreach (bank_of_round[key]) keys.push_back(key);
     foreach (keys[k]) begin
       ahead = round_diff(16'(keys[k]), last);
       if (span >= 32768 ? !(ahead > 0 && ahead <= 64) :
-          round_diff(16'(keys[k]), first) >= 0 && round_diff(16'(keys[k]), first) < span)
+          round_diff(16'(keys[k]), first) >= 0 && round_diff(16'(keys[k]), first) < span) begin
         round_recs.delete(keys[k]);
+        bank_of_round.delete(keys[k]);
+      end
     end
   endfunction
 
@@ -381,6 +390,7 @@ module tb;
                        position));
     if (frame.kind == ZqFrameFinal) erase_prev();
     round_recs.delete(int'(frame.round));
+    bank_of_round.delete(int'(frame.round));
   endfunction
 
   // DEPTH RULE
