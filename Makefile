@@ -45,7 +45,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv test coverage clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv test coverage sweep clean
 
 all: lint elab test
 
@@ -168,6 +168,14 @@ $(COV_SIM): $(COV_SOURCES)
 coverage: $(COV_SIM)
 	COV_F=$(COV_F) COV_TOP=$(COV_TOP) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) \
 	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_SIM) $(COV_DIR) $(COV_TESTS)
+
+# seed sweep of the random top-level tests, outside CI
+SWEEP_SEEDS ?= 40
+SWEEP_FIRST ?= 1
+sweep: $(COV_SIM)
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_TEST=$(SIM_TEST) COV_SIM=$(COV_SIM) COV_F=$(COV_F) \
+	  COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' SWEEP_SEEDS=$(SWEEP_SEEDS) SWEEP_FIRST=$(SWEEP_FIRST) \
+	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) dv/tests/sweep.sh
 
 clean:
 	rm -rf $(B)

@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+set -uo pipefail
+list=dv/tests/tests.list
+out=build/sweep
+
+# ONE RUN
+# A run line is "SIMULATOR NAME LIST TOP SEED WORDS...". The simulator runs it
+# through SIM_TEST, Verilator through the coverage build's own runner.
+one() {
+  local simulator=$1 name=$2 list=$3 top=$4 seed=$5 dir
+  shift 5
+  if [[ $simulator == verilator ]]; then
+    dir=$out/verilator/tests/$name
+    dv/tests/run_coverage.sh --one "$COV_SIM" "$out/verilator" "$name $seed $*"
+  else
+    dir=build/test/$name
+    "$SIM_TEST" "$name $list $top $seed $*"
+  fi
+  [[ $(cat "$dir/result" 2>/dev/null) == PASS ]] && return
+  first=$(grep -m 1 -E 'error|Error|FATAL|FAIL|timeout|Assertion' "$dir/sim.log" 2>/dev/null)
+  printf 'FAIL %s seed %s %s: %s\n' "${name%_s*}" "$seed" "$simulator" "${first:-no log}" \
+    >"$dir/sweep_line"
+}
+
+if [[ ${1:-} == --one ]]; then
+  read -r -a words <<<"$2"
+  one "${words[@]}"
+  exit 0
+fi
+
+seeds=${SWEEP_SEEDS:-40}
+first=${SWEEP_FIRST:-1}
+[[ -n ${SIM_TEST:-} && -n ${COV_SIM:-} && -n ${COV_F:-} ]] ||
+  { echo "sweep: SIM_TEST, COV_SIM and COV_F are not set (run it by make sweep)" >&2; exit 1; }
+[[ -x $COV_SIM ]] || { echo "sweep: no Verilator build $COV_SIM" >&2; exit 1; }
+export SIM_TEST COV_SIM
+
+# RANDOM TESTS
+# Each random test setting once, named by its first line; the seed of a random
+# start state follows the run's seed.
+configs=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$list" |
+  awk '$1 ~ /^(top_random|adc_random|adc_model_random)/ {
+    key = $2 " " $3
+    for (i = 5; i <= NF; i++) key = key " " $i
+    gsub(/random:[0-9]+/, "random:SEED", key)
+    if (!(key in seen)) { seen[key]; print $1 " " key }
+  }')
+[[ -n $configs ]] || { echo "sweep: no random test in $list" >&2; exit 1; }
+
+runs=()
+skipped=()
+while read -r name flist top words; do
+  for ((seed = first; seed < first + seeds; seed++)); do
+    line="$flist $top $seed ${words//random:SEED/random:$seed}"
+    runs+=("sim ${name}_s$seed $line")
+    if [[ $flist == "$COV_F" ]]; then
+      runs+=("verilator ${name}_s$seed $line")
+    fi
+  done
+  [[ $flist == "$COV_F" ]] || skipped+=("$name")
+done <<<"$configs"
+
+rm -rf "$out" && mkdir -p "$out/verilator/tests"
+for name in "${skipped[@]}"; do
+  echo "sweep: $name runs in the simulator only, its testbench has no Verilator build"
+done
+start=$(date +%s)
+printf '%s\n' "${runs[@]}" | xargs -d '\n' -n 1 -P "${JOBS:-2}" "$0" --one
+
+# RESULTS
+failures=0
+for run in "${runs[@]}"; do
+  read -r simulator name _ <<<"$run"
+  [[ $simulator == verilator ]] && dir=$out/verilator/tests/$name || dir=build/test/$name
+  [[ -f $dir/sweep_line ]] || continue
+  cat "$dir/sweep_line"
+  failures=$((failures + 1))
+done
+echo "sweep: $(wc -l <<<"$configs") settings, seeds $first to $((first + seeds - 1)), ${#runs[@]} runs," \
+  "$failures failed, $(($(date +%s) - start)) s"
+[[ $failures -eq 0 ]]
