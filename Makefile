@@ -172,10 +172,13 @@ coverage: $(COV_SIM)
 # seed sweep of the random top-level tests, outside CI
 SWEEP_SEEDS ?= 40
 SWEEP_FIRST ?= 1
-sweep: $(COV_SIM)
+SWEEP_SIMULATORS ?= sim verilator
+SWEEP_TESTS ?=
+sweep: $(if $(findstring verilator,$(SWEEP_SIMULATORS)),$(COV_SIM))
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_TEST=$(SIM_TEST) COV_SIM=$(COV_SIM) COV_F=$(COV_F) \
 	  COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' SWEEP_SEEDS=$(SWEEP_SEEDS) SWEEP_FIRST=$(SWEEP_FIRST) \
-	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) dv/tests/sweep.sh
+	  SWEEP_SIMULATORS="$(SWEEP_SIMULATORS)" \
+	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) dv/tests/sweep.sh $(SWEEP_TESTS)
 
 clean:
 	rm -rf $(B)

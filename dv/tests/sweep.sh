@@ -30,9 +30,10 @@ fi
 
 seeds=${SWEEP_SEEDS:-40}
 first=${SWEEP_FIRST:-1}
+simulators=${SWEEP_SIMULATORS:-sim verilator}
 [[ -n ${SIM_TEST:-} && -n ${COV_SIM:-} && -n ${COV_F:-} ]] ||
   { echo "sweep: SIM_TEST, COV_SIM and COV_F are not set (run it by make sweep)" >&2; exit 1; }
-[[ -x $COV_SIM ]] || { echo "sweep: no Verilator build $COV_SIM" >&2; exit 1; }
+[[ $simulators != *verilator* || -x $COV_SIM ]] || { echo "sweep: no Verilator build $COV_SIM" >&2; exit 1; }
 export SIM_TEST COV_SIM
 
 # RANDOM TESTS
@@ -45,19 +46,22 @@ configs=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$list" |
     gsub(/random:[0-9]+/, "random:SEED", key)
     if (!(key in seen)) { seen[key]; print $1 " " key }
   }')
-[[ -n $configs ]] || { echo "sweep: no random test in $list" >&2; exit 1; }
+if [[ $# -gt 0 ]]; then
+  configs=$(awk 'BEGIN { for (i = 1; i < ARGC; i++) want[ARGV[i]]; ARGC = 1 } $1 in want' "$@" <<<"$configs")
+fi
+[[ -n $configs ]] || { echo "sweep: no random test in $list${*:+ named $*}" >&2; exit 1; }
 
 runs=()
 skipped=()
 while read -r name flist top words; do
   for ((seed = first; seed < first + seeds; seed++)); do
     line="$flist $top $seed ${words//random:SEED/random:$seed}"
-    runs+=("sim ${name}_s$seed $line")
-    if [[ $flist == "$COV_F" ]]; then
+    [[ $simulators != *sim* ]] || runs+=("sim ${name}_s$seed $line")
+    if [[ $flist == "$COV_F" && $simulators == *verilator* ]]; then
       runs+=("verilator ${name}_s$seed $line")
     fi
   done
-  [[ $flist == "$COV_F" ]] || skipped+=("$name")
+  [[ $flist == "$COV_F" || $simulators != *verilator* ]] || skipped+=("$name")
 done <<<"$configs"
 
 rm -rf "$out" && mkdir -p "$out/verilator/tests"
