@@ -54,6 +54,14 @@ Missed targets
 Failing tests
 -------------
 
+* ``top_swap_unmapped`` and ``top_swap_late_flood`` fail until the design
+  takes the swap rule of the specification (Parameter banks and the swap).
+  A LATE record of a round below ``R_swap`` that takes its bank once the
+  window base has reached ``R_swap`` must be swap-late, and the swap must then
+  complete by ``X + 1``. The design still classifies such records on the old
+  bank and waits for them, so a stream of them holds the swap pending. Both
+  are listed in ``dv/tests/known_failing.list``.
+
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
 found these:
@@ -119,11 +127,14 @@ Weaknesses
   cycles before the model allowed. The design and the specification's
   handover figures were right. The model now takes a force-close as an upper
   bound only, and the test passes.
-* A swap completes only when no old-bank record is choosing or reading its
-  bank. LATE records for rounds below ``R_swap`` arriving every second cycle
-  or faster hold it pending for as long as they come, also when no round has
-  been opened (seen in ``top_swap_unmapped`` and the tagger unit test, which
-  allow it).
+* The reference model bounds ``X``, the first cycle after a swap request's
+  effect with the round condition, by the write's acceptance and response and
+  by the handover interval of the last round below ``R_swap``. A record that
+  takes its bank inside those bounds may be classified on the old bank,
+  swap-late or classified on the new bank, as the bounds allow, so an error of
+  a cycle or two in the start of the swap-late interval is not seen. Records
+  accepted up to the write response may take the old bank whatever their
+  round, although the bank is taken three cycles after acceptance.
 * A classified record whose channel's parameters were never written gives an
   unknown LLR in simulation. Firmware must load the bank before enabling.
 * The specification leaves open when the emitter takes the oldest waiting

@@ -273,10 +273,11 @@ int zqm_swap_refused(void);
 /* A read of STATUS issued at issue_cycle answered SWAP_PENDING = pending, and
  * every point accepted up to seen_cycle has been given to zqm_point. A pending
  * answer is an error when the last accepted request must have completed before
- * issue_cycle: the window base has reached R_swap by the timer interval and the
- * handover cycles of the specification, and every classified record on the old
- * bank has read its parameters, which it does within 24 cycles of its
- * acceptance (the feedback latency bound). UNMAPPED records read no bank and hold nothing. The check
+ * issue_cycle: the swap completes in X or X + 1 and shows from the cycle after,
+ * X being the first cycle after the request's effect in which the window base
+ * has reached R_swap (by the timer interval and the handover cycles of the
+ * specification), and a read shows the registers of its issue cycle plus 2 or
+ * later. The check
  * waits until the model has seen every point accepted up to the read, so its
  * error may be returned by a later call. A refused request (zqm_swap_refused)
  * counts as a pending answer at its acceptance cycle. */
@@ -303,6 +304,14 @@ void zqm_cycle(unsigned long long cycle);
 int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status,
               int dut_bank, int *status, int *llr, int *hard, int *leak, int *erasure,
               int *qubit, unsigned int *shot, int *bank_mask, int *ambiguous);
+
+/* The erasure flag of the next point's feedback record, given before
+ * zqm_point. A LATE or UNMAPPED record of a round below R_swap that takes its
+ * bank while the round condition holds and the swap has not completed is
+ * swap-late: not classified, old bank reported. Where the specification lets a
+ * record be either, the model follows this flag; without it (or with -1) the
+ * model takes a classified record. */
+void zqm_dut_erasure(int erasure);
 
 /* One beat of m_axis_det (tvalid and tready high); returns new errors. A gap
  * frame's count must equal the dropped and skipped rounds the model holds for

@@ -23,8 +23,6 @@
 #define RESYNC_BASE      4
 #define RESYNC_SKIP      5
 #define WAIT_DELAY       21
-#define OLD_BANK_DRAIN   40   /* last old-bank acceptance to swap completion */
-#define BANK_READ_MAX    24   /* acceptance to parameter read, the feedback latency bound */
 #define EXPECT_MARGIN    64   /* feedback latency and more, for zqm_expected_frame */
 #define HELD_MAX         64
 #define SWAP_LOG_MAX     8192
@@ -72,6 +70,7 @@ typedef struct {
     int bank;
     int joins;               /* opened or joined a round */
     int mask;                /* banks allowed had there been no request */
+    int swap_late;           /* reported as swap-late */
 } swap_log_t;
 
 typedef struct {
@@ -133,7 +132,6 @@ static struct {
     uint16_t r_swap;
     uint64_t req_accept;
     uint64_t req_response;
-    uint64_t last_old_use;
     int window;              /* write accepted, outcome unknown */
     uint64_t win_accept;
     int cand_check;          /* R_swap bound check waiting for points */
@@ -153,8 +151,8 @@ static struct {
     int prev_old;
     uint16_t prev_r_swap;
     uint64_t prev_response;
-    uint64_t hold_old;       /* latest classified record on that bank */
     int base_reached;        /* window base at or above R_swap */
+    uint64_t base_lo;        /* from this cycle at the earliest */
     uint64_t base_at;        /* no later than this */
     uint64_t seen;           /* every point accepted up to here given */
     swap_read_t reads[SWAP_READS_MAX];
@@ -163,6 +161,8 @@ static struct {
     /* counters, as bounds */
     long long cnt_lo[ZQM_COUNTERS];
     long long cnt_hi[ZQM_COUNTERS];
+
+    int dut_erasure;         /* erasure flag of the next point's record, -1 unknown */
 
     int errors;
     int verbose;
@@ -458,14 +458,6 @@ static void hand_range(int n, uint64_t *lo, uint64_t *hi)
     *hi = h;
 }
 
-/* latest handover of the first n held rounds */
-static uint64_t hand_bound(int n)
-{
-    uint64_t lo, hi;
-    hand_range(n, &lo, &hi);
-    return hi;
-}
-
 /* held rounds, from the oldest, handed over by cycle `by` at the latest
    (sure) or possibly */
 static int hand_count(uint64_t by, int sure)
@@ -489,11 +481,12 @@ static uint16_t h_def(void)
     return m.held_count ? m.held[0]->number : m.next_open;
 }
 
-static void base_moved(uint64_t at)
+static void base_moved(uint64_t lo, uint64_t hi)
 {
     if (m.req_valid && !m.base_reached && diff16(h_def(), m.r_swap) >= 0) {
         m.base_reached = 1;
-        m.base_at = at;
+        m.base_lo = lo;
+        m.base_at = hi;
     }
 }
 
@@ -517,7 +510,7 @@ static void held_pop(int n, uint64_t by)
     }
     memmove(m.held, m.held + n, (m.held_count - n) * sizeof(round_rec_t *));
     m.held_count -= n;
-    base_moved(m.last_hand_hi);
+    base_moved(m.last_hand_lo, m.last_hand_hi);
 }
 
 /* held rounds an entry accepted in cycle t may find below the window base */
@@ -1013,6 +1006,7 @@ void zqm_reset(void)
     events_reset();
     m.timeout = 0x10000;
     m.depth = 16;
+    m.dut_erasure = -1;
     for (int p = 0; p < 512; p++)
         m.prev_erased[p] = 1;
 }
@@ -1158,26 +1152,54 @@ static int classifies(int status)
     return status != ZQM_ST_UNMAPPED && status != ZQM_ST_OVERRUN;
 }
 
-/* Latest cycle by which the last request must show complete. The window base
-   reaches R_swap in the handover cycle of the last round below it, and an
-   old-bank record reads its bank before it leaves on the feedback port. */
+/* Cycles from which the round condition of the last request may hold (lo) and
+   surely holds (hi). The window base reaches R_swap in the handover cycle of
+   the last round below it. NEVER while a round below R_swap is not opened. */
+static void swap_condition(uint64_t *lo, uint64_t *hi)
+{
+    if (m.base_reached) {
+        *lo = m.base_lo;
+        *hi = m.base_at;
+        return;
+    }
+    if (diff16(m.r_swap, m.next_open) > 0) {
+        *lo = *hi = NEVER;
+        return;
+    }
+    int below = 0;
+    while (below < m.held_count && diff16(m.held[below]->number, m.r_swap) < 0)
+        below++;
+    hand_range(below, lo, hi);
+}
+
+/* Bounds of X, the first cycle after the request took effect (from its
+   acceptance to its response) in which the round condition holds. The swap
+   completes in X or X + 1, whatever the input. */
+static void swap_x(uint64_t *lo, uint64_t *hi)
+{
+    uint64_t cl, ch;
+    swap_condition(&cl, &ch);
+    *lo = umax(cl, m.req_accept + 1);
+    *hi = umax(ch, m.req_response + 1);
+}
+
+/* Latest cycle in which a STATUS read of the last request may be issued and
+   still show it pending. STATUS shows the swap from the cycle after its
+   completion, so from X + 2 at the latest, and a read issued in cycle r
+   shows the registers of cycle r + 2 or later. */
 static uint64_t swap_due(void)
 {
-    uint64_t base = m.base_at;
-    if (!m.base_reached) {
-        if (diff16(m.r_swap, m.next_open) > 0)
-            return NEVER;
-        int below = 0;
-        while (below < m.held_count && diff16(m.held[below]->number, m.r_swap) < 0)
-            below++;
-        base = hand_bound(below);
-    }
-    uint64_t due = m.req_response;
-    if (m.hold_old > due)
-        due = m.hold_old;
-    if (base > due)
-        due = base;
-    return due + BANK_READ_MAX;
+    uint64_t lo, hi;
+    swap_x(&lo, &hi);
+    return hi == NEVER ? NEVER : hi - 1;
+}
+
+/* latest first cycle of ACTIVE_BANK showing the new bank */
+static uint64_t swap_shown(void)
+{
+    uint64_t lo, hi;
+    swap_x(&lo, &hi);
+    return uadd(hi, 2);
 }
 
 /* pending reads are checked once every point accepted up to them is known */
@@ -1290,7 +1312,6 @@ int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
     m.req_response = response_cycle;
     m.requests++;
     m.cnt_hi[ZQM_CNT_SWAPS]++;
-    m.last_old_use = accept_cycle;
     m.cand_known = 1;
     int old = m.active;
     m.prev_valid = m.req_valid;
@@ -1299,9 +1320,8 @@ int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
     m.prev_response = response_prev;
     m.req_valid = 1;
     m.req_old = old;
-    m.hold_old = 0;
     m.base_reached = 0;
-    base_moved(0);
+    base_moved(0, 0);
 
     /* no round opened at the request: completes at once */
     int immediate = !m.newest_valid && m.r_swap == h_def();
@@ -1315,16 +1335,17 @@ int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
         if (!ok)
             error("shot at cycle %llu round %u used bank %d across the swap (R_swap %u)",
                   (unsigned long long)e->cycle, e->round, e->bank, m.r_swap);
-        if (e->bank == old && classifies(e->status) && e->cycle > m.last_old_use)
-            m.last_old_use = e->cycle;
-        if (e->bank == old && classifies(e->status) && e->cycle > m.hold_old)
-            m.hold_old = e->cycle;
+        if (e->swap_late && (e->bank != old || diff16(e->round, m.r_swap) >= 0))
+            error("shot at cycle %llu round %u swap-late on bank %d (R_swap %u)",
+                  (unsigned long long)e->cycle, e->round, e->bank, m.r_swap);
     }
     m.log_count = 0;
     if (m.last_cycle > response_cycle)
         swap_finish_check();
+    /* at once, or by X + 1 when a classified record takes or reads the old bank
+       in the cycle of the request's effect */
     if (immediate)
-        swap_complete(accept_cycle + 6, accept_cycle + 6);
+        swap_complete(accept_cycle + 6, umax(accept_cycle + 6, response_cycle + 3));
     return m.errors - before;
 }
 
@@ -1343,9 +1364,33 @@ int zqm_swap_refused(void)
     return m.errors - before;
 }
 
-/* bank mask allowed for a record */
-static int bank_allowed(uint64_t t, uint16_t round, int joins)
+/* Outcomes of a record of a round below R_swap while the last request is
+   pending. It takes its bank in cycle t + BASE_VIEW: the old bank before X,
+   swap-late (old bank reported, not classified) from X through the
+   completion, and the new bank after the completion. */
+enum { OUT_OLD = 1, OUT_SWAP_LATE = 2, OUT_NEW = 4 };
+
+static int below_outcomes(uint64_t t, int status)
 {
+    uint64_t x_lo, x_hi;
+    swap_x(&x_lo, &x_hi);
+    uint64_t d = t + BASE_VIEW;
+    int out = 0;
+    if (d < x_hi)
+        out |= OUT_OLD;
+    if ((status == ZQM_ST_LATE || status == ZQM_ST_UNMAPPED) && d >= x_lo &&
+        d <= uadd(x_hi, 1))
+        out |= OUT_SWAP_LATE;
+    if (d >= uadd(x_lo, 1))
+        out |= OUT_NEW;
+    return out;
+}
+
+/* bank mask allowed for a record; *late gets the swap-late choices (bit 0
+   classified allowed, bit 1 swap-late allowed) */
+static int bank_allowed(uint64_t t, uint16_t round, int joins, int status, int *late)
+{
+    *late = 1;
     /* accepted before the last request: the request before it decides */
     if (m.req_valid && t < m.req_accept) {
         if (!m.prev_valid)
@@ -1361,27 +1406,31 @@ static int bank_allowed(uint64_t t, uint16_t round, int joins)
     if (!m.pending)
         return 1 << m.active;
     int old = m.active;
-    int rule = swap_rule(round);
-    int mask = 1 << rule;
-    if (t <= m.req_response)
+    int mask = 1 << swap_rule(round);
+    if (swap_rule(round) == old) {
+        int out = below_outcomes(t, status);
+        mask = (out & (OUT_OLD | OUT_SWAP_LATE) ? 1 << old : 0) | (out & OUT_NEW ? 1 << !old : 0);
+        *late = (out & OUT_OLD ? 1 : 0) | (out & OUT_SWAP_LATE ? 2 : 0);
+    }
+    if (t <= m.req_response) {
         mask |= 1 << old;
-    if (rule == old && !joins) {
-        /* completion may already have happened */
-        int kpos = h_pos_count(t);
-        uint16_t hp = kpos < m.held_count ? m.held[kpos]->number : m.next_open;
-        if (diff16(hp, m.r_swap) >= 0)
-            mask |= 1 << !old;
+        *late |= 1;
     }
     return mask;
 }
 
+/* The swap has surely completed, by X + 1, for a record that takes its bank
+   after that. */
 static void swap_advance(uint64_t t)
 {
     if (m.cand_check && m.cand_known && t > m.req_response)
         swap_finish_check();
-    if (m.pending && t > m.req_response && diff16(h_def(), m.r_swap) >= 0 &&
-        t > m.last_old_use + OLD_BANK_DRAIN)
-        swap_complete(m.req_accept + 1, swap_due());
+    uint64_t x_lo, x_hi;
+    if (m.pending && t > m.req_response) {
+        swap_x(&x_lo, &x_hi);
+        if (x_hi != NEVER && t + BASE_VIEW >= x_hi + 2)
+            swap_complete(m.req_accept + 1, x_hi + 2);
+    }
 }
 
 /* TAGGER SCENARIOS */
@@ -1503,7 +1552,7 @@ static void resync(uint64_t t, uint16_t last)
     m.newest_valid = 1;
     m.last_hand_lo = m.last_hand_hi = t + RESYNC_SKIP;
     m.oor_armed = 0;
-    base_moved(t + RESYNC_BASE);
+    base_moved(t + RESYNC_BASE, t + RESYNC_BASE);
 }
 
 static void open_rounds(uint64_t t, uint16_t round)
@@ -1531,6 +1580,12 @@ static void open_rounds(uint64_t t, uint16_t round)
 }
 
 /* POINTS */
+void zqm_dut_erasure(int erasure)
+{
+    ensure_ready();
+    m.dut_erasure = erasure;
+}
+
 static int param_words(int bank, int ch, unsigned int *words)
 {
     if (!params_ready(bank, ch)) {
@@ -1642,9 +1697,12 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
     }
 
     /* bank and classification */
-    int base_mask = bank_allowed(t, round, joins);
+    int late = 1;
+    int base_mask = bank_allowed(t, round, joins, st, &late);
     int in_window = m.window && t >= m.win_accept;
     int mask = in_window ? 3 : base_mask;
+    if (in_window && (st == ZQM_ST_LATE || st == ZQM_ST_UNMAPPED))
+        late = 3;
     if (mask != 1 && mask != 2)
         several = 1;
     if (dut_bank < 0)
@@ -1656,17 +1714,29 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
     if (m.pending && !joins && t > m.req_response && swap_rule(round) == m.active &&
         bank == !m.active) {
         /* the block shows the swap completed */
-        swap_complete(m.req_accept + 1, swap_due());
+        swap_complete(m.req_accept + 1, swap_shown());
     }
-    int classified = classifies(st);
+
+    /* swap-late: a LATE or UNMAPPED record on the old bank that reads none */
+    int swap_late = 0;
+    if (bank != m.active || !classifies(st))
+        late = 1;
+    if (late == 2)
+        swap_late = 1;
+    else if (late == 3)
+        swap_late = m.dut_erasure > 0 && classifies(st);
+    if (m.dut_erasure >= 0 && classifies(st) && m.dut_erasure != swap_late)
+        error("cycle %llu channel %d round %u: %s, the swap rule gives %s", cycle, ch, round,
+              m.dut_erasure ? "not classified" : "classified",
+              swap_late ? "a swap-late record" : "a classified record");
+    m.dut_erasure = -1;
+    if (swap_late)
+        several |= late == 3;
+    int classified = classifies(st) && !swap_late;
     if (in_window && m.log_count < SWAP_LOG_MAX) {
-        swap_log_t e = {t, round, st, dut_bank & 1, joins, base_mask};
+        swap_log_t e = {t, round, st, dut_bank & 1, joins, base_mask, swap_late};
         m.log[m.log_count++] = e;
     }
-    if (m.pending && classified && bank == m.active && t > m.last_old_use)
-        m.last_old_use = t;
-    if (m.req_valid && classified && bank == m.req_old && t > m.hold_old)
-        m.hold_old = t;
     int value = 0, leaked = 0;
     if (classified) {
         unsigned int words[ZQM_WORDS];
@@ -2032,7 +2102,7 @@ int zqm_finish(void)
     swap_reads_settle(NEVER);
     /* a drained block has handed over every round, so a pending swap completed */
     if (m.pending)
-        swap_complete(m.req_accept + 1, swap_due());
+        swap_complete(m.req_accept + 1, swap_shown());
     apply_epochs();
     item_t *it = item_front();
     if (it) {

@@ -529,7 +529,9 @@ void zqs_record(unsigned long long fb_cycle, int channel, int i, int q, int prep
                 unsigned long long timestamp)
 {
     long long cycle = (long long)fb_cycle;
-    int labelled = status != ST_UNMAPPED && status != ST_OVERRUN && prepared >= 0 && prepared <= 2;
+    /* a swap-late record is LATE or UNMAPPED and not classified */
+    int labelled = status != ST_UNMAPPED && status != ST_OVERRUN && !erasure && prepared >= 0 &&
+                   prepared <= 2;
     ensure_ready();
     apply_events_before(cycle);
     if (cycle < s.last_record)

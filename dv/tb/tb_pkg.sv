@@ -55,6 +55,7 @@ package tb_pkg;
                                                  input longint unsigned response_cycle);
   import "DPI-C" function int zqm_swap_refused();
   import "DPI-C" function void zqm_cycle(input longint unsigned cycle);
+  import "DPI-C" function void zqm_dut_erasure(input int erasure);
   import "DPI-C" function int zqm_point(
       input longint unsigned cycle, input longint unsigned tdata, input int dut_status,
       input int dut_bank, output int status, output int llr, output int hard, output int leak,

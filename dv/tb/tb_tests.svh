@@ -658,6 +658,7 @@
       "registers": test_registers();
       "timeout_entry": test_timeout_entry();
       "swap_unmapped": test_swap_unmapped();
+      "swap_late_flood": test_swap_late_flood();
       "bursty_depth": test_bursty_depth();
       "counter_timing": test_counter_timing();
       "handover_edge": test_handover_edge();

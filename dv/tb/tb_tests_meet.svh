@@ -458,3 +458,59 @@
     if (gap_frame_tally != 0) fail($sformatf("%0d gap frames", gap_frame_tally));
     expect_activity(3 * 1500 + 200 + 3 * 8 + 5, 3 * 8 + 5);
   endtask
+
+  // SWAP UNDER A FLOOD OF LATE RECORDS
+  // Every round below R_swap has been handed over before the request, so the
+  // round condition holds from the request on. LATE records of such a round
+  // then take the new bank and must not hold the swap: the model fails every
+  // STATUS poll that shows it pending once X + 1 has passed.
+  task automatic test_swap_late_flood();
+    logic [31:0] word;
+    logic [63:0] stream[$];
+    logic [15:0] start;
+
+    reset_block();
+    write_map(0, map_entry(ZqRoleCheck, 0, $urandom_range(255, 0)));
+    word = map_entry(ZqRoleCheck, 0, $urandom_range(255, 0));
+    word[31] = 1'b0;
+    write_map(1, word);
+    start = 16'($urandom);
+    set_static(1000, 16, start);
+    load_generated(64'($urandom), 2, 0.0);
+    swap_now();
+    restart_enable();
+    keep_fb_log = 1;
+    u_source.gap_percent = 0;
+
+    // LATE records of the last round on every clock
+    for (int k = 0; k < 1500; k++) stream.push_back(shot_point(0, start, 1'b0));
+    swap_beside_stream("LATE on every clock", start, 1, stream, 1500);
+    stream.delete();
+    drain();
+
+    // LATE records on every second clock, UNMAPPED ones between them
+    start = 16'($urandom);
+    set_static(1000, 16, start);
+    restart_enable();
+    for (int k = 0; k < 750; k++) begin
+      stream.push_back(shot_point(0, start + 16'(k % 2), 1'b0));
+      stream.push_back(make_point(1, start + 16'd2, 1'b0, $urandom_range(65535, 0) - 32768,
+                                  $urandom_range(65535, 0) - 32768, 3));
+    end
+    swap_beside_stream("LATE on every second clock", start, 2, stream, 750);
+    stream.delete();
+    drain();
+
+    // no round opened since the restart: R_swap is the window base
+    start = 16'($urandom);
+    set_static(1000, 16, start);
+    restart_enable();
+    for (int k = 0; k < 1500; k++)
+      stream.push_back(shot_point(0, start - 16'($urandom_range(40, 1)), 1'b0));
+    swap_beside_stream("LATE with no round opened", start, 0, stream, 1500);
+    stream.delete();
+
+    finish_run();
+    if (swap_tally != 4) fail($sformatf("%0d swaps", swap_tally));
+    if (gap_frame_tally != 0) fail($sformatf("%0d gap frames", gap_frame_tally));
+  endtask

@@ -179,10 +179,13 @@ module tb;
       fail($sformatf("%s: erased record with LLR %0d hard %0d leak %0d", where, record.llr,
                      record.hard, record.leak));
     if (record.status > ZqStExtra) fail($sformatf("%s: status %0d", where, record.status));
-    if (record.erasure != (record.status == ZqStUnmapped))
+    // a LATE record may be swap-late, which the model decides
+    if (record.status == ZqStUnmapped ? !record.erasure :
+        record.erasure && record.status != ZqStLate)
       fail($sformatf("%s: erasure %0d with status %0d", where, record.erasure, record.status));
 
     // reference model
+    zqm_dut_erasure(int'(record.erasure));
     model_errors = zqm_point(accepted, data, int'(record.status), int'(record.bank), status, llr,
                              hard, leak, erasure, qubit, shot, bank_mask, ambiguous);
     if (model_errors != 0) $display("[%0d] model: %s (%s)", cycle, zqm_last_error(), where);

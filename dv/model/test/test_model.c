@@ -672,15 +672,15 @@ static void test_swap_due(void)
     zqm_swap_write(150);
     CHECK_EQ(zqm_swap_requested(4, 150, 152), 0);
 
-    /* UNMAPPED records of an old round hold nothing: due at 152 + 24 */
+    /* the round condition held at the request: X is 153 at the latest, the
+       swap shows complete from 155, so a read issued from 153 on must see it */
     int errors = 0;
     for (int t = 160; t < 200; t++)
         errors += point((unsigned long long)t, 0, 20, 2, 0, -1, -1).errors;
     CHECK_EQ(errors, 0);
     CHECK_EQ(zqm_swap_pending(), 0);
-    CHECK_EQ(zqm_swap_status(170, 1, 199), 0);
-    CHECK_EQ(zqm_swap_status(176, 1, 199), 0);
-    CHECK_EQ(zqm_swap_status(177, 1, 199), 1);
+    CHECK_EQ(zqm_swap_status(152, 1, 199), 0);
+    CHECK_EQ(zqm_swap_status(153, 1, 199), 1);
     CHECK_EQ(zqm_swap_status(180, 0, 199), 0);
 
     /* a read waits for the points up to it */
@@ -691,22 +691,33 @@ static void test_swap_due(void)
     CHECK_EQ(p.errors, 1);
     CHECK_EQ(zqm_errors() - base_errors, 2);
 
-    /* LATE records on the old bank (1 since the restart) hold it until 24
-       cycles after the last */
+    /* LATE records of an old round hold nothing: swap-late on the old bank (1
+       since the restart) up to X + 1 (1154), then classified on the new bank */
     zqm_restart();
     for (int r = 0; r < 4; r++)
         point(1100 + r, 49, 10, r, 0, 0, 0);
     zqm_swap_write(1150);
     CHECK_EQ(zqm_swap_requested(4, 1150, 1152), 0);
+    zqm_dut_erasure(1);
+    p = point(1151, 49, 10, 1, 0, 2, 1);
+    CHECK_EQ(p.errors, 0);
+    CHECK_EQ(p.erasure, 1);
+    CHECK_EQ(p.llr, 0);
     errors = 0;
-    for (int t = 1160; t <= 1300; t += 2)
-        errors += point((unsigned long long)t, 49, 10, 1, 0, 2, 1).errors;
+    for (int t = 1160; t <= 1300; t += 2) {
+        zqm_dut_erasure(0);
+        errors += point((unsigned long long)t, 49, 10, 1, 0, 2, 0).errors;
+    }
     CHECK_EQ(errors, 0);
-    CHECK_EQ(zqm_swap_status(1324, 1, 1329), 0);
-    CHECK_EQ(zqm_swap_status(1325, 1, 1329), 1);
+    zqm_dut_erasure(1);
+    p = point(1302, 49, 10, 1, 0, 2, 0);
+    CHECK_EQ(p.errors, 1);
+    base_errors++;
+    CHECK_EQ(zqm_swap_status(1152, 1, 1329), 0);
+    CHECK_EQ(zqm_swap_status(1153, 1, 1329), 1);
 
     /* an open round holds it until its timer and handover: the timer closes it by
-       100 + 1000 + 23, the handover follows 5 cycles later, then 24 cycles */
+       100 + 1000 + 23, and the handover, X, follows 5 cycles later */
     zqm_reset();
     base_errors = zqm_errors();
     zqm_write_map(10, 0x80000005u);
@@ -718,8 +729,8 @@ static void test_swap_due(void)
     point(100, 49, 10, 0, 0, 0, 0);
     zqm_swap_write(150);
     CHECK_EQ(zqm_swap_requested(1, 150, 151), 0);
-    CHECK_EQ(zqm_swap_status(1152, 1, 1200), 0);
-    CHECK_EQ(zqm_swap_status(1153, 1, 1200), 1);
+    CHECK_EQ(zqm_swap_status(1127, 1, 1200), 0);
+    CHECK_EQ(zqm_swap_status(1128, 1, 1200), 1);
 
     /* a refused request is a pending answer at its acceptance */
     zqm_swap_write(1300);
