@@ -112,8 +112,9 @@
     reg_read(ZqRegCounterBase + 4 * ZqCntLate, late_after);
     case (trial.status)
       ZqStNormal: begin
-        if (trial.offset > int'(cfg_timeout) + 24)
-          fail($sformatf("round %0d: NORMAL at %0d cycles, over TIMEOUT + 24", round,
+        // the timer has expired by TIMEOUT + 24, so an entry then finds the round closed
+        if (trial.offset >= int'(cfg_timeout) + 24)
+          fail($sformatf("round %0d: NORMAL at %0d cycles, TIMEOUT + 24 or later", round,
                          trial.offset));
         if (timeouts_after != timeouts_before + other_timeouts || late_after != late_before)
           fail($sformatf("round %0d completed: CNT_TIMEOUT %0d to %0d, CNT_LATE %0d to %0d", round,
