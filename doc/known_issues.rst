@@ -54,13 +54,14 @@ Missed targets
 Failing tests
 -------------
 
-* ``top_swap_unmapped`` and ``top_swap_late_flood`` fail until the design
+* ``top_swap_unmapped``, ``top_swap_late_flood``, ``top_random_4`` and
+  ``top_random_6`` fail until the design
   takes the swap rule of the specification (Parameter banks and the swap).
   A LATE record of a round below ``R_swap`` that takes its bank once the
   window base has reached ``R_swap`` must be swap-late, and the swap must then
   complete by ``X + 1``. The design still classifies such records on the old
-  bank and waits for them, so a stream of them holds the swap pending. Both
-  are listed in ``dv/tests/known_failing.list``.
+  bank and waits for them, so a stream of them holds the swap pending. All
+  four are listed in ``dv/tests/known_failing.list``.
 
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
@@ -152,6 +153,12 @@ Weaknesses
   skipped ranges) is allowed, not required: the model accepts a drop wherever
   the skipped ranges in the queue and ``DEPTH + 1`` rounds could fill 31
   entries, and does not see a missed queue-full drop.
+* The boundary of a queue-full drop (a record that reaches the assembler one
+  or two cycles before its round is dropped) cannot arise in the IQ build,
+  where a queue-full drop takes only the oldest waiting round, and a round
+  waits only once every record the tagger counted for it has reached its
+  slot. No IQ test drives a queue-full drop to its exact cycle, so the IQ
+  build's share of that rule rests on the model's allowance above.
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
 * Counter reads are held to the exact counter timing, but where no port
