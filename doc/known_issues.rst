@@ -135,7 +135,9 @@ Weaknesses
   swap-late or classified on the new bank, as the bounds allow, so an error of
   a cycle or two in the start of the swap-late interval is not seen. Records
   accepted up to the write response may take the old bank whatever their
-  round, although the bank is taken three cycles after acceptance.
+  round, and those accepted in the three cycles before the write the bank of
+  either rule, because the bank is taken three cycles after acceptance and
+  the model knows the request's effect only to within its write handshakes.
 * A classified record whose channel's parameters were never written gives an
   unknown LLR in simulation. Firmware must load the bank before enabling.
 * The specification leaves open when the emitter takes the oldest waiting

@@ -1391,17 +1391,22 @@ static int below_outcomes(uint64_t t, int status)
 static int bank_allowed(uint64_t t, uint16_t round, int joins, int status, int *late)
 {
     *late = 1;
-    /* accepted before the last request: the request before it decides */
+    /* Accepted before the last request: the request before it decides. A
+       record that takes its bank after the request may still be swap-late. */
+    int before = 0;
     if (m.req_valid && t < m.req_accept) {
-        if (!m.prev_valid)
-            return 1 << m.req_old;
-        int old = m.prev_old;
-        int mask = 1 << (diff16(round, m.prev_r_swap) >= 0 ? !old : old);
-        if (t <= m.prev_response)
-            mask |= 1 << old;
-        if (!joins)
-            mask |= 1 << !old;
-        return mask;
+        if (!m.prev_valid) {
+            before = 1 << m.req_old;
+        } else {
+            int old = m.prev_old;
+            before = 1 << (diff16(round, m.prev_r_swap) >= 0 ? !old : old);
+            if (t <= m.prev_response)
+                before |= 1 << old;
+            if (!joins)
+                before |= 1 << !old;
+        }
+        if (!m.pending || t + BASE_VIEW <= m.req_accept)
+            return before;
     }
     if (!m.pending)
         return 1 << m.active;
@@ -1416,7 +1421,7 @@ static int bank_allowed(uint64_t t, uint16_t round, int joins, int status, int *
         mask |= 1 << old;
         *late |= 1;
     }
-    return mask;
+    return mask | before;
 }
 
 /* The swap has surely completed, by X + 1, for a record that takes its bank
