@@ -34,6 +34,7 @@ simulators=${SWEEP_SIMULATORS:-sim verilator}
 [[ -n ${SIM_TEST:-} && -n ${COV_SIM:-} && -n ${COV_F:-} ]] ||
   { echo "sweep: SIM_TEST, COV_SIM and COV_F are not set (run it by make sweep)" >&2; exit 1; }
 [[ $simulators != *verilator* || -x $COV_SIM ]] || { echo "sweep: no Verilator build $COV_SIM" >&2; exit 1; }
+COV_SIM=$(realpath "$COV_SIM")
 export SIM_TEST COV_SIM
 
 # RANDOM TESTS
