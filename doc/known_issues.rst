@@ -170,6 +170,11 @@ Weaknesses
   waits only once every record the tagger counted for it has reached its
   slot. No IQ test drives a queue-full drop to its exact cycle, so the IQ
   build's share of that rule rests on the model's allowance above.
+* ``make sweep`` has run the IQ build's three random settings over 40 seeds
+  each in the simulator only (120 runs, one failure, now ``top_random_11``).
+  Its Verilator half and the ADC build's settings have not been run, so the
+  random tests' streams in Verilator are covered only by the test list's own
+  seeds in ``make coverage``.
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
 * Counter reads are held to the exact counter timing, but where no port
