@@ -507,6 +507,12 @@ static void held_pop(int n, uint64_t by)
         m.last_hand_hi = rd->hand_hi;
         log_event(ZQM_CNT_TIMEOUT, rd->hand_lo, rd->hand_hi, rd->count - rd->arrived_count,
                   rd->count - rd->arrived_count);
+        /* the base passes R_swap with the handover of the round below it */
+        if (m.req_valid && !m.base_reached && diff16((uint16_t)(rd->number + 1), m.r_swap) >= 0) {
+            m.base_reached = 1;
+            m.base_lo = rd->hand_lo;
+            m.base_at = rd->hand_hi;
+        }
     }
     memmove(m.held, m.held + n, (m.held_count - n) * sizeof(round_rec_t *));
     m.held_count -= n;
