@@ -68,19 +68,20 @@ differ from the simulator's and so give other scenarios for the same seeds,
 found these:
 
 * ``top_random_4`` and ``top_random_32`` failed in Verilator: a record took
-  bank 0 where the reference model allowed only bank 1, during a swap. They
-  have not been rerun in Verilator, because its build did not finish on the
-  shared machine in the time we had. The seed sweep found the same error in
-  the simulator (the 600-round random test with seed 11, now
-  ``top_random_11``), and there its cause was the reference model. The record
-  was LATE, of a round below ``R_swap``, and took its bank in the cycle in
-  which the window base reached ``R_swap``. The former model took the swap as
-  complete from that cycle, although the record still took, and then read,
-  the old bank. The record fills no frame, so no round mixed parameter sets.
-  The model now follows the specification's swap-late rule and completes the
-  swap by ``X + 1``, and ``top_random_11`` passes. Every record that joins a
-  round is also held to one bank per round by the testbench, in both
-  simulators.
+  bank 0 where the reference model allowed only bank 1, during a swap. The
+  cause was the reference model, not the design or a testbench race. Rerun
+  in Verilator with the former model and a trace of its swap state, the
+  record of ``top_random_4`` (cycle 62752, round 48627, ``R_swap`` 48637) was
+  LATE and took its bank in cycle 62755, the latest cycle in which the
+  window base can have reached ``R_swap``. The former model took the swap as
+  complete from that cycle, although by the former rule the record still
+  took, and then read, the old bank. The
+  seed sweep found the same error in the simulator (the 600-round random test
+  with seed 11, now ``top_random_11``). The record fills no frame, so no round
+  mixed parameter sets. The model now follows the specification's swap-late
+  rule and completes the swap by ``X + 1``, and ``top_random_11`` passes.
+  Every record that joins a round is also held to one bank per round by the
+  testbench, in both simulators.
 * ``top_random_init`` failed in Verilator on a RAM wrapper's address check in
   the first cycle of reset, where the requester still showed its random start
   state. The wrapper checks now apply out of reset only. The coverage run has
