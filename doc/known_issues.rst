@@ -27,10 +27,13 @@ Features not built
 Missed targets
 --------------
 
-* ``make synth`` of the IQ build meets 600 MHz by its layout estimate (+34 ps)
-  but not with an ideal clock and fan-out wires (-28.0 ps, on the low half of
-  the statistics moments' saturating add, which synthesis built as a ripple
-  chain).
+* ``make synth`` of the IQ build meets 600 MHz by its layout estimate (+18 ps)
+  but not with an ideal clock and fan-out wires (-40.6 ps, on the lane's
+  likelihood products, below). The statistics' worst path there is +48.5 ps,
+  on the high half of the moments' saturating add, which missed by 28.0 ps
+  before the add was restructured. The moments' products now take three
+  stages, because whole byte products in one stage missed by up to 93.7 ps in
+  one run.
 * ``make synth-adc`` of the ADC build meets 600 MHz by its layout estimate
   (+52 ps) but not with an ideal clock and fan-out wires (-25.2 ps on three
   endpoints: a product of a lane's likelihood stage, and two sums of a kernel
@@ -62,6 +65,19 @@ Failing tests
   complete by ``X + 1``. The design still classifies such records on the old
   bank and waits for them, so a stream of them holds the swap pending. All
   four are listed in ``dv/tests/known_failing.list``.
+
+* ``adc_resync`` and ``adc_swap_late`` need the specification's
+  resynchronisation pairs per feedline and its swap-late triggers, which the
+  design does not follow yet. ``adc_model_random_N`` fails for the same
+  reason, because its jumps resynchronise by the new pairs in the model and
+  by any two out-of-range entries in the design. All are listed in
+  ``dv/tests/known_failing.list`` with the reason "needs the new rule". With
+  ``+old_rules``, which gives the model the rules the design follows,
+  ``adc_far_trigger``, ``adc_stuck_trigger``, ``adc_registers``,
+  ``adc_model_random_3`` and ``adc_random`` with seeds 1 and 2 were run
+  against the design and passed. ``adc_random_N`` and ``adc_far_trigger``
+  send their far triggers so that both rules resynchronise alike, and pass
+  with either.
 
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
@@ -107,11 +123,15 @@ Mutants
   tap store and the tone accumulators as black boxes (``m038.sby``).
 * Thirteen rows were drawn for the ADC build (m046 to m057: the trigger path,
   the record joins and parameter flops, the ADC registers, and the ADC modes
-  of the tagger and the assembler). m053 (the parameter flops' read default,
-  which only a firmware read of state 3 can reach) survived its test. The
-  register file never sends state 3, so it is proved equivalent under that
-  rule by k-induction in SymbiYosys (``m053.sby``). Its firmware read data is
-  compared only once a read has loaded it, as the register has no reset.
+  of the tagger and the assembler). m053 (the firmware read default, which
+  only a read of state 3 can reach) survived its test. The register file never
+  sends state 3, so it is proved equivalent under that rule by k-induction in
+  SymbiYosys (``m053.sby``). Its line sits in the read stage that both
+  parameter stores share, so the proof takes that stage alone, with the
+  store's words as free inputs, and covers both builds. Its firmware read data
+  is compared only once a read has loaded it, as the register has no reset.
+* m042 and m043 name lines of the statistics store, to which the clear walk
+  moved from the moments.
 * m037 left the table because its line is gone (the oscillator's phase steps
   are now split adds), and m058 was drawn for the oscillator in its place.
 
@@ -216,12 +236,20 @@ Weaknesses
 * Saturation of ``COUNT``, ``SUM_I``, ``SUM_Q`` and of a histogram bin cannot
   be reached in simulation time and is not tested. ``SUM_II``, ``SUM_QQ`` and
   ``SUM_IQ`` saturate in ``stats_saturation``.
-* The statistics clear's RAM walk runs one cycle (moments) or two cycles
-  (histogram) past the window that ``STATS_STATUS`` shows. Firmware reads
+* The statistics clear's RAM walk runs two cycles past the window that
+  ``STATS_STATUS`` shows, in the moments and in the histogram. Firmware reads
   wait for it, so it is not visible at the ports.
-* The clear walk, the firmware read port and the RAM hook-up of the moments
-  and of the histogram are written out twice, once in each module. One shared
-  store module would serve both.
+* Synthesis of the statistics as a top of their own (``make synth
+  TOP=zq_cal_stats SYN_DIR=build/synth_stats``) meets 600 MHz by its layout
+  estimate (+9 ps) but not with an ideal clock (-37.4 ps, on the high half of
+  the moments' saturating add, where the limit check selects every bit of a
+  field). The same high-half logic had +2.5 ps in an earlier run of this top
+  and +48.5 ps in the IQ build's latest run. A further stage in that add would
+  lengthen the loop that forwards a record's result to the next record of the
+  same entry.
+* The histogram and the moments each keep two assertions on their own record
+  take and freeze inputs (no record taken during a clear, firmware reads only
+  while frozen), which read alike.
 * ``CNT_STAT_OVERFLOW`` and ``CNT_STAT_SKIPPED`` are read by the testbench
   only at quiet points, so their delay bound of 16 cycles is not checked.
 * The statistics add about 24,800 um2, mostly 62 register-file macros.
@@ -230,11 +258,18 @@ Weaknesses
 ADC build
 ~~~~~~~~~
 
-* Two far triggers of different rounds accepted together on two feedlines
-  give interleaved OUT_OF_RANGE entries, which never form a pair for a
-  resynchronisation. Feedlines that resume after an outage two or more rounds
-  apart may stay out of range until one of them sends alone. The design and
-  the model agree, and no change was made.
+* The specification now pairs out-of-range lead entries per feedline, so
+  feedlines that resume after an outage at different rounds resynchronise
+  within two triggers. The design still pairs any two consecutive
+  OUT_OF_RANGE entries, so interleaved entries of different rounds never pair
+  and a single far trigger of two mapped tones resynchronises. ``adc_resync``
+  checks the recovery cases and fails until the design follows the rule.
+* Under the per-feedline pairs, feedlines that resume 32 or more rounds
+  beyond the window that the first pair sets stay out of range for as long
+  as the other feedlines send rounds in range, because every mapped entry
+  that is not OUT_OF_RANGE clears every feedline's pending entry. The
+  specification states the case of rounds behind the window base (LATE) but
+  not this one. ``adc_resync`` accepts it in its phase a hundred rounds apart.
 * No test sends an entry that meets its round inside the timer interval
   (``TIMEOUT`` to ``TIMEOUT + 24`` cycles after opening), because the model
   takes the earliest expiry. That part of the tagger is tested in the IQ
@@ -247,13 +282,39 @@ ADC build
   ``CNT_REFUSED`` as ranges near a queue-full drop and raw accesses.
 * In the random ADC tests only about one classified record in eight has an
   LLR short of saturation, so the double-precision check covers little of
-  the LLR range there. The share under 15 nat in ``adc_accuracy`` was not
-  measured. The swap and restart tests use kernels of at most 24 taps.
-* The model does not check ``trig_ready_o`` against the expander's room rule.
-  It reports only a trigger accepted into a full queue.
-* A record that reaches the assembler one or two cycles before its round is
-  dropped by the queue-full rule is neither written nor counted. The
-  specification does not fix that boundary.
+  the LLR range there. The generator's trace noise is white and every tone's
+  noise reaches every other tone's point through the mixer, so by our
+  estimate each point carries the noise of all eight tones and lies farther
+  from its state's mean than the mixture says. ``make accuracy-adc`` fits
+  the LLR scale of most channels, and still only 34% to 43% of its LLRs are
+  under 15 nat (the others lie at 15 nat or beyond, where the limit does
+  not apply). The swap and restart tests use
+  kernels of at most 24 taps.
+* ``trig_ready_o`` is checked in every cycle against the expander's room
+  rule, except that a ready held low with room is not flagged while a
+  ``CTRL`` or ``SWAP`` write is outstanding, because the testbench does not
+  see the cycle in which such a write takes effect.
+* The specification now fixes the queue-full boundary by the cycle in which
+  a record leaves the merge, which the ports do not show and the
+  specification does not fix (the merge FIFOs' latency is not given). The
+  top-level model therefore still holds ``CNT_DISCARDED`` to a range near a
+  queue-full drop, and no top-level test aims at the boundary cycle. Only the
+  assembler's own testbench checks it.
+* The model completes a swap in the first cycle the rule allows, from its
+  own account of the old-bank windows and records in flight, because the
+  swap-late triggers depend on that cycle. Where a round below ``R_swap`` was
+  closed by its timer, the design may reach the round condition up to 24
+  cycles after the model (the model takes the earliest expiry). The model
+  then allows ``STATUS`` that much later but still judges swap-late triggers
+  by its own window base, so a trigger accepted in those cycles could be
+  judged wrongly. No test places one there.
+* The statistics model takes a record as labelled by its status, so it counts
+  swap-late records (LATE, not classified) in the moments. ``adc_swap_late``
+  compares the moments and fails on that until the statistics model takes the
+  erasure flag into account, and so would ``adc_model_random_N`` on a run
+  whose resent rounds meet a swap's last cycles.
+* The one-bank check of every test groups records by reset and by the
+  generation in which the model tagged them, which the ports do not show.
 * A kernel access through ``KERNEL_DATA`` waits for the front end's answer
   with no timeout, so a lost answer would hang the register interface. Only a
   simulation assertion bounds it. The register file also reads the ADC range
@@ -277,12 +338,10 @@ ADC build
   asserted against.
 * The mutant rows m033 to m035 and m039 name lines that have moved. The run
   finds them by their text, which is unique.
-* The ADC top writes out again the wiring that ``zq_core`` has for the
-  register file, tagger, epoch, assembler, statistics, counter sum and drain
-  flag (about 30 lines alike), and ``zq_param_flops`` repeats the firmware read
-  register and the assertions of ``zq_param_bank`` (about 40 lines; the
-  channel fields are unpacked by one package function for both). One core
-  with the lane section as a build choice, and one shared firmware read
-  stage, would serve both builds. The ADC register testbench, the ADC
-  assembler testbench and the ADC frame sink likewise repeat parts of their IQ
-  counterparts.
+* Both builds' testbenches use one frame sink, whose ready patterns are
+  declared in ``dv/tb/tb_sink_pkg.sv``. The ADC testbench package still
+  declares its own copy of that enum, in the same order, and the sink takes
+  the pattern as a number so that both enums can be passed. The register
+  file and assembler testbenches of the two builds share their AXI4-Lite
+  manager and their DUT harness, and keep their own register models,
+  stimulus and monitors.
