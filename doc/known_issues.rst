@@ -96,6 +96,8 @@ found these:
   with seed 11, now ``top_random_11``). The record fills no frame, so no round
   mixed parameter sets. The model now follows the specification's swap-late
   rule and completes the swap by ``X + 1``, and ``top_random_11`` passes.
+  ``top_random_4`` and ``top_random_32`` pass in Verilator with the present
+  model, in a build of the testbench before the per-round bank check.
   Every record that joins a round is also held to one bank per round by the
   testbench, in both simulators.
 * ``top_random_init`` failed in Verilator on a RAM wrapper's address check in
