@@ -39,7 +39,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv test accuracy-adc coverage formal clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv test accuracy-adc coverage formal sweep clean
 
 all: lint elab test
 
@@ -176,6 +176,17 @@ formal:
 	  [ $$result = PASS ] || status=1; \
 	  printf '%-16s %s  %s\n' $$name $$result "$$(grep -o 'Elapsed clock time.*' $(B)/formal/$$name.log | tail -1)"; \
 	done; exit $$status
+
+# seed sweep of the random top-level tests, outside CI
+SWEEP_SEEDS ?= 40
+SWEEP_FIRST ?= 1
+SWEEP_SIMULATORS ?= sim verilator
+SWEEP_TESTS ?=
+sweep: $(if $(findstring verilator,$(SWEEP_SIMULATORS)),$(COV_SIM))
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_TEST=$(SIM_TEST) COV_SIM=$(COV_SIM) COV_F=$(COV_F) \
+	  COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' SWEEP_SEEDS=$(SWEEP_SEEDS) SWEEP_FIRST=$(SWEEP_FIRST) \
+	  SWEEP_SIMULATORS="$(SWEEP_SIMULATORS)" \
+	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) dv/tests/sweep.sh $(SWEEP_TESTS)
 
 clean:
 	rm -rf $(B)

@@ -71,23 +71,14 @@ the layouts of the lane and of the feedline's units are not yet redone.
 Failing tests
 -------------
 
-* ``top_random_6`` (the random test with seed 6, found by a sweep of other
-  seeds) fails in the reference model, not in the design. Three rounds were
-  closed by their timers inside the timer interval (round 41850: opened in
-  cycle 6430, ``TIMEOUT`` 446, expiry in cycle 6877, handover in 6881), and an
-  entry of a round 16 later, accepted a few cycles after the expiry, found
-  them closed. The model took that entry's force-close as the exact closing
-  cycle, so it placed the handover 9 cycles later than the design's and the
-  frame looked early. The model must allow the timer's closing there. The
-  test is listed in ``dv/tests/known_failing.list`` until the model is
-  changed, and does not fail ``make test``.
-
-* ``top_swap_unmapped`` fails against the reference model of this branch,
-  which still gives LATE records of rounds below ``R_swap`` the old bank after
-  the round condition holds. The design makes them swap-late as the
-  specification now says (``tb_zq_swap`` checks this), and the model that
-  follows the specification is kept with the top-level testbench. The test is
-  in ``dv/tests/known_failing.list`` until the two meet.
+* ``top_swap_unmapped``, ``top_swap_late_flood``, ``top_random_4`` and
+  ``top_random_6`` fail until the design
+  takes the swap rule of the specification (Parameter banks and the swap).
+  A LATE record of a round below ``R_swap`` that takes its bank once the
+  window base has reached ``R_swap`` must be swap-late, and the swap must then
+  complete by ``X + 1``. The design still classifies such records on the old
+  bank and waits for them, so a stream of them holds the swap pending. All
+  four are listed in ``dv/tests/known_failing.list``.
 
 * ``adc_resync`` and ``adc_swap_late`` need the specification's
   resynchronisation pairs per feedline and its swap-late triggers, which the
@@ -106,11 +97,23 @@ The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
 found these:
 
-* ``top_random_4`` and ``top_random_32`` fail in Verilator. A record takes
-  bank 0 where the reference model allows only bank 1, during a swap. Both
-  pass in the simulator. We have not yet found whether the design, the
-  model's newer exact handover and swap figures, or a testbench race in
-  Verilator is at fault.
+* ``top_random_4`` and ``top_random_32`` failed in Verilator: a record took
+  bank 0 where the reference model allowed only bank 1, during a swap. The
+  cause was the reference model, not the design or a testbench race. Rerun
+  in Verilator with the former model and a trace of its swap state, the
+  record of ``top_random_4`` (cycle 62752, round 48627, ``R_swap`` 48637) was
+  LATE and took its bank in cycle 62755, the latest cycle in which the
+  window base can have reached ``R_swap``. The former model took the swap as
+  complete from that cycle, although by the former rule the record still
+  took, and then read, the old bank. The
+  seed sweep found the same error in the simulator (the 600-round random test
+  with seed 11, now ``top_random_11``). The record fills no frame, so no round
+  mixed parameter sets. The model now follows the specification's swap-late
+  rule and completes the swap by ``X + 1``, and ``top_random_11`` passes.
+  ``top_random_4`` and ``top_random_32`` pass in Verilator with the present
+  model, in a build of the testbench before the per-round bank check.
+  Every record that joins a round is also held to one bank per round by the
+  testbench, in both simulators.
 * ``top_random_init`` failed in Verilator on a RAM wrapper's address check in
   the first cycle of reset, where the requester still showed its random start
   state. The wrapper checks now apply out of reset only. The IQ build's tests
@@ -212,6 +215,22 @@ Weaknesses
   up to 1,240 cycles in the ADC build, where a swap-late trigger also opens
   no window. The specification tells the feedback consumer to treat such a
   record as a missing measurement.
+* ``top_random_6`` failed because the reference model took the cycle of a
+  force-close as the closing cycle of every round it closed. A round whose
+  timer had already expired closed earlier, and its frame left one or two
+  cycles before the model allowed. The design and the specification's
+  handover figures were right. The model now takes a force-close as an upper
+  bound only, and the test passes.
+* The reference model bounds ``X``, the first cycle after a swap request's
+  effect with the round condition, by the write's acceptance and response and
+  by the handover interval of the last round below ``R_swap``. A record that
+  takes its bank inside those bounds may be classified on the old bank,
+  swap-late or classified on the new bank, as the bounds allow, so an error of
+  a cycle or two in the start of the swap-late interval is not seen. Records
+  accepted up to the write response may take the old bank whatever their
+  round, and those accepted in the three cycles before the write the bank of
+  either rule, because the bank is taken three cycles after acceptance and
+  the model knows the request's effect only to within its write handshakes.
 * A classified record whose channel's parameters were never written gives an
   unknown LLR in simulation. Firmware must load the bank before enabling.
 * The specification leaves open when the emitter takes the oldest waiting
@@ -229,6 +248,23 @@ Weaknesses
   skipped ranges) is allowed, not required: the model accepts a drop wherever
   the skipped ranges in the queue and ``DEPTH + 1`` rounds could fill 31
   entries, and does not see a missed queue-full drop.
+* The boundary of a queue-full drop (a record that reaches the assembler one
+  or two cycles before its round is dropped) cannot arise in the IQ build,
+  where a queue-full drop takes only the oldest waiting round, and a round
+  waits only once every record the tagger counted for it has reached its
+  slot. No IQ test drives a queue-full drop to its exact cycle, so the IQ
+  build's share of that rule rests on the model's allowance above.
+* The reference model keeps the round condition of a pending swap once it
+  holds, as the specification now requires, but it lets only LATE and
+  UNMAPPED records be swap-late. A swap-late record that is OUT_OF_RANGE,
+  possible after a resynchronisation of 2^15 rounds or more in the cycle or
+  two before the swap completes, would be refused by the model and the
+  testbench. No test makes one.
+* ``make sweep`` has run the IQ build's three random settings over 40 seeds
+  each in the simulator only (120 runs, one failure, now ``top_random_11``).
+  Its Verilator half and the ADC build's settings have not been run, so the
+  random tests' streams in Verilator are covered only by the test list's own
+  seeds in ``make coverage``.
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
 * Counter reads are held to the exact counter timing, but where no port
