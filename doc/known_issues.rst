@@ -65,33 +65,23 @@ run                    ideal clock          layout estimate  area (um2)
 =====================  ===================  ===============  ===========
 
 The lane's worst endpoint is +102.3 ps in ``make synth`` and +84.6 ps in
-``make synth-adc``. ``make pnr`` has not been rerun since these changes, so
-the layouts of the lane and of the feedline's units are not yet redone.
+``make synth-adc``. These runs were made before the statistics, the shared
+core and the swap-late and resynchronisation rules were merged with the
+restructured arithmetic.
 
 Failing tests
 -------------
 
-* ``top_swap_unmapped``, ``top_swap_late_flood``, ``top_random_4`` and
-  ``top_random_6`` fail until the design
-  takes the swap rule of the specification (Parameter banks and the swap).
-  A LATE record of a round below ``R_swap`` that takes its bank once the
-  window base has reached ``R_swap`` must be swap-late, and the swap must then
-  complete by ``X + 1``. The design still classifies such records on the old
-  bank and waits for them, so a stream of them holds the swap pending. All
-  four are listed in ``dv/tests/known_failing.list``.
-
-* ``adc_resync`` and ``adc_swap_late`` need the specification's
-  resynchronisation pairs per feedline and its swap-late triggers, which the
-  design does not follow yet. ``adc_model_random_N`` fails for the same
-  reason, because its jumps resynchronise by the new pairs in the model and
-  by any two out-of-range entries in the design. All are listed in
-  ``dv/tests/known_failing.list`` with the reason "needs the new rule". With
-  ``+old_rules``, which gives the model the rules the design follows,
-  ``adc_far_trigger``, ``adc_stuck_trigger``, ``adc_registers``,
-  ``adc_model_random_3`` and ``adc_random`` with seeds 1 and 2 were run
-  against the design and passed. ``adc_random_N`` and ``adc_far_trigger``
-  send their far triggers so that both rules resynchronise alike, and pass
-  with either.
+* ``top_swap_late_flood`` and ``top_random_6`` fail with the swap-late rule
+  in the design and in the model. In ``top_random_6`` one LATE record of a
+  round below ``R_swap``, taking its bank near the first cycle of the round
+  condition, is classified by the design where the model makes it
+  swap-late. In ``top_swap_late_flood`` the swap-late records of the LATE
+  floods disagree with the model on their bank and classification near the
+  start and end of the swap-late interval. Whether the design or the model
+  is wrong has not been decided yet. Both are listed in
+  ``dv/tests/known_failing.list``. No record that fills a frame position is
+  involved, and the one-bank-per-round check passes in both.
 
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
