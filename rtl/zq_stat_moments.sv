@@ -140,7 +140,10 @@ module zq_stat_moments
   logic s2_fwd3_q;
   logic s2_fwd4_q;
   zq_moment_entry_t s2_ram_q;  // read data of the entry, registered
-  base_sel_t s2_lo_sel_q;  // base of the low half
+  // Each field's low half reads a select copy of its own, which synthesis must not join, to keep
+  // the load on each copy at one field.
+  (* keep *) base_sel_t [Fields-1:0] s2_lo_sel_q;  // base of the low half
+  base_sel_t lo_sel_d;
   base_sel_t s2_hi_sel_q;  // base of the high half, when the record one ahead is another entry
 
   logic s3_valid_q;
@@ -285,6 +288,14 @@ module zq_stat_moments
   assign hazard3 = s1_valid_q && s4_valid_q && (s4_addr_q == s1_addr_q);
   assign hazard4 = s1_valid_q && s5_valid_q && (s5_addr_q == s1_addr_q);
 
+  assign lo_sel_d = '{
+          stage3: hazard1,
+          stage4: !hazard1 && hazard2,
+          stage5: !hazard1 && !hazard2 && hazard3,
+          stage6: !hazard1 && !hazard2 && !hazard3 && hazard4,
+          ram: !hazard1 && !hazard2 && !hazard3 && !hazard4
+      };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q  <= 1'b0;
@@ -292,7 +303,7 @@ module zq_stat_moments
       s2_fwd2_q   <= 1'b0;
       s2_fwd3_q   <= 1'b0;
       s2_fwd4_q   <= 1'b0;
-      s2_lo_sel_q <= '{ram: 1'b1, default: 1'b0};
+      s2_lo_sel_q <= {Fields{base_sel_t'{ram: 1'b1, default: 1'b0}}};
       s2_hi_sel_q <= '{ram: 1'b1, default: 1'b0};
     end else begin
       s2_valid_q <= s1_valid_q;
@@ -300,13 +311,7 @@ module zq_stat_moments
       s2_fwd2_q <= hazard2;
       s2_fwd3_q <= hazard3;
       s2_fwd4_q <= hazard4;
-      s2_lo_sel_q <= '{
-          stage3: hazard1,
-          stage4: !hazard1 && hazard2,
-          stage5: !hazard1 && !hazard2 && hazard3,
-          stage6: !hazard1 && !hazard2 && !hazard3 && hazard4,
-          ram: !hazard1 && !hazard2 && !hazard3 && !hazard4
-      };
+      s2_lo_sel_q <= {Fields{lo_sel_d}};
       s2_hi_sel_q <= '{
           stage3: 1'b0,
           stage4: hazard2,
@@ -352,10 +357,10 @@ module zq_stat_moments
     assign base[BaseMin] = s3_lo_min_q[f][HalfW-1:0];
 
     // One-hot selects straight from flops, because each drives a whole entry of read data.
-    assign base[BaseFar] = ({HalfW{s2_lo_sel_q.stage4}} & s4_value_q[f][HalfW-1:0]) |
-        ({HalfW{s2_lo_sel_q.stage5}} & s5_value_q[f][HalfW-1:0]) |
-        ({HalfW{s2_lo_sel_q.stage6}} & s6_value_q[f][HalfW-1:0]) |
-        ({HalfW{s2_lo_sel_q.ram}} & s2_ram_q[f][HalfW-1:0]);
+    assign base[BaseFar] = ({HalfW{s2_lo_sel_q[f].stage4}} & s4_value_q[f][HalfW-1:0]) |
+        ({HalfW{s2_lo_sel_q[f].stage5}} & s5_value_q[f][HalfW-1:0]) |
+        ({HalfW{s2_lo_sel_q[f].stage6}} & s6_value_q[f][HalfW-1:0]) |
+        ({HalfW{s2_lo_sel_q[f].ram}} & s2_ram_q[f][HalfW-1:0]);
     assign base_hi = ({HalfW{s2_hi_sel_q.stage4}} & s4_value_q[f][ZqMomentW-1:HalfW]) |
         ({HalfW{s2_hi_sel_q.stage5}} & s5_value_q[f][ZqMomentW-1:HalfW]) |
         ({HalfW{s2_hi_sel_q.stage6}} & s6_value_q[f][ZqMomentW-1:HalfW]) |
@@ -377,7 +382,7 @@ module zq_stat_moments
         ({(HalfW + 1) {s3_lo_pick_q[f].min}} & sum[BaseMin]);
 
     always_ff @(posedge clk_i) begin
-      s3_lo_chain_q[f] <= s2_lo_sel_q.stage3 ? near_sum : sum[BaseFar];
+      s3_lo_chain_q[f] <= s2_lo_sel_q[f].stage3 ? near_sum : sum[BaseFar];
       s3_lo_max_q[f]   <= {1'b0, limit_max(3'(f)) [HalfW-1:0]} + {1'b0, delta_lo};
       s3_lo_min_q[f]   <= {1'b0, limit_min(3'(f)) [HalfW-1:0]} + {1'b0, delta_lo};
       s3_hi_base_q[f]  <= base_hi;
@@ -552,12 +557,16 @@ module zq_stat_moments
 
   a_base_one_hot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(
-      s2_lo_sel_q
+      s2_lo_sel_q[0]
   ) && $onehot(
       s2_hi_sel_q
-  ) && !s2_hi_sel_q.stage3 && s2_lo_sel_q.stage3 == s2_fwd1_q &&
-      s2_lo_sel_q.ram == !(s2_fwd1_q || s2_fwd2_q || s2_fwd3_q || s2_fwd4_q))
+  ) && !s2_hi_sel_q.stage3 && s2_lo_sel_q[0].stage3 == s2_fwd1_q &&
+      s2_lo_sel_q[0].ram == !(s2_fwd1_q || s2_fwd2_q || s2_fwd3_q || s2_fwd4_q))
   else $error("zq_stat_moments: base select not one-hot or not the nearest hazard");
+
+  a_lo_sel_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_lo_sel_q == {Fields{s2_lo_sel_q[0]}})
+  else $error("zq_stat_moments: a low-half select copy disagrees with the others");
 
   a_fwd_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
