@@ -71,14 +71,22 @@ the layouts of the lane and of the feedline's units are not yet redone.
 Failing tests
 -------------
 
-* ``top_swap_unmapped``, ``top_swap_late_flood``, ``top_random_4`` and
-  ``top_random_6`` fail until the design
-  takes the swap rule of the specification (Parameter banks and the swap).
+* ``top_swap_unmapped``, ``top_swap_late_flood`` and ``top_random_4`` fail
+  until the design takes the swap rule of the specification (Parameter banks
+  and the swap).
   A LATE record of a round below ``R_swap`` that takes its bank once the
   window base has reached ``R_swap`` must be swap-late, and the swap must then
   complete by ``X + 1``. The design still classifies such records on the old
   bank and waits for them, so a stream of them holds the swap pending. All
-  four are listed in ``dv/tests/known_failing.list``.
+  three are listed in ``dv/tests/known_failing.list``.
+
+* ``top_random_6`` failed because the reference model, on taking a swap as
+  complete from a LATE record on the new bank (accepted in cycle 46350),
+  judged that record against the bank it had just made active and so required
+  it to be swap-late. The design had completed the swap in cycle 46329, the
+  first cycle of the round condition, and classified the record on the new
+  bank as the specification requires, so the model now makes that judgement
+  against the bank that was active before, and the test passes.
 
 * ``adc_resync`` and ``adc_swap_late`` need the specification's
   resynchronisation pairs per feedline and its swap-late triggers, which the

@@ -1722,6 +1722,9 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
     if (!((mask >> (dut_bank & 1)) & 1) || dut_bank > 1)
         error("cycle %llu channel %d round %u: bank %d, allowed mask %d", cycle, ch, round,
               dut_bank, mask);
+    /* Keep the old bank for the swap-late test, because the completion below
+       flips the active bank. */
+    int old = m.active;
     if (m.pending && !joins && t > m.req_response && swap_rule(round) == m.active &&
         bank == !m.active) {
         /* the block shows the swap completed */
@@ -1730,7 +1733,7 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
 
     /* swap-late: a LATE or UNMAPPED record on the old bank that reads none */
     int swap_late = 0;
-    if (bank != m.active || !classifies(st))
+    if (bank != old || !classifies(st))
         late = 1;
     if (late == 2)
         swap_late = 1;

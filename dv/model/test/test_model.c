@@ -737,6 +737,28 @@ static void test_swap_due(void)
     CHECK_EQ(zqm_swap_refused(), 0);
     CHECK_EQ(zqm_swap_status(1310, 0, 1309), 1);
     CHECK_EQ(zqm_errors() - base_errors, 2);
+
+    /* A LATE record of round 0 takes its bank in cycle 1128, where X may lie
+       from 1104 to 1128. On the new bank it finds the swap complete and is
+       classified. */
+    zqm_reset();
+    base_errors = zqm_errors();
+    zqm_write_map(10, 0x80000005u);
+    zqm_write_map(11, 0x80000106u);
+    write_params(0, 10, w0);
+    write_params(1, 10, w1);
+    zqm_set_static(1000, 16, 0);
+    zqm_restart();
+    point(100, 49, 10, 0, 0, 0, 0);
+    zqm_swap_write(150);
+    CHECK_EQ(zqm_swap_requested(1, 150, 151), 0);
+    zqm_dut_erasure(0);
+    p = point(1125, 49, 10, 0, 0, 2, 1);
+    CHECK_EQ(p.errors, 0);
+    CHECK_EQ(p.erasure, 0);
+    CHECK_EQ(p.llr, 25);
+    CHECK_EQ(zqm_swap_pending(), 0);
+    CHECK_EQ(zqm_errors() - base_errors, 0);
 }
 
 /* A second request answered before the model has the records of the first one's rounds */
