@@ -72,16 +72,19 @@ restructured arithmetic.
 Failing tests
 -------------
 
-* ``top_swap_late_flood`` and ``top_random_6`` fail with the swap-late rule
-  in the design and in the model. In ``top_random_6`` one LATE record of a
-  round below ``R_swap``, taking its bank near the first cycle of the round
-  condition, is classified by the design where the model makes it
-  swap-late. In ``top_swap_late_flood`` the swap-late records of the LATE
-  floods disagree with the model on their bank and classification near the
-  start and end of the swap-late interval. Whether the design or the model
-  is wrong has not been decided yet. Both are listed in
-  ``dv/tests/known_failing.list``. No record that fills a frame position is
-  involved, and the one-bank-per-round check passes in both.
+* ``top_swap_late_flood`` fails with the swap-late rule in the design and in
+  the model. The swap-late records of the LATE floods disagree with the model
+  on their bank and classification near the start and end of the swap-late
+  interval. It is listed in ``dv/tests/known_failing.list``.
+
+* ``top_random_6`` failed because the reference model, on taking a swap as
+  complete from a LATE record on the new bank (accepted in cycle 46350),
+  judged that record against the bank it had just made active and so required
+  it to be swap-late. The design had completed the swap in cycle 46329, the
+  first cycle of the round condition, and classified the record on the new
+  bank as the specification requires, so the model now makes that judgement
+  against the bank that was active before, and the test passes.
+
 
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
