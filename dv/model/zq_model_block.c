@@ -147,6 +147,7 @@ static struct {
     /* completion deadline of the last accepted request */
     int req_valid;
     int req_old;             /* bank active when it was requested */
+    int req_immediate;       /* no round opened at the request */
     int prev_valid;          /* the request before it, for points accepted before it */
     int prev_old;
     uint16_t prev_r_swap;
@@ -1331,6 +1332,7 @@ int zqm_swap_requested(unsigned int r_swap, unsigned long long accept_cycle,
 
     /* no round opened at the request: completes at once */
     int immediate = !m.newest_valid && m.r_swap == h_def();
+    m.req_immediate = immediate;
 
     /* points that used a bank before R_swap was known */
     for (int k = 0; k < m.log_count; k++) {
@@ -1392,6 +1394,16 @@ static int below_outcomes(uint64_t t, int status)
     return out;
 }
 
+/* A request that finds no round opened is completed here at once. The block
+   completes it by X + 1 instead when a classified record takes or reads the
+   old bank in the cycle of its effect, so a record below R_swap that takes
+   its bank up to X + 1 may still find it pending. */
+static int immediate_held(uint64_t t, uint16_t round)
+{
+    return m.req_valid && m.req_immediate && !m.pending && t + BASE_VIEW > m.req_accept &&
+           diff16(round, m.r_swap) < 0 && t + BASE_VIEW <= uadd(m.req_response, 2);
+}
+
 /* bank mask allowed for a record; *late gets the swap-late choices (bit 0
    classified allowed, bit 1 swap-late allowed) */
 static int bank_allowed(uint64_t t, uint16_t round, int joins, int status, int *late)
@@ -1411,8 +1423,14 @@ static int bank_allowed(uint64_t t, uint16_t round, int joins, int status, int *
             if (!joins)
                 before |= 1 << !old;
         }
-        if (!m.pending || t + BASE_VIEW <= m.req_accept)
+        if ((!m.pending && !immediate_held(t, round)) || t + BASE_VIEW <= m.req_accept)
             return before;
+    }
+    if (!m.pending && immediate_held(t, round)) {
+        int out = below_outcomes(t, status);
+        int late_mask = out & (OUT_OLD | OUT_SWAP_LATE) ? 1 << m.req_old : 0;
+        *late = (out & OUT_OLD ? 1 : 0) | (out & OUT_SWAP_LATE ? 2 : 0);
+        return late_mask | 1 << m.active | before;
     }
     if (!m.pending)
         return 1 << m.active;
@@ -1730,7 +1748,8 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
 
     /* swap-late: a LATE or UNMAPPED record on the old bank that reads none */
     int swap_late = 0;
-    if (bank != m.active || !classifies(st))
+    int late_bank = !in_window && immediate_held(t, round) ? m.req_old : m.active;
+    if (bank != late_bank || !classifies(st))
         late = 1;
     if (late == 2)
         swap_late = 1;

@@ -276,6 +276,8 @@
     bit running, seen_new, reported;
     int old_bank, new_bank;
     int unmapped_after, late_pending, new_rounds;
+    int unmapped_sent;
+    zq_point_t sent;
 
     fb_log.delete();
     load_generated(64'($urandom), 2, 0.0);
@@ -285,6 +287,11 @@
     reg_expect(ZqRegWindow, 32'(start + 16'(rounds)), 32'hffff);
 
     // stream and request
+    unmapped_sent = 0;
+    foreach (stream[k]) begin
+      sent = zq_point_t'(stream[k]);
+      if (sent.channel >= Channels || !map_word[sent.channel][31]) unmapped_sent++;
+    end
     old_bank = swap_bank;
     count = u_source.accepted;
     foreach (stream[k]) u_source.push(stream[k]);
@@ -354,7 +361,8 @@
     if (!status[2])
       $display("%s", $sformatf({"%s: swap seen done %0d cycles after the write response and ",
                                 "%0d after the hold, %0d STATUS reads, %0d pending beside LATE ",
-                                "records"}, name, done_at - write_response, done_at - hold_end,
+                                "records"}, name, done_at - write_response,
+                               longint'(done_at) - longint'(hold_end),
                                polls.size(), late_pending));
 
     // banks by round and by time
@@ -386,7 +394,7 @@
                        fb_log[n].record.round, fb_log[n].accepted));
       end
     end
-    if (unmapped_after == 0 || new_rounds != 8)
+    if ((unmapped_sent > 0 && unmapped_after == 0) || new_rounds != 8)
       fail($sformatf("%s: %0d UNMAPPED records after the swap, %0d NORMAL from R_swap on",
                      name, unmapped_after, new_rounds));
   endtask
