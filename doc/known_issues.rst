@@ -71,14 +71,21 @@ the layouts of the lane and of the feedline's units are not yet redone.
 Failing tests
 -------------
 
-* ``top_swap_unmapped``, ``top_swap_late_flood``, ``top_random_4`` and
-  ``top_random_6`` fail until the design
+* ``top_swap_unmapped``, ``top_random_4`` and ``top_random_6`` fail until
+  the design
   takes the swap rule of the specification (Parameter banks and the swap).
   A LATE record of a round below ``R_swap`` that takes its bank once the
   window base has reached ``R_swap`` must be swap-late, and the swap must then
   complete by ``X + 1``. The design still classifies such records on the old
   bank and waits for them, so a stream of them holds the swap pending. All
-  four are listed in ``dv/tests/known_failing.list``.
+  three are listed in ``dv/tests/known_failing.list``.
+
+* ``top_swap_late_flood`` failed on the testbench and the reference model, not
+  on the design. The reference model completed a swap requested with no round
+  opened in the cycle of its effect even when LATE records took the old bank
+  in that cycle, where the specification completes it by ``X + 1`` and makes
+  the records in between swap-late. The test also required UNMAPPED records
+  after the swap from streams that contain none. It passes now.
 
 * ``adc_resync`` and ``adc_swap_late`` need the specification's
   resynchronisation pairs per feedline and its swap-late triggers, which the
