@@ -72,10 +72,12 @@ restructured arithmetic.
 Failing tests
 -------------
 
-* ``top_swap_late_flood`` fails with the swap-late rule in the design and in
-  the model. The swap-late records of the LATE floods disagree with the model
-  on their bank and classification near the start and end of the swap-late
-  interval. It is listed in ``dv/tests/known_failing.list``.
+* ``top_swap_late_flood`` failed on the testbench and the reference model, not
+  on the design. The reference model completed a swap requested with no round
+  opened in the cycle of its effect even when LATE records took the old bank
+  in that cycle, where the specification completes it by ``X + 1`` and makes
+  the records in between swap-late. The test also required UNMAPPED records
+  after the swap from streams that contain none. It passes now.
 
 * ``top_random_6`` failed because the reference model, on taking a swap as
   complete from a LATE record on the new bank (accepted in cycle 46350),
