@@ -40,7 +40,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv gate gate-iq gate-adc test accuracy-adc coverage clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv gate gate-iq gate-adc test accuracy-adc coverage formal sweep clean
 
 all: lint elab test
 
@@ -195,6 +195,30 @@ accuracy-adc:
 coverage:
 	COV_OPT=$(COV_OPT) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_DIR) $(COV_TESTS)
+
+# proofs of the round queue and frame emitter, and of the swap in both builds
+FORMAL_PROOFS = dv/formal/zq_queue.sby:order dv/formal/zq_queue.sby:frame dv/formal/zq_swap.sby:iq \
+  dv/formal/zq_swap.sby:adc
+
+formal:
+	mkdir -p $(B)/formal
+	status=0; for proof in $(FORMAL_PROOFS); do \
+	  file=$${proof%%:*}; task=$${proof##*:}; name=$$(basename $$file .sby)_$$task; \
+	  result=PASS; sby -f -d $(B)/formal/$$name $$file $$task > $(B)/formal/$$name.log 2>&1 || result=FAIL; \
+	  [ $$result = PASS ] || status=1; \
+	  printf '%-16s %s  %s\n' $$name $$result "$$(grep -o 'Elapsed clock time.*' $(B)/formal/$$name.log | tail -1)"; \
+	done; exit $$status
+
+# seed sweep of the random top-level tests, outside CI
+SWEEP_SEEDS ?= 40
+SWEEP_FIRST ?= 1
+SWEEP_SIMULATORS ?= sim verilator
+SWEEP_TESTS ?=
+sweep: $(if $(findstring verilator,$(SWEEP_SIMULATORS)),$(COV_SIM))
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_TEST=$(SIM_TEST) COV_SIM=$(COV_SIM) COV_F=$(COV_F) \
+	  COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' SWEEP_SEEDS=$(SWEEP_SEEDS) SWEEP_FIRST=$(SWEEP_FIRST) \
+	  SWEEP_SIMULATORS="$(SWEEP_SIMULATORS)" \
+	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) dv/tests/sweep.sh $(SWEEP_TESTS)
 
 clean:
 	rm -rf $(B)

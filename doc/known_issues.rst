@@ -42,8 +42,36 @@ Features not built
   ``zq_iq_top``, which the netlist does not have. ``make gate-adc`` has not
   been run, as ``make synth-adc`` was not run in that round, and neither has
   ``make equiv`` of either build.
-* CI runs lint, elab, the tests, coverage, the mutants and the mutant proofs,
-  but no formal proofs, because ``make formal`` does not exist yet.
+* CI runs lint, elab, the tests, the mutants, the mutant proofs and ``make
+  formal``, but not ``make coverage``, which has not yet completed a run over
+  the whole test list (below).
+* The proofs of ``make formal`` (listed in the verification notes, Formal proofs) are
+  partial. In ``make formal`` the round queue and frame emitter are proved
+  only to bounded depths (27 cycles for round order and drops, 43 for the
+  frame checks and the output FIFO), because the solvers slow down steeply
+  once rounds leave the queue. The frame properties are also proved
+  unbounded, but that proof takes about five minutes and is not in CI. Round
+  order and drops are not proved unbounded (abc pdr proved none of them in
+  seven minutes). Rounds take 21 cycles to reach the head, so the order proof sees
+  only the first few rounds leave. The round buffer itself (slot ownership,
+  arrival masks, the ADC build's slot counts and discards) is not in any
+  proof. Its 128 slots of 64 words are fixed by the slot field width, so the
+  configuration cannot size it down, and a proof at full size was not tried.
+  Its head flag and read data are free inputs of the queue proofs. The bound within which a waiting round
+  leaves is not proved. A harness check of it from the handover failed at a
+  40-cycle bound, because a burst of skips ahead of a round merges one token
+  a cycle into the pending gap, and a bound that covers that needs a depth
+  the bounded proof cannot reach. Simulation checks it with ``a_progress``.
+* The swap proofs take the epoch controller with a model of the bank users
+  that calls the same package functions as the tagger and the trigger
+  selection. The tagger, the trigger selection, the lanes and the feedlines'
+  bank-busy flags are not in the proof. The ADC build's window of up to 1,240
+  cycles is scaled down to 6 cycles. The rule that a record of a pending
+  swap reads the old bank below ``R_swap`` and the new one at or above it has
+  no concurrent assertion in the RTL of either build yet. The other swap
+  properties have theirs (see the verification notes, Formal proofs).
+  Of the queue proofs, the drop rule and the wait of an offered job have no
+  concurrent assertion either.
 
 Missed targets
 --------------
@@ -61,41 +89,50 @@ run                    ideal clock          layout estimate  area (um2)
 =====================  ===================  ===============  ===========
 
 The lane's worst endpoint is +102.3 ps in ``make synth`` and +84.6 ps in
-``make synth-adc``.
+``make synth-adc``. These runs were made before the statistics, the shared
+core and the swap-late and resynchronisation rules were merged with the
+restructured arithmetic.
 
 Failing tests
 -------------
 
-* ``top_random_6`` (the random test with seed 6, found by a sweep of other
-  seeds) fails: three frames leave on the port one or two cycles before the
-  earliest cycle at which the model lets their round wait, by the
-  specification's handover figures (handover at ``max(c + 5, p + 1)``,
-  waiting from the handover plus 21). We have not yet found whether the design
-  or the stated figures are wrong. It is listed in
-  ``dv/tests/known_failing.list`` and does not fail ``make test``.
+* ``top_swap_late_flood`` failed on the testbench and the reference model, not
+  on the design. The reference model completed a swap requested with no round
+  opened in the cycle of its effect even when LATE records took the old bank
+  in that cycle, where the specification completes it by ``X + 1`` and makes
+  the records in between swap-late. The test also required UNMAPPED records
+  after the swap from streams that contain none. It passes now.
 
-* ``adc_resync`` and ``adc_swap_late`` need the specification's
-  resynchronisation pairs per feedline and its swap-late triggers, which the
-  design does not follow yet. ``adc_model_random_N`` fails for the same
-  reason, because its jumps resynchronise by the new pairs in the model and
-  by any two out-of-range entries in the design. All are listed in
-  ``dv/tests/known_failing.list`` with the reason "needs the new rule". With
-  ``+old_rules``, which gives the model the rules the design follows,
-  ``adc_far_trigger``, ``adc_stuck_trigger``, ``adc_registers``,
-  ``adc_model_random_3`` and ``adc_random`` with seeds 1 and 2 were run
-  against the design and passed. ``adc_random_N`` and ``adc_far_trigger``
-  send their far triggers so that both rules resynchronise alike, and pass
-  with either.
+* ``top_random_6`` failed because the reference model, on taking a swap as
+  complete from a LATE record on the new bank (accepted in cycle 46350),
+  judged that record against the bank it had just made active and so required
+  it to be swap-late. The design had completed the swap in cycle 46329, the
+  first cycle of the round condition, and classified the record on the new
+  bank as the specification requires, so the model now makes that judgement
+  against the bank that was active before, and the test passes.
+
 
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
 found these:
 
-* ``top_random_4`` and ``top_random_32`` fail in Verilator. A record takes
-  bank 0 where the reference model allows only bank 1, during a swap. Both
-  pass in the simulator. We have not yet found whether the design, the
-  model's newer exact handover and swap figures, or a testbench race in
-  Verilator is at fault.
+* ``top_random_4`` and ``top_random_32`` failed in Verilator: a record took
+  bank 0 where the reference model allowed only bank 1, during a swap. The
+  cause was the reference model, not the design or a testbench race. Rerun
+  in Verilator with the former model and a trace of its swap state, the
+  record of ``top_random_4`` (cycle 62752, round 48627, ``R_swap`` 48637) was
+  LATE and took its bank in cycle 62755, the latest cycle in which the
+  window base can have reached ``R_swap``. The former model took the swap as
+  complete from that cycle, although by the former rule the record still
+  took, and then read, the old bank. The
+  seed sweep found the same error in the simulator (the 600-round random test
+  with seed 11, now ``top_random_11``). The record fills no frame, so no round
+  mixed parameter sets. The model now follows the specification's swap-late
+  rule and completes the swap by ``X + 1``, and ``top_random_11`` passes.
+  ``top_random_4`` and ``top_random_32`` pass in Verilator with the present
+  model, in a build of the testbench before the per-round bank check.
+  Every record that joins a round is also held to one bank per round by the
+  testbench, in both simulators.
 * ``top_random_init`` failed in Verilator on a RAM wrapper's address check in
   the first cycle of reset, where the requester still showed its random start
   state. The wrapper checks now apply out of reset only. The IQ build's tests
@@ -191,11 +228,28 @@ Weaknesses
 * Inside that interval the reference model follows the design's outcome, so a
   fault that closes a round early but still inside the interval would not be
   seen.
-* A swap completes only when no old-bank record is choosing or reading its
-  bank. LATE records for rounds below ``R_swap`` arriving every second cycle
-  or faster hold it pending for as long as they come, also when no round has
-  been opened (seen in ``top_swap_unmapped`` and the tagger unit test, which
-  allow it).
+* Swap-late records (records of rounds below ``R_swap`` while a swap drains)
+  carry no hard decision for active reset: their erasure flag is set and
+  their hard decision is 0. This lasts at most two cycles in the IQ build and
+  up to 1,240 cycles in the ADC build, where a swap-late trigger also opens
+  no window. The specification tells the feedback consumer to treat such a
+  record as a missing measurement.
+* ``top_random_6`` failed because the reference model took the cycle of a
+  force-close as the closing cycle of every round it closed. A round whose
+  timer had already expired closed earlier, and its frame left one or two
+  cycles before the model allowed. The design and the specification's
+  handover figures were right. The model now takes a force-close as an upper
+  bound only, and the test passes.
+* The reference model bounds ``X``, the first cycle after a swap request's
+  effect with the round condition, by the write's acceptance and response and
+  by the handover interval of the last round below ``R_swap``. A record that
+  takes its bank inside those bounds may be classified on the old bank,
+  swap-late or classified on the new bank, as the bounds allow, so an error of
+  a cycle or two in the start of the swap-late interval is not seen. Records
+  accepted up to the write response may take the old bank whatever their
+  round, and those accepted in the three cycles before the write the bank of
+  either rule, because the bank is taken three cycles after acceptance and
+  the model knows the request's effect only to within its write handshakes.
 * A classified record whose channel's parameters were never written gives an
   unknown LLR in simulation. Firmware must load the bank before enabling.
 * The specification leaves open when the emitter takes the oldest waiting
@@ -213,6 +267,23 @@ Weaknesses
   skipped ranges) is allowed, not required: the model accepts a drop wherever
   the skipped ranges in the queue and ``DEPTH + 1`` rounds could fill 31
   entries, and does not see a missed queue-full drop.
+* The boundary of a queue-full drop (a record that reaches the assembler one
+  or two cycles before its round is dropped) cannot arise in the IQ build,
+  where a queue-full drop takes only the oldest waiting round, and a round
+  waits only once every record the tagger counted for it has reached its
+  slot. No IQ test drives a queue-full drop to its exact cycle, so the IQ
+  build's share of that rule rests on the model's allowance above.
+* The reference model keeps the round condition of a pending swap once it
+  holds, as the specification now requires, but it lets only LATE and
+  UNMAPPED records be swap-late. A swap-late record that is OUT_OF_RANGE,
+  possible after a resynchronisation of 2^15 rounds or more in the cycle or
+  two before the swap completes, would be refused by the model and the
+  testbench. No test makes one.
+* ``make sweep`` has run the IQ build's three random settings over 40 seeds
+  each in the simulator only (120 runs, one failure, now ``top_random_11``).
+  Its Verilator half and the ADC build's settings have not been run, so the
+  random tests' streams in Verilator are covered only by the test list's own
+  seeds in ``make coverage``.
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
 * Counter reads are held to the exact counter timing, but where no port

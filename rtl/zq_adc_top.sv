@@ -48,6 +48,7 @@ module zq_adc_top
   zq_kernel_fw_rsp_t kernel_fw_rsp;
   logic active_bank;
   logic swap_pending;
+  logic swap_reached;
   zq_round_t r_swap;
   zq_round_t base;
   logic resync;
@@ -58,6 +59,7 @@ module zq_adc_top
   // TRIGGER PATH
   logic [Feedlines-1:0] trig_bank;
   logic [Feedlines-1:0] trig_far;
+  logic [Feedlines-1:0] trig_swap_late;
   logic [Feedlines-1:0] room;
   logic [Feedlines-1:0] entry_valid;
   zq_trig_entry_t [Feedlines-1:0] entry;
@@ -96,6 +98,7 @@ module zq_adc_top
       .trig_ready_i       (trig_ready_o),
       .active_bank_i      (active_bank),
       .swap_pending_i     (swap_pending),
+      .swap_reached_i     (swap_reached),
       .r_swap_i           (r_swap),
       .base_i             (base),
       .map_i              (channel_map),
@@ -105,6 +108,7 @@ module zq_adc_top
       .lane_enter_valid_i (enter_valid),
       .lane_enter_bank_i  (enter_bank),
       .bank_o             (trig_bank),
+      .swap_late_o        (trig_swap_late),
       .out_of_range_o     (trig_far),
       .newest_valid_o     (newest_valid),
       .newest_round_o     (newest_round),
@@ -149,6 +153,7 @@ module zq_adc_top
         .trig_i             (trig_i[f]),
         .trig_bank_i        (trig_bank[f]),
         .trig_out_of_range_i(trig_far[f]),
+        .trig_swap_late_i   (trig_swap_late[f]),
         .trig_ready_o       (trig_ready_o[f]),
         .entry_valid_o      (entry_valid[f]),
         .entry_o            (entry[f]),
@@ -244,6 +249,7 @@ module zq_adc_top
       .kernel_fw_rsp_i         (kernel_fw_rsp),
       .active_bank_o           (active_bank),
       .swap_pending_o          (swap_pending),
+      .swap_reached_o          (swap_reached),
       .r_swap_o                (r_swap),
       .base_o                  (base),
       .resync_o                (resync),
