@@ -13,9 +13,7 @@ Features not built
   (see the coverage items below), so no line, branch or cover-point figure of
   the full run exists yet.
 * ``make equiv`` of the whole block has not been run, and CI does not run
-  ``make pnr``. No SymbiYosys proof of the round buffer
-  or the swap has been written yet. The properties are written as concurrent
-  assertions in the RTL and run in every simulation.
+  ``make pnr``.
 * ``make pnr`` takes the IQ build whole with 32 channels in place of 256, and
   one feedline whole with only its first tone brought out (the wrapper tops
   in ``syn/``). The other seven tones of the feedline get zero settings and
