@@ -32,6 +32,9 @@ Features not built
   to be kept in all eight tones (17,460 registers), and the layout flow
   removed those without a load (5,079 registers after routing), which may
   hinder the register matching. This was not investigated further.
+* The equivalence check of the reduced IQ build's routed netlist (219,014
+  cells) had not ended after about 15 minutes and was stopped, so that
+  layout is not proved equal to its RTL either.
 * ``make gate-iq`` was run once on the IQ build's synthesized netlist. Its
   reset from unknown values passes (every AXI4-Lite ready and valid, the
   point stream's ready, the detector stream's valid and the feedback valid
