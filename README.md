@@ -63,10 +63,15 @@ of the configuration struct picks its lane section.
   correction table, per-channel LLR scale and a leakage flag.
 - Double-buffered parameters (mixtures, and in the ADC build kernels, kernel
   lengths and output shifts) that swap only at a round boundary, so no round
-  mixes parameter sets.
+  mixes parameter sets. A pending swap completes within a stated bound once
+  every round below it has been handed over (one cycle in the IQ build, 1,240
+  in the ADC build), because late records of those rounds are then erased
+  instead of read on the old bank.
 - Detector frames in round order with min-sum boxplus against the previous
   round, final-round frames with data LLRs, head drop with gap frames under
-  decoder backpressure, and resynchronisation after a link outage.
+  decoder backpressure, and resynchronisation after a link outage, paired per
+  feedline in the ADC build so that feedlines resuming at different rounds
+  recover within two triggers.
 - Calibration statistics on the classified records (the merged stream in the
   ADC build): 48-bit saturating moments per channel and prepared state, a
   64 x 64 histogram of one channel, and a 1,024-record capture buffer, all at
@@ -87,16 +92,21 @@ make mutants   # planted one-line faults against the unit tests
 make mutants-equiv  # SymbiYosys proofs of the mutants recorded as equivalent
 make formal    # SymbiYosys proofs of the round queue, the frame emitter and the swap
 make coverage  # every test in Verilator: line and branch coverage of rtl/, and the cover points
+make sweep     # the random top-level tests over many seeds (outside CI)
+make accuracy-adc  # ADC build LLRs at the requirements' size, 100,000 records per seed (outside CI)
 make synth     # synthesis of the whole IQ build at 600 MHz, ASAP7 slow corner
 make synth-fe  # synthesis of one ADC feedline front end, the same corner
 make synth-adc # synthesis of the whole ADC build, the same corner
-make pnr       # place and route of the lane, the assembler and the feedline's units, one at a time
+make pnr       # place and route of the reduced IQ build, one reduced feedline and the ADC units
+make gate      # a top-level test and a reset from unknown values on each build's synthesized netlist
 ```
 
 `bash .ci/run` installs what the checks need and runs lint, elab, test,
 mutants, the proofs of the equivalent mutants and the formal proofs, which are
-listed with their sizes and depths in `doc/verification.rst`. The tools behind each step,
-and their versions, are listed in `tools/README.rst`.
+listed with their sizes and depths in `doc/verification.rst`. Coverage is not
+yet part of CI, because `make coverage` has not completed a run over the whole
+test list (see `doc/known_issues.rst`). The tools behind each step, and their
+versions, are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -109,53 +119,55 @@ and their versions, are listed in `tools/README.rst`.
 | LLR error against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB | worst 0.56 LSB, no miss, in 4 runs of 100,032 shots (2 and 3 states, condition numbers 1 to 100) | `make test` |
 | the same LLRs checked independently with SciPy | at most 1 LSB | worst 0.56 LSB, no miss | `make test` |
 | hard decision against LLR sign | always agrees | agrees on every record | `make test` |
-| ADC build LLRs against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB | no miss over 19,200 classified records of 2-state and 19,200 of 3-state mixtures (`adc_accuracy_2`, `adc_accuracy_3`); the share under 15 nat was not measured | `make test` |
+| ADC build LLRs against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB, 100,000 shots per seed | worst 0.551 LSB, no miss, in four runs of 102,400 classified records (2 and 3 states, two seeds each), of which 34% to 43% are under 15 nat; also no miss in the CI-sized `adc_accuracy_2` and `adc_accuracy_3` (19,200 records each) | `make accuracy-adc`, `make test` |
 | calibration statistics (moments, histogram bins, capture) against the model | exact | exact at the end of every IQ top-level test, and in `adc_stats` and `adc_model_random` of the ADC build (its capture compared as a set, as the merge order is free), whose calibration run with one OVERRUN trigger in about a hundred windows gives exactly the moments of the real points | `make test` |
-| unit and top-level tests | all pass | 108 passed and 1 known failing (`top_random_6`, see known issues) of the unit, feedline and top-level tests of both builds, and the model self-tests | `make test` |
+| unit and top-level tests | all pass | 118 passed, 0 failed: the unit, feedline and top-level tests of both builds, with the model self-tests | `make test` |
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
-| mutants, one-line faults across the units | every one killed or proved equivalent, at most two waived | 58 rows, 2 removed as their lines are gone: 51 killed, 3 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
+| mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 58 rows, 3 removed as their lines are gone: 50 killed, 3 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
 | formal proofs of round order, frame checks and the swap | proved at small sizes, a bounded proof states its depth | 4 of 4 pass in 34 s: round order and drops to 27 cycles, frame checks and output FIFO to 43, the swap in both builds' forms unbounded; the round buffer and the progress bound are not proved (see known issues) | `make formal` |
 | line and branch coverage of rtl/ by every test in Verilator, per build and whole, and the test plan's cover points | 90% of lines and 90% of branches in each; every cover point | not measured over the whole list (see known issues); a partial run of 10 ADC top-level tests and all unit tests gave 99.4% of the ADC build's lines (1,766 of 1,776) and 98.7% of its branches (888 of 900), and 58 of its 75 cover points; no IQ top-level test ran | `make coverage` |
-| IQ build setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +18 ps | `make synth` |
-| IQ build setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | -40.6 ps, missed (see known issues) | `make synth` |
-| IQ build cells, registers, area | none set | 154,300 cells, 37,920 registers, 73,574.3 um2 | `make synth` |
-| ADC build setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +52 ps | `make synth-adc` |
-| ADC build setup slack, ideal clock and fan-out wires | no negative slack | -25.2 ps on three endpoints (a lane product and two kernel sums), missed (see known issues) | `make synth-adc` |
-| ADC build cells, registers, area | none set | 1,418,430 cells, 228,372 registers, 257,599.2 um2 | `make synth-adc` |
-| feedline setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +6 ps | `make synth-fe` |
-| feedline setup slack, ideal clock and fan-out wires | no negative slack | -236.9 ps, missed (see known issues) | `make synth-fe` |
-| feedline cells, registers, area | none set | 244,627 cells, 27,887 registers, 38,210.3 um2 | `make synth-fe` |
-| classifier lane after detailed route: setup and hold at the slow (WC) and fast (BC) corners | no negative slack, no router violation, routed netlist equal to RTL | setup +217.0 ps WC, +575.0 ps BC; hold +46.2 ps WC, +20.9 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| detector assembler after detailed route, the same checks | the same | setup +277.6 ps WC, +483.9 ps BC; hold +40.0 ps WC, +10.1 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| feedline sample ingress after detailed route, the same checks | the same | setup +305.2 ps WC, +621.8 ps BC; hold +37.0 ps WC, +22.7 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| one tone's oscillator and mixers (`zq_mix_tone`), the same checks | the same | setup +307.2 ps WC, +835.4 ps BC; hold +46.8 ps WC, +28.5 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| feedline integrator, the same checks | the same | setup +162.6 ps WC, +688.6 ps BC; hold +61.0 ps WC, +42.2 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| kernel taps with the two kernel SRAM macros, the same checks | the same | setup +594.8 ps WC, +906.5 ps BC; hold +65.9 ps WC, +20.4 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| one tone's kernel multiply-accumulate (`zq_kernel_tone`), the same checks | the same | setup +293.1 ps WC, +1004.1 ps BC; hold +51.3 ps WC, +26.5 ps BC; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| IQ build setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +146 ps | `make synth` |
+| IQ build setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | +38.8 ps | `make synth` |
+| IQ build cells, registers, area | none set | 157,197 cells, 38,320 registers, 74,008.4 um2 | `make synth` |
+| ADC build setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +144 ps | `make synth-adc` |
+| ADC build setup slack, ideal clock and fan-out wires | no negative slack | +42.8 ps | `make synth-adc` |
+| ADC build cells, registers, area | none set | 1,468,786 cells, 234,104 registers, 263,639.5 um2 | `make synth-adc` |
+| feedline setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +136 ps | `make synth-fe` |
+| feedline setup slack, ideal clock and fan-out wires | no negative slack | +45.5 ps | `make synth-fe` |
+| feedline cells, registers, area | none set | 252,189 cells, 28,863 registers, 39,072.9 um2 | `make synth-fe` |
+| IQ build at 32 channels (`zq_iq_top_reduced`, 219,014 cells, 111 macros) after detailed route: setup and hold at the slow (WC) and fast (BC) corners | no negative slack, no router violation, routed netlist equal to RTL | setup +183.5 ps WC, +754.8 ps BC; hold +42.6 ps WC, +15.4 ps BC; 0 violations, 0 unrouted nets; equivalence not proved (check stopped, see known issues) | `make pnr` |
+| one feedline with its first tone (`zq_adc_feedline_reduced`, 40,037 cells, both kernel macros), the same checks | the same | setup +336.1 ps WC, +624.7 ps BC; hold +56.5 ps WC, +20.3 ps BC; 0 violations, 0 unrouted nets; equivalence not proved (budget ran out, see known issues) | `make pnr` |
+| trigger selection (1,700 cells), the same checks | the same | setup +151.9 / +415.8 ps, hold +64.0 / +44.7 ps (WC / BC); 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| trigger expander (16,810 cells), the same checks | the same | setup +199.0 / +442.4 ps, hold +32.7 / +33.3 ps; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| record join (23,483 cells), the same checks | the same | setup +565.4 / +617.9 ps, hold +35.9 / +33.7 ps; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| parameter flops of one ADC lane (30,692 cells), the same checks | the same | setup +714.5 / +965.8 ps, hold +37.2 / +35.0 ps; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| lane merge (27,253 cells, 20 macros), the same checks | the same | setup +329.9 / +515.1 ps, hold +38.9 / +22.9 ps; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| ADC register file (14,823 cells), the same checks | the same | setup +248.8 / +470.6 ps, hold +52.5 / +23.1 ps; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
+| synthesized IQ netlist started from unknown values | every control output known after reset | known 64 cycles after reset; the netlist's top-level test does not build (see known issues); the ADC netlist was not run | `make gate-iq` |
 
-The block is over 40,000 cells, so `make pnr` takes the classifier lane
-(40,019 cells after routing) and the detector assembler (36,176 cells and 70
-register-file macros) as units of their own, from one configuration and one
-constraints file. The register-file macros are placed so that their M4 pins
-sit halfway between M5 tracks (`syn/pnr_macro_pins.tcl`).
+The block is over 40,000 cells, so `make pnr` takes it at reduced sizes and
+unit by unit, from one configuration (`syn/pnr_config.mk`) and one
+constraints file (`syn/zq_iq.sdc`), with separate minimum and maximum delays
+on every port. The IQ build is laid out whole with 32 channels instead of 256
+(a wrapper top in `syn/` that changes only the channel count), so the
+classifier lane, the detector assembler, the tagger, the epoch, the register
+file and the statistics are placed and timed together. The feedline front end
+is laid out whole with only its first tone brought out (the other seven get
+zero settings and are removed by synthesis), with the real sample ingress,
+integrator control and both kernel SRAM macros. The ADC build's own units
+(trigger selection, expander, record join, one lane's parameter flops, lane
+merge and the ADC register file) are laid out one by one. The ADC top, the
+ADC lane section and the ADC configuration of the core are in no layout,
+because the tone and feedline counts are package constants that a wrapper
+cannot reduce, so the wires between those units are timed only by the port
+delays.
 
-The feedline front end is also far over 40,000 cells, so `make pnr` takes it
-unit by unit from the same configuration and constraints file, and each
-unit's ports take the same input and output delays as the block's own. The
-units are the sample ingress (3,536 cells after routing), one tone's
-oscillator and mixers (22,648), the integrator (11,715), the kernel taps with
-the two 256 x 256 kernel SRAM macros (4,196 cells), and one tone's kernel
-multiply-accumulate (6,945). The feedline holds eight copies of `zq_mix_tone`
-and eight of `zq_kernel_tone`, one per tone, and the other seven of each are
-copies of the one placed. The 357 registers between the units are placed in
-none of them. They are the mixer bank's control and sample delay lines, the
-kernel filter's boxcar control and output shifts, and the feedline's tail
-counts.
-
-The ADC build's four lanes are copies of the classifier lane placed above.
-Its own new units (the trigger path, the record joins, the parameter flops
-and the lane merge) are not yet taken to a layout. The synthesis figures come
-from one run each, at two threads for the IQ build and at four for the
-others. The ideal-clock figure of a run has been seen to move by 100 to 200 ps
-between runs of nearly the same RTL (see `doc/known_issues.rst`).
+The layouts ran on the RTL of the day's earlier merges, before the swap-late
+records and the statistics' select copies reached main, and the classifier
+lane and the assembler were not rerun as units of their own. The synthesis
+figures come from one run each at two or three threads, on the final RTL for
+the IQ build and the feedline, and for the ADC build on the merged RTL just
+before the statistics' select copies. The ideal-clock figure of a run has
+been seen to move by 100 ps or more between runs of nearly the same RTL (see
+`doc/known_issues.rst`).
