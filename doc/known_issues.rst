@@ -78,21 +78,23 @@ Missed targets
 --------------
 
 No synthesis target is missed at present. With the per-tone window control,
-the written-out partial products and their operand copies, and synthesis
-aiming at 92% of the period, the three runs meet 600 MHz by both figures:
+the written-out partial products and their operand copies, the moments'
+select copies, and synthesis aiming at 92% of the period, the three runs on
+the merged RTL meet 600 MHz by both figures:
 
 =====================  ===================  ===============  ===========
 run                    ideal clock          layout estimate  area (um2)
 =====================  ===================  ===============  ===========
-``make synth``         +81.0 ps             +181 ps          73,590.0
-``make synth-adc``     +11.8 ps             +197 ps          263,273.6
-``make synth-fe``      +71.8 ps             +152 ps          39,070.3
+``make synth``         +38.8 ps             +146 ps          74,008.4
+``make synth-adc``     +42.8 ps             +144 ps          263,639.5
+``make synth-fe``      +45.5 ps             +136 ps          39,072.9
 =====================  ===================  ===============  ===========
 
-The lane's worst endpoint is +102.3 ps in ``make synth`` and +84.6 ps in
-``make synth-adc``. These runs were made before the statistics, the shared
-core and the swap-late and resynchronisation rules were merged with the
-restructured arithmetic.
+The ADC run was made on the merged RTL just before the moments' select
+copies. Before those copies the IQ build missed by 7.4 ps and, in another
+run, by 16.2 ps with an ideal clock on the moments' add and product stages,
+so the statistics are the block's tightest paths by that figure. The margins
+are smaller than the run-to-run spread of the ideal-clock figure.
 
 Failing tests
 -------------
