@@ -347,6 +347,14 @@ Weaknesses
 * The histogram and the moments each keep two assertions on their own record
   take and freeze inputs (no record taken during a clear, firmware reads only
   while frozen), which read alike.
+* The duplicate scan of the whole tree still finds code written twice in
+  places we left alone: the IQ and ADC register testbenches share long runs
+  of register checks beyond their common AXI4-Lite manager, the cover-point
+  files of the two builds (``dv/tb/tb_cover.sv`` and
+  ``dv/tb_adc/tb_adc_cover.sv``) repeat their record-status and frame
+  points, and the two RAM wrappers repeat their macro tiling. The two tops
+  share only their reset synchronizer and core hook-up, which each build
+  needs.
 * ``CNT_STAT_OVERFLOW`` and ``CNT_STAT_SKIPPED`` are read by the testbench
   only at quiet points, so their delay bound of 16 cycles is not checked.
 * The statistics add about 24,800 um2, mostly 62 register-file macros.
