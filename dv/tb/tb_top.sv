@@ -30,9 +30,7 @@ module tb;
   zq_axis_rsp_t det_rsp;
   zq_feedback_t fb;
 
-  zq_iq_top #(
-    .Cfg(ZqCfgIq)
-  ) dut (
+  zq_iq_top dut (
     .clk_i           (clk),
     .rst_ni          (rst_n),
     .s_axil_req_i    (axil_req),

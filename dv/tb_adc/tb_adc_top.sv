@@ -35,9 +35,7 @@ module tb_adc;
   zq_axis_rsp_t det_rsp;
   zq_feedback_t [ZqFeedlines-1:0] fb;
 
-  zq_adc_top #(
-    .Cfg(ZqCfgAdc)
-  ) dut (
+  zq_adc_top dut (
     .clk_i           (clk),
     .rst_ni          (rst_n),
     .s_axil_req_i    (axil_req),
