@@ -35,13 +35,11 @@ Features not built
 * The equivalence check of the reduced IQ build's routed netlist (219,014
   cells) had not ended after about 15 minutes and was stopped, so that
   layout is not proved equal to its RTL either.
-* ``make gate-iq`` was run once on the IQ build's synthesized netlist. Its
-  reset from unknown values passes (every AXI4-Lite ready and valid, the
-  point stream's ready, the detector stream's valid and the feedback valid
-  known in the 64 cycles checked). Its top-level test (``top_smoke``) does
-  not compile, because the testbench sets the ``Cfg`` parameter of
-  ``zq_iq_top``, which the netlist does not have. ``make gate-adc`` has not
-  been run, as ``make synth-adc`` was not run in that round, and neither has
+* ``make gate-iq`` passes on the IQ build's synthesized netlist of the final
+  RTL: ``top_smoke`` runs on it with the cell models, and its reset from
+  unknown values leaves every AXI4-Lite ready and valid, the point stream's
+  ready, the detector stream's valid and the feedback valid known within the
+  64 cycles checked. ``make gate-adc`` has not been run, and neither has
   ``make equiv`` of either build.
 * CI runs lint, elab, the tests, the mutants, the mutant proofs and ``make
   formal``, but not ``make coverage``, which has not yet completed a run over

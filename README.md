@@ -144,7 +144,7 @@ versions, are listed in `tools/README.rst`.
 | parameter flops of one ADC lane (30,692 cells), the same checks | the same | setup +714.5 / +965.8 ps, hold +37.2 / +35.0 ps; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
 | lane merge (27,253 cells, 20 macros), the same checks | the same | setup +329.9 / +515.1 ps, hold +38.9 / +22.9 ps; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
 | ADC register file (14,823 cells), the same checks | the same | setup +248.8 / +470.6 ps, hold +52.5 / +23.1 ps; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| synthesized IQ netlist started from unknown values | every control output known after reset | known 64 cycles after reset; the netlist's top-level test does not build (see known issues); the ADC netlist was not run | `make gate-iq` |
+| synthesized IQ netlist: one top-level test, and a reset from unknown values | the test passes; every control output known after reset | `top_smoke` passes on the netlist with the cell models; control outputs known 64 cycles after reset; the ADC netlist was not run | `make gate-iq` |
 
 The block is over 40,000 cells, so `make pnr` takes it at reduced sizes and
 unit by unit, from one configuration (`syn/pnr_config.mk`) and one
