@@ -350,9 +350,16 @@ Weaknesses
   of register checks beyond their common AXI4-Lite manager, the cover-point
   files of the two builds (``dv/tb/tb_cover.sv`` and
   ``dv/tb_adc/tb_adc_cover.sv``) repeat their record-status and frame
-  points, and the two RAM wrappers repeat their macro tiling. The two tops
-  share only their reset synchronizer and core hook-up, which each build
+  points, the two gate-level reset harnesses (``dv/gate``) repeat their
+  output checks, and the two RAM wrappers repeat their macro tiling. The two
+  tops share only their reset synchronizer and core hook-up, which each build
   needs.
+* The written-out row product (one shifted row for each bit of a signed
+  part, the top row subtracted) stands five times with different widths: in
+  the likelihood (twice), the kernel tone, the oscillator and the mixer. One
+  package function over the widest parts would serve all of them, but every
+  copy sits on a path that meets the clock by a few tens of picoseconds, so
+  the change waits for a round of synthesis runs to confirm it.
 * ``CNT_STAT_OVERFLOW`` and ``CNT_STAT_SKIPPED`` are read by the testbench
   only at quiet points, so their delay bound of 16 cycles is not checked.
 * The statistics add about 24,800 um2, mostly 62 register-file macros.
