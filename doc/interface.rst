@@ -586,6 +586,7 @@ address     name                     access  fields
 0x0024      ``MAP_COUNTS``           RO      [8:0] CHECK_COUNT, [24:16] DATA_COUNT
 0x0028      ``WINDOW``               RO      [15:0] window base h, [31:16] next round to emit
 0x002C      ``FB_LATENCY``           RO      [7:0] feedback latency in cycles
+0x0030      ``VERSION``              RO      [7:0] MINOR, [15:8] MAJOR; reads 0x0000_0100 (release 1.0)
 0x0040      ``CNT_DUPLICATE``        RO      records with status DUPLICATE
 0x0044      ``CNT_LATE``             RO      LATE
 0x0048      ``CNT_OUT_OF_RANGE``     RO      OUT_OF_RANGE
@@ -751,6 +752,7 @@ histogram setting written while not frozen       SLVERR, counted, nothing change
 capture read while a capture runs                SLVERR, counted
 arm while a capture runs                         the capture restarts empty
 records of one moment entry or bin back to back  every one is counted
+``OUT_OF_STEP`` clear and set of one bit (ADC)   the set wins
 record update and firmware read of one entry     cannot happen: reads are served only while frozen
 record and emitter on one slot                   cannot happen: slots are used in round order and span
                                                  at most 128 rounds in use
@@ -1295,12 +1297,41 @@ These rules bound the recovery after an outage:
   whose rounds lie 32 or more past the new window stays OUT_OF_RANGE for as
   long as the others send in-range entries between its triggers, because each
   of those clears its pending entry. It cannot pull the window away from
-  feedlines that are in step. Only ``CNT_OUT_OF_RANGE`` and ``CNT_TIMEOUT``
-  show this (or ``CNT_LATE`` for a feedline behind), and no status names the
-  feedline.
+  feedlines that are in step. ``OUT_OF_STEP`` names such a feedline (see
+  `Feedlines out of step`_), and firmware brings it back by a restart.
 * The records of a far trigger keep the bank chosen at its acceptance, also
   when they are tagged after a resynchronisation. Their rounds are not in any
   frame.
+
+Feedlines out of step
+^^^^^^^^^^^^^^^^^^^^^
+
+The tagger keeps a count of consecutive **stray lead entries** for each
+feedline. A lead entry is stray when the rules give it the status LATE or
+OUT_OF_RANGE (for an entry of an OVERRUN trigger, the status before it is
+shown as OVERRUN; a swap-late entry counts by the same status). A lead entry
+of the feedline with any other status sets the count to 0, and entries that
+are not lead entries leave it alone. When the count reaches
+``ZqOutOfStepLeads`` (16), bit ``f`` of ``OUT_OF_STEP`` is set, and the count
+stays at 16 while the feedline's lead entries stay stray.
+
+If the 16th consecutive stray lead entry of feedline ``f`` is granted in cycle
+``e``, a read of ``OUT_OF_STEP`` whose address is accepted in cycle ``R >= e +
+8`` returns bit ``f`` set, and a read accepted in ``R <= e + 1`` returns it as
+it was before (set only by earlier entries). A write of 1 to bit ``f`` clears
+the bit and the feedline's count, so the bit is set again only after 16 more
+consecutive stray lead entries. A write of 0 changes nothing, and the write is
+never refused for the state of the block. When a clear and a set of one bit
+fall in the same cycle, the set wins. ``CTRL.RESTART`` and reset set every
+count to 0, and reset clears every bit. A restart does not clear the bits.
+
+A feedline in step with the others never sets its bit, because its lead
+entries are NORMAL (or DUPLICATE). After a resynchronisation the feedlines
+that resumed at other rounds keep sending stray lead entries and set their
+bits within 16 triggers. Firmware then clears ``ENABLE``, waits for
+``DRAINED``, writes ``ROUND_START``, restarts, clears the bits and enables, and
+every feedline whose triggers then carry rounds from ``ROUND_START`` is back in
+the frames.
 
 Every entry of an OVERRUN trigger whose channel is enabled gets the status
 OVERRUN, whatever status the rules give it, unless the trigger is swap-late
@@ -1475,6 +1506,7 @@ address         name                access  fields
 0x0210 + 4f     ``KERNEL_LEN[4]``   shadow  [8:0] ``K`` of feedline ``f``, 1 to 256; reset 1 in both banks
 0x0220          ``KERNEL_SELECT``   RW      [7:0] TAP, [10:8] TONE, [13:12] FEEDLINE; reset 0
 0x0224          ``KERNEL_DATA``     shadow  [15:0] ``wi``, [31:16] ``wq`` of the selected tap
+0x0228          ``OUT_OF_STEP``     W1C     [3:0] one bit per feedline, see `Feedlines out of step`_; reset 0
 0x0280 + 4c     ``OUT_SHIFT[32]``   shadow  [5:0] output shift of channel ``c``, 0 to 47; reset 0 in both
                                             banks
 0x0300 + 4c     ``FREQ[32]``        static  [31:0] ``FREQ`` of channel ``c``; reset 0
