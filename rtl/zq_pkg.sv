@@ -322,6 +322,7 @@ package zq_pkg;
   localparam logic [ZqAxilAddrW-1:0] ZqRegMapCounts = 16'h0024;
   localparam logic [ZqAxilAddrW-1:0] ZqRegWindow = 16'h0028;
   localparam logic [ZqAxilAddrW-1:0] ZqRegFbLatency = 16'h002C;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegVersion = 16'h0030;
   localparam logic [ZqAxilAddrW-1:0] ZqRegCounterBase = 16'h0040;
   localparam logic [ZqAxilAddrW-1:0] ZqRegMapBase = 16'h0400;
   localparam logic [ZqAxilAddrW-1:0] ZqRegParamBase = 16'h4000;
@@ -338,6 +339,8 @@ package zq_pkg;
   localparam logic [ZqAxilAddrW-1:0] ZqRegCaptureBase = 16'hC000;
 
   localparam logic [31:0] ZqIdValue = 32'h5A51_5244;
+  localparam logic [7:0] ZqVersionMajor = 8'd1;
+  localparam logic [7:0] ZqVersionMinor = 8'd0;
   localparam logic [ZqTimeoutW-1:0] ZqTimeoutReset = 24'h01_0000;
 
   // ERROR AND EVENT COUNTERS, IN REGISTER ORDER FROM ZqRegCounterBase

@@ -92,6 +92,7 @@ module zq_regfile #(
     SelMapCounts,
     SelWindow,
     SelFbLatency,
+    SelVersion,
     SelCounter,
     SelMap,
     SelParam,
@@ -253,6 +254,7 @@ module zq_regfile #(
         ZqRegMapCounts: decode.sel = SelMapCounts;
         ZqRegWindow: decode.sel = SelWindow;
         ZqRegFbLatency: decode.sel = SelFbLatency;
+        ZqRegVersion: decode.sel = SelVersion;
         default: begin
           if ((addr_q >= ZqRegCounterBase) && (32'(addr_q) < CounterEnd)) begin
             decode.sel = SelCounter;
@@ -273,7 +275,8 @@ module zq_regfile #(
     end
 
     unique case (decode.sel)
-      SelId, SelBuild, SelStatus, SelRSwap, SelMapCounts, SelWindow, SelFbLatency, SelCounter:
+      SelId, SelBuild, SelStatus, SelRSwap, SelMapCounts, SelWindow, SelFbLatency, SelVersion,
+          SelCounter:
       decode.read_only = 1'b1;
       SelStats: decode.read_only = stats_read_only;
       default: decode.read_only = 1'b0;
@@ -333,6 +336,7 @@ module zq_regfile #(
       end
       SelWindow:     reg_rdata = {emit_round_i, base_i};
       SelFbLatency:  reg_rdata[7:0] = 8'((Cfg.build == ZqBuildAdc) ? ZqAdcFbLatency : ZqFbLatency);
+      SelVersion:    reg_rdata[15:0] = {ZqVersionMajor, ZqVersionMinor};
       default:       reg_rdata = '0;
     endcase
   end

@@ -25,6 +25,7 @@
 #define ZQ_REG_MAP_COUNTS  0x0024u
 #define ZQ_REG_WINDOW      0x0028u
 #define ZQ_REG_FB_LATENCY  0x002Cu
+#define ZQ_REG_VERSION     0x0030u
 
 #define ZQ_REG_CNT_DUPLICATE      0x0040u
 #define ZQ_REG_CNT_LATE           0x0044u
@@ -167,6 +168,13 @@
 #define ZQ_FB_LATENCY_CYCLES_MASK  0x000000FFu
 #define ZQ_FB_LATENCY_IQ           24u
 #define ZQ_FB_LATENCY_ADC          35u
+
+/* VERSION, release 1.0 */
+#define ZQ_VERSION_MINOR_SHIFT 0
+#define ZQ_VERSION_MINOR_MASK  0x000000FFu
+#define ZQ_VERSION_MAJOR_SHIFT 8
+#define ZQ_VERSION_MAJOR_MASK  0x0000FF00u
+#define ZQ_VERSION_VALUE       0x00000100u
 
 /* CHANNEL_MAP ENTRY */
 #define ZQ_MAP_QUBIT_SHIFT  0

@@ -21,6 +21,8 @@ module tb_zq_regfile;
   localparam logic [15:0] AddrMapCounts = 16'h0024;
   localparam logic [15:0] AddrWindow = 16'h0028;
   localparam logic [15:0] AddrFbLatency = 16'h002C;
+  localparam logic [15:0] AddrVersion = 16'h0030;
+  localparam logic [31:0] VersionValue = 32'h0000_0100;  // release 1.0
   localparam logic [15:0] AddrCounter = 16'h0040;
   localparam logic [15:0] AddrMap = 16'h0400;
   localparam logic [15:0] AddrParam = 16'h4000;
@@ -444,7 +446,7 @@ module tb_zq_regfile;
   function automatic kind_e classify(input logic [15:0] addr);
     int a = int'(addr);
     if (a % 4 != 0) return KindUnlisted;
-    if (a <= int'(AddrFbLatency)) return KindRegister;
+    if (a <= int'(AddrVersion)) return KindRegister;
     if (a >= int'(AddrCounter) && a < int'(AddrCounter) + 4 * Counters) return KindCounter;
     if (a >= int'(AddrMap) && a < int'(AddrMap) + 4 * Channels) return KindMap;
     if (a >= int'(AddrParam) && a < int'(AddrParam) + 64 * Channels) return KindParam;
@@ -723,6 +725,7 @@ module tb_zq_regfile;
           AddrMapCounts: e.data = {7'd0, 9'(role_count(1'b1)), 7'd0, 9'(role_count(1'b0))};
           AddrWindow: e.data = {emit_round, base};
           AddrFbLatency: e.data = 32'(ZqFbLatency);
+          AddrVersion: e.data = VersionValue;
           default: e.resp = Slverr;
         endcase
       end
@@ -918,7 +921,7 @@ module tb_zq_regfile;
   task automatic test_reset_values();
     $display("test: reset values");
     foreach (map[c]) check(map[c] == '0, "map entry not cleared by reset");
-    for (int a = 0; a <= int'(AddrFbLatency); a += 4) read_reg(16'(a));
+    for (int a = 0; a <= int'(AddrVersion); a += 4) read_reg(16'(a));
     read_all_counters();
     for (int a = int'(AddrStatsCtrl); a <= int'(AddrMomentSelect); a += 4) read_reg(16'(a));
     for (int i = 0; i < 12; i++) read_reg(AddrMoment + 16'(4 * i));
@@ -926,7 +929,7 @@ module tb_zq_regfile;
 
   task automatic test_refusals();
     logic [15:0] unlisted[$] = '{
-        16'h0030,
+        16'h0034,
         16'h003C,
         16'h0088,
         16'h00FC,
@@ -956,6 +959,7 @@ module tb_zq_regfile;
         AddrMapCounts,
         AddrWindow,
         AddrFbLatency,
+        AddrVersion,
         AddrCounter,
         AddrCounter + 16'h3C,
         AddrCounter + 16'h40,

@@ -19,6 +19,7 @@ module tb_zq_regfile_adc;
   localparam logic [15:0] AddrTimeout = 16'h001C;
   localparam logic [15:0] AddrDepth = 16'h0020;
   localparam logic [15:0] AddrFbLatency = 16'h002C;
+  localparam logic [15:0] AddrVersion = 16'h0030;
   localparam logic [15:0] AddrCntRefused = 16'h0078;
   localparam logic [15:0] AddrFeedline = 16'h0200;
   localparam logic [15:0] AddrKernelLen = 16'h0210;
@@ -34,6 +35,7 @@ module tb_zq_regfile_adc;
   localparam logic [1:0] Slverr = 2'd2;
   localparam logic [31:0] BuildValue = 32'h0020_0401;
   localparam logic [31:0] FbLatencyValue = 32'd35;
+  localparam logic [31:0] VersionValue = 32'h0000_0100;  // release 1.0
   localparam logic [31:0] FeedlineReset = 32'h0000_3C04;  // D 4, B 60
   localparam logic [31:0] FeedlineFields = 32'h1F07_FF7F;
   localparam logic [31:0] SelectFields = 32'h0000_37FF;
@@ -270,7 +272,8 @@ module tb_zq_regfile_adc;
     if (a >= int'(AddrOutShift) && a < int'(AddrOutShift) + 4 * Channels) return KindOutShift;
     if (a >= int'(AddrFreq) && a < int'(AddrFreq) + 4 * Channels) return KindFreq;
     if (a >= int'(AddrPhase) && a < int'(AddrPhase) + 4 * Channels) return KindPhase;
-    if (addr inside {AddrId, AddrBuild, 16'h000C, 16'h0014, 16'h0024, 16'h0028, AddrFbLatency} ||
+    if (addr inside {AddrId, AddrBuild, 16'h000C, 16'h0014, 16'h0024, 16'h0028, AddrFbLatency,
+                     AddrVersion} ||
         (a >= 16'h0040 && a < 16'h0088))
       return KindReadOnly;
     if (a <= int'(AddrFbLatency)) return KindOther;
@@ -423,6 +426,7 @@ module tb_zq_regfile_adc;
           AddrId: e.data = 32'h5A51_5244;
           AddrBuild: e.data = BuildValue;
           AddrFbLatency: e.data = FbLatencyValue;
+          AddrVersion: e.data = VersionValue;
           AddrCntRefused: e.data = m_refused;
           default: e.data = 'x;  // not modelled here
         endcase
@@ -561,6 +565,7 @@ module tb_zq_regfile_adc;
     read_reg(AddrId);
     read_reg(AddrBuild);
     read_reg(AddrFbLatency);
+    read_reg(AddrVersion);
     read_reg(AddrTimeout);
     read_reg(AddrCntRefused);
     read_reg(AddrKernelSelect);
