@@ -142,6 +142,9 @@ module tb_zq_lane;
 
   lane_case_t cases[NumCases];
   logic [ZqParamW-1:0] bank_word[Banks][Channels][ZqStates];
+  // Words written since reset. Kept apart from the words, as an X marker reads as 0 in a
+  // two-state simulator.
+  bit bank_written[Banks][Channels][ZqStates];
   source_e bank_source[Banks][Channels];
   int bank_case[Banks][Channels];
 
@@ -420,7 +423,7 @@ module tb_zq_lane;
     f.source = bank_source[f.rec.bank][f.rec.channel];
     f.case_id = bank_case[f.rec.bank][f.rec.channel];
     f.word = bank_word[f.rec.bank][f.rec.channel];
-    f.s2_known = !$isunknown(f.word[2]);
+    f.s2_known = bank_written[f.rec.bank][f.rec.channel][2];
     unique case (f.source)
       SrcCase: begin
         f.rec.i = cases[f.case_id].i;
@@ -465,7 +468,12 @@ module tb_zq_lane;
       fw_wdata = op.write ? op.data : ZqParamW'({$urandom, $urandom, $urandom, $urandom});
       if (op.write) begin
         bank_word[!active_bank][op.channel][op.state] = op.data;
+        bank_written[!active_bank][op.channel][op.state] = 1'b1;
       end else begin
+        if (!bank_written[!active_bank][op.channel][op.state]) begin
+          fail($sformatf("firmware read of channel %0d state %0d, not written since reset",
+                         op.channel, op.state));
+        end
         fw_expect[cycle] = bank_word[!active_bank][op.channel][op.state];
         fw_expect_bank[cycle] = !active_bank;
       end
@@ -636,7 +644,10 @@ module tb_zq_lane;
     foreach (bank_source[b, c]) begin
       bank_source[b][c] = SrcNone;
       bank_case[b][c]   = -1;
-      for (int s = 0; s < ZqStates; s++) bank_word[b][c][s] = 'x;
+      for (int s = 0; s < ZqStates; s++) begin
+        bank_word[b][c][s] = 'x;
+        bank_written[b][c][s] = 1'b0;
+      end
     end
     walk   = '{0, 0};
     walked = '{0, 0};
@@ -651,7 +662,7 @@ module tb_zq_lane;
     logic shadow = !active_bank;
     for (int unsigned c = 0; c < Channels; c++) begin
       for (int unsigned s = 0; s < ZqStates; s++) begin
-        if (!$isunknown(bank_word[shadow][c][s])) known.push_back(c * ZqStates + s);
+        if (bank_written[shadow][c][s]) known.push_back(c * ZqStates + s);
       end
     end
     if (known.size() == 0) return;
@@ -733,7 +744,10 @@ module tb_zq_lane;
     foreach (bank_source[b, c]) begin
       bank_source[b][c] = SrcNone;
       bank_case[b][c]   = -1;
-      for (int s = 0; s < ZqStates; s++) bank_word[b][c][s] = 'x;
+      for (int s = 0; s < ZqStates; s++) begin
+        bank_word[b][c][s] = 'x;
+        bank_written[b][c][s] = 1'b0;
+      end
     end
     foreach (kind_count[k]) kind_count[k] = 0;
     foreach (case_seen[n]) case_seen[n] = 1'b0;

@@ -39,6 +39,7 @@ module tb_zq_regfile_adc;
   localparam logic [31:0] FeedlineReset = 32'h0000_3C04;  // D 4, B 60
   localparam logic [31:0] FeedlineFields = 32'h1F07_FF7F;
   localparam logic [31:0] SelectFields = 32'h0000_37FF;
+  localparam logic [31:0] MapFields = 32'h8001_FFFF;
   localparam int TimeoutMargin = 64;
   localparam logic [31:0] Clear = 32'h4;
 
@@ -231,6 +232,7 @@ module tb_zq_regfile_adc;
   logic [5:0] m_out_shift[2][Channels];
   logic [31:0] m_freq[Channels];
   logic [31:0] m_phase[Channels];
+  logic [31:0] m_map[Channels];
   logic [31:0] m_select;
   logic [23:0] m_timeout;
   logic [31:0] m_refused;
@@ -238,6 +240,7 @@ module tb_zq_regfile_adc;
   typedef struct {
     logic [1:0]  resp;
     logic [31:0] data;
+    bit          data_known;  // read data modelled here
     bit          counted;
     bit          kernel;
     bit          kernel_we;
@@ -257,6 +260,7 @@ module tb_zq_regfile_adc;
     KindOutShift,
     KindFreq,
     KindPhase,
+    KindMap,
     KindReadOnly,
     KindOther
   } kind_e;
@@ -277,7 +281,7 @@ module tb_zq_regfile_adc;
         (a >= 16'h0040 && a < 16'h0088))
       return KindReadOnly;
     if (a <= int'(AddrFbLatency)) return KindOther;
-    if (a >= int'(AddrMap) && a < int'(AddrMap) + 4 * Channels) return KindOther;
+    if (a >= int'(AddrMap) && a < int'(AddrMap) + 4 * Channels) return KindMap;
     if (a >= int'(AddrParam) && a < int'(AddrParam) + 64 * Channels) return KindOther;
     return KindUnlisted;
   endfunction
@@ -308,6 +312,7 @@ module tb_zq_regfile_adc;
     foreach (m_out_shift[b, c]) m_out_shift[b][c] = '0;
     foreach (m_freq[c]) m_freq[c] = '0;
     foreach (m_phase[c]) m_phase[c] = '0;
+    foreach (m_map[c]) m_map[c] = '0;
     m_select  = '0;
     m_timeout = 24'h01_0000;
     m_refused = '0;
@@ -318,6 +323,7 @@ module tb_zq_regfile_adc;
     '{
         resp: resp,
         data: '0,
+        data_known: 1'b1,
         kernel_feedline: '0,
         kernel_tap: '0,
         kernel_tone: '0,
@@ -335,6 +341,7 @@ module tb_zq_regfile_adc;
     kind_e kind = classify(addr);
     int f = int'(addr[3:2]);
     int c = int'(addr[6:2]);
+    int map_channel = (int'(addr) - int'(AddrMap)) / 4;
     logic shadow = !active_bank;
     bit range_bad;
     bit is_static;
@@ -353,7 +360,7 @@ module tb_zq_regfile_adc;
     if (range_bad) return e;
 
     // State rules, counted
-    is_static = kind inside {KindTimeout, KindFeedline, KindFreq, KindPhase};
+    is_static = kind inside {KindTimeout, KindFeedline, KindFreq, KindPhase, KindMap};
     is_shadow = kind inside {KindKernelLen, KindKernelData, KindOutShift};
     if ((is_static && !drained) || (is_shadow && swap_pending)) begin
       e.counted = 1'b1;
@@ -375,6 +382,11 @@ module tb_zq_regfile_adc;
       KindOutShift: m_out_shift[shadow][c] = data[5:0];
       KindFreq: m_freq[c] = data;
       KindPhase: m_phase[c] = data;
+      KindMap: begin
+        // Index collisions are not modelled here, and entries stay disabled.
+        if (data[31]) $fatal(1, "tb_zq_regfile_adc: enabled map entry written");
+        m_map[map_channel] = data & MapFields;
+      end
       default: begin
         if (addr == AddrCtrl && data[2]) m_refused = '0;
       end
@@ -421,6 +433,7 @@ module tb_zq_regfile_adc;
       KindOutShift: e.data = {26'd0, m_out_shift[shadow][c]};
       KindFreq: e.data = m_freq[c];
       KindPhase: e.data = m_phase[c];
+      KindMap: e.data = m_map[(int'(addr)-int'(AddrMap))/4];
       default: begin
         unique case (addr)
           AddrId: e.data = 32'h5A51_5244;
@@ -428,7 +441,7 @@ module tb_zq_regfile_adc;
           AddrFbLatency: e.data = FbLatencyValue;
           AddrVersion: e.data = VersionValue;
           AddrCntRefused: e.data = m_refused;
-          default: e.data = 'x;  // not modelled here
+          default: e.data_known = 1'b0;
         endcase
       end
     endcase
@@ -532,7 +545,7 @@ module tb_zq_regfile_adc;
     if (e.kernel) n_kernel_reads++;
     if (e.counted) n_counted++;
     check(resp == e.resp, $sformatf("%s: response %0d, expected %0d", where, resp, e.resp));
-    if (!$isunknown(e.data))
+    if (e.data_known)
       check(data == e.data, $sformatf("%s: data %h, expected %h", where, data, e.data));
     check_kernel(e, n_kernel_req - kernel_before, 1'b0, where);
     check_outputs(where);
