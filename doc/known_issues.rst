@@ -138,14 +138,32 @@ found these:
   the first cycle of reset, where the requester still showed its random start
   state. The wrapper checks now apply out of reset only. The IQ build's tests
   have not been run in Verilator since.
-* The unit test ``lane`` fails in Verilator at cycle 30474: a firmware read
-  returns a stored word where the testbench's mirror expects 0. It passes in
-  the simulator, whose random stream for the same seed differs. Not yet
-  diagnosed.
-* The unit tests ``regfile_adc`` and ``regfile_adc_2`` fail in Verilator: a
-  read of ``CHANNEL_MAP[31]`` returns the 0x00001234 just written where the
-  testbench's model expects 0. Both pass in the simulator. Not yet diagnosed.
-* These three and the two random tests above are listed in
+* The unit test ``lane`` failed in Verilator at cycle 30474: a firmware read
+  returned a stored word where the testbench's mirror expected 0. The cause
+  was the testbench, not the design or a race. It marked every bank word not
+  written since reset with X and chose its reads after a reset among the
+  words that were not X. Verilator is a two-state simulator and reads X as 0,
+  so there every word counted as written, and the read of a word left over
+  from before the reset expected 0. The specification leaves the banks
+  unknown after reset, so returning the old word is correct. The simulator
+  keeps X and never made such a read, so its runs were right. The testbench
+  now keeps a written flag per word and fails any read of a word not written
+  since reset.
+* The unit tests ``regfile_adc`` and ``regfile_adc_2`` failed in Verilator: a
+  read of ``CHANNEL_MAP[31]`` returned the 0x00001234 just written where the
+  testbench's model expected 0. The cause was the same X marker in the
+  testbench, which set the expected data of registers it does not model to X
+  and skipped the compare for X. In Verilator the X became 0 and was
+  compared. The design was right, and in the simulator the read was never
+  checked. The model now keeps the disabled channel-map entries the test
+  writes, and a separate flag marks data it does not model.
+* We read every unit and top-level testbench for other values that stand for
+  "unknown" or "not checked" by X. Only the two above decided an expected
+  value. The top-level testbenches' assertions that ports carry no X (bus,
+  stream, feedback and trigger ready) always pass in Verilator, so unknown
+  values are caught only in the simulator and at gate level. The stimulus
+  X of the kernel and NCO unit testbenches is never compared.
+* The two random tests above are listed in
   ``dv/tests/known_failing_verilator.list``.
 
 Coverage
