@@ -158,8 +158,11 @@ IQ build (shared files)   99.3% (1,336/1,346)  98.2% (640/652)      ``make cover
 Of the 75 cover points of the ADC build, 58 were reached. That model still
 had the covergroups that read one instance's signals in every lane and
 feedline, so the points of those units were counted for one instance only.
-Three unit tests fail in Verilator only (``lane``, ``regfile_adc`` and
-``regfile_adc_2``), and are listed with their reasons.
+Three unit tests failed in that run in Verilator only (``lane``,
+``regfile_adc`` and ``regfile_adc_2``). Their testbenches marked values they
+do not know with X, which Verilator reads as 0. With explicit flags in place
+of the marker, the three pass in Verilator (``make coverage
+COV_TESTS="lane regfile_adc regfile_adc_2"``) as in the simulator.
 
 Formal proofs
 -------------
