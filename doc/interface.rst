@@ -1586,6 +1586,14 @@ verdict and lead flag. In the IQ build it ignores it. It gives ``resync_o`` and
 ``resync_round_o`` in the cycle it resynchronises. The detector assembler
 applies the generation rules above only when ``Cfg.build`` is the ADC build.
 
+The ``OUT_OF_STEP`` bits are held in the register file, and the counts of stray
+lead entries in the tagger. The tagger raises bit ``f`` of ``out_of_step_set_o``
+for one cycle when the count of feedline ``f`` reaches ``ZqOutOfStepLeads``,
+four cycles after the entry's grant. A write of 1 to a bit gives a one-cycle
+pulse of that bit on ``out_of_step_clear_o``, which clears the count in the
+tagger and the bit in the register file at the same edge. A set in the cycle of
+the pulse wins in both, so the count stays at ``ZqOutOfStepLeads`` with the bit.
+
 Internal interfaces
 -------------------
 
@@ -1634,9 +1642,10 @@ unit                          inputs                                      output
                               ``round_start_i``, ``restart_i``, epoch     (``zq_close_t``), ``close_mask_o`` (256-bit
                               state (``active_bank_i``,                   arrival mask by frame position);
                               ``swap_pending_i``, ``swap_reached_i``,     ``base_o``, ``newest_valid_o``,
-                              ``r_swap_i``)                               ``newest_round_o``, ``held_o``, ``busy_o``,
-                                                                          ``bank_select_valid_o``,
-                                                                          ``bank_select_o``, counter increments
+                              ``r_swap_i``); ADC build:                   ``newest_round_o``, ``held_o``, ``busy_o``,
+                              ``out_of_step_clear_i[4]``                  ``bank_select_valid_o``,
+                                                                          ``bank_select_o``, counter increments; ADC
+                                                                          build: ``out_of_step_set_o[4]``
 ``zq_epoch``                  ``swap_req_i``, ``restart_i``,              ``active_bank_o``, ``swap_pending_o``,
                               ``newest_valid_i``, ``newest_round_i``,     ``r_swap_o``, ``swap_done_o``,
                               ``base_i``, ``bank_select_valid_i``,        ``swap_reached_o`` (the kept round
@@ -1663,7 +1672,8 @@ unit                          inputs                                      output
 ``zq_regfile``                AXI4-Lite request, status, counter          AXI4-Lite response, control and static
                               increments (``zq_counter_inc_t``),          configuration, ``restart_o``, ``swap_req_o``,
                               parameter read data, statistics status      firmware parameter port, statistics settings
-                              and read answer                             and read request
+                              and read answer; ADC build:                 and read request; ADC build:
+                              ``out_of_step_set_i[4]``                    ``out_of_step_clear_o[4]``
 ============================  ==========================================  =================================================
 
 A closed round is handed over in the cycle its ``close_o`` is valid, with its

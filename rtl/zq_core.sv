@@ -86,6 +86,8 @@ module zq_core
   logic tagger_busy;
   logic tagger_bank_select_valid;
   logic tagger_bank_select;
+  logic [ZqFeedlines-1:0] out_of_step_set;
+  logic [ZqFeedlines-1:0] out_of_step_clear;
 
   // LANES
   logic fw_req;
@@ -131,39 +133,41 @@ module zq_core
       .axil_req_t(axil_req_t),
       .axil_rsp_t(axil_rsp_t)
   ) u_regfile (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .axil_req_i    (s_axil_req_i),
-      .axil_rsp_o    (s_axil_rsp_o),
-      .drained_i     (drained_q),
-      .swap_pending_i(swap_pending),
-      .active_bank_i (active_bank),
-      .r_swap_i      (r_swap),
-      .base_i        (base),
-      .emit_round_i  (emit_round),
-      .counter_inc_i (counter_inc),
-      .fw_req_o      (fw_req),
-      .fw_we_o       (fw_we),
-      .fw_channel_o  (fw_channel),
-      .fw_state_o    (fw_state),
-      .fw_wdata_o    (fw_wdata),
-      .fw_rdata_i    (fw_rdata),
-      .enable_o      (enable),
-      .restart_o     (restart),
-      .swap_req_o    (swap_req),
-      .round_start_o (round_start),
-      .timeout_o     (timeout),
-      .depth_o       (depth),
-      .map_o         (channel_map),
-      .check_count_o (check_count),
-      .data_count_o  (data_count),
-      .stats_ctrl_o  (stats_ctrl),
-      .stats_status_i(stats_status),
-      .stats_rd_req_o(stats_rd_req),
-      .stats_rd_rsp_i(stats_rd_rsp),
-      .adc_cfg_o     (adc_cfg_o),
-      .kernel_fw_o   (kernel_fw_req_o),
-      .kernel_fw_i   (kernel_fw_rsp_i)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .axil_req_i         (s_axil_req_i),
+      .axil_rsp_o         (s_axil_rsp_o),
+      .drained_i          (drained_q),
+      .swap_pending_i     (swap_pending),
+      .active_bank_i      (active_bank),
+      .r_swap_i           (r_swap),
+      .base_i             (base),
+      .emit_round_i       (emit_round),
+      .counter_inc_i      (counter_inc),
+      .fw_req_o           (fw_req),
+      .fw_we_o            (fw_we),
+      .fw_channel_o       (fw_channel),
+      .fw_state_o         (fw_state),
+      .fw_wdata_o         (fw_wdata),
+      .fw_rdata_i         (fw_rdata),
+      .enable_o           (enable),
+      .restart_o          (restart),
+      .swap_req_o         (swap_req),
+      .round_start_o      (round_start),
+      .timeout_o          (timeout),
+      .depth_o            (depth),
+      .map_o              (channel_map),
+      .check_count_o      (check_count),
+      .data_count_o       (data_count),
+      .stats_ctrl_o       (stats_ctrl),
+      .stats_status_i     (stats_status),
+      .stats_rd_req_o     (stats_rd_req),
+      .stats_rd_rsp_i     (stats_rd_rsp),
+      .adc_cfg_o          (adc_cfg_o),
+      .kernel_fw_o        (kernel_fw_req_o),
+      .kernel_fw_i        (kernel_fw_rsp_i),
+      .out_of_step_set_i  (out_of_step_set),
+      .out_of_step_clear_o(out_of_step_clear)
   );
 
   // SHOT TAGGER
@@ -199,6 +203,8 @@ module zq_core
       .bank_select_o      (tagger_bank_select),
       .resync_o           (resync_o),
       .resync_round_o     (resync_round_o),
+      .out_of_step_clear_i(out_of_step_clear),
+      .out_of_step_set_o  (out_of_step_set),
       .counter_inc_o      (tagger_inc)
   );
 

@@ -626,11 +626,13 @@ package zq_pkg;
   localparam logic [ZqAxilAddrW-1:0] ZqRegKernelLenBase = 16'h0210;
   localparam logic [ZqAxilAddrW-1:0] ZqRegKernelSelect = 16'h0220;
   localparam logic [ZqAxilAddrW-1:0] ZqRegKernelData = 16'h0224;
+  localparam logic [ZqAxilAddrW-1:0] ZqRegOutOfStep = 16'h0228;
   localparam logic [ZqAxilAddrW-1:0] ZqRegOutShiftBase = 16'h0280;
   localparam logic [ZqAxilAddrW-1:0] ZqRegFreqBase = 16'h0300;
   localparam logic [ZqAxilAddrW-1:0] ZqRegPhaseBase = 16'h0380;
   localparam logic [ZqDecimW-1:0] ZqDecimReset = 7'd4;
   localparam logic [ZqBoxcarsW-1:0] ZqBoxcarsReset = 11'd60;
+  localparam int unsigned ZqOutOfStepLeads = 16;  // consecutive stray lead entries of a feedline
 
   // PIPELINE LATENCIES OF THE IQ BUILD
   localparam int unsigned ZqIngressLatency = 1;

@@ -8,7 +8,8 @@ module zq_regfile #(
     localparam int unsigned ParamW = zq_pkg::ZqParamW,
     localparam int unsigned CountW = zq_pkg::ZqCountW,
     localparam int unsigned TimeoutW = zq_pkg::ZqTimeoutW,
-    localparam int unsigned DepthW = zq_pkg::ZqDepthW
+    localparam int unsigned DepthW = zq_pkg::ZqDepthW,
+    localparam int unsigned Feedlines = zq_pkg::ZqFeedlines
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -47,8 +48,11 @@ module zq_regfile #(
     output zq_pkg::zq_kernel_fw_req_t                    kernel_fw_o,
     // The IQ build has no kernel memory.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  zq_pkg::zq_kernel_fw_rsp_t                    kernel_fw_i
+    input  zq_pkg::zq_kernel_fw_rsp_t                    kernel_fw_i,
+    // The IQ build has no OUT_OF_STEP.
+    input  logic                      [   Feedlines-1:0] out_of_step_set_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      [   Feedlines-1:0] out_of_step_clear_o
 );
 
   import zq_pkg::*;
@@ -632,7 +636,9 @@ module zq_regfile #(
         .rdata_o      (adc_rdata),
         .adc_cfg_o    (adc_cfg_o),
         .kernel_fw_o  (kernel_fw_o),
-        .kernel_fw_i  (kernel_fw_i)
+        .kernel_fw_i  (kernel_fw_i),
+        .set_i        (out_of_step_set_i),
+        .clear_o      (out_of_step_clear_o)
     );
   end else begin : g_no_adc
     assign adc_hit = 1'b0;
@@ -643,6 +649,7 @@ module zq_regfile #(
     assign adc_rdata = '0;
     assign adc_cfg_o = '0;
     assign kernel_fw_o = '0;
+    assign out_of_step_clear_o = '0;
   end
 
   // COUNTERS

@@ -20,7 +20,9 @@ module zq_regfile_adc
     output logic              [ZqAxilDataW-1:0] rdata_o,
     output zq_adc_cfg_t                         adc_cfg_o,
     output zq_kernel_fw_req_t                   kernel_fw_o,
-    input  zq_kernel_fw_rsp_t                   kernel_fw_i
+    input  zq_kernel_fw_rsp_t                   kernel_fw_i,
+    input  logic              [ZqFeedlines-1:0] set_i,          // OUT_OF_STEP set by the tagger
+    output logic              [ZqFeedlines-1:0] clear_o         // OUT_OF_STEP written with 1
 );
 
   localparam int unsigned AddrW = ZqAxilAddrW;
@@ -55,7 +57,7 @@ module zq_regfile_adc
     $error("zq_regfile_adc: only the ADC build has these registers");
   end
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     SelNone,
     SelFeedline,
     SelKernelLen,
@@ -63,7 +65,8 @@ module zq_regfile_adc
     SelKernelData,
     SelOutShift,
     SelFreq,
-    SelPhase
+    SelPhase,
+    SelOutOfStep
   } sel_e;
 
   sel_e sel;
@@ -83,6 +86,8 @@ module zq_regfile_adc
   logic [ZqTapAddrW-1:0] select_tap_q;
   logic [ZqToneW-1:0] select_tone_q;
   logic [FeedlineSelW-1:0] select_feedline_q;
+  logic [Feedlines-1:0] clear_q;
+  logic [Feedlines-1:0] out_of_step_q;
 
   // Range checks
   logic [ProductW-1:0] partial_low_q;  // B * D[3:0]
@@ -125,6 +130,8 @@ module zq_regfile_adc
         sel = SelKernelSelect;
       end else if (addr_i == ZqRegKernelData) begin
         sel = SelKernelData;
+      end else if (addr_i == ZqRegOutOfStep) begin
+        sel = SelOutOfStep;
       end
     end
   end
@@ -236,6 +243,21 @@ module zq_regfile_adc
     end
   end
 
+  // OUT OF STEP
+  // Write 1 to clear, never refused for the state of the block. The tagger clears its counts with
+  // the same pulse, and its set wins over it here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q       <= '0;
+      out_of_step_q <= '0;
+    end else begin
+      clear_q       <= (write_req && (sel == SelOutOfStep)) ? wdata_i[Feedlines-1:0] : '0;
+      out_of_step_q <= set_i | (out_of_step_q & ~clear_q);
+    end
+  end
+
+  assign clear_o = clear_q;
+
   always_comb begin
     adc_cfg_o            = '0;
     adc_cfg_o.feedline   = feedline_q;
@@ -294,6 +316,7 @@ module zq_regfile_adc
       SelOutShift: plain_rdata[ZqOutShiftW-1:0] = out_shift_q[shadow_bank][channel];
       SelFreq: plain_rdata = freq_q[channel];
       SelPhase: plain_rdata = phase_q[channel];
+      SelOutOfStep: plain_rdata[Feedlines-1:0] = out_of_step_q;
       default: plain_rdata = '0;
     endcase
   end
@@ -329,6 +352,32 @@ module zq_regfile_adc
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       kernel_fw_o.req |-> ##[0:4] kernel_fw_i.done)
   else $error("zq_regfile_adc: kernel access not done within 4 cycles");
+
+  a_clear_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_q != '0 |=> clear_q == '0)
+  else $error("zq_regfile_adc: OUT_OF_STEP clear longer than one cycle");
+
+  // OUT_OF_STEP bits set and cleared in the last cycle
+  logic [Feedlines-1:0] set_seen_q;
+  logic [Feedlines-1:0] cleared_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_seen_q <= '0;
+      cleared_q  <= '0;
+    end else begin
+      set_seen_q <= set_i;
+      cleared_q  <= clear_q & ~set_i;
+    end
+  end
+
+  a_set_wins :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (out_of_step_q & set_seen_q) == set_seen_q)
+  else $error("zq_regfile_adc: OUT_OF_STEP set lost");
+
+  a_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (out_of_step_q & cleared_q) == '0)
+  else $error("zq_regfile_adc: OUT_OF_STEP bit written with 1 and not set stays set");
 
   a_window_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_req && (sel == SelFeedline) |->

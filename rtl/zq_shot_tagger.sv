@@ -33,6 +33,8 @@ module zq_shot_tagger
     output logic                               bank_select_o,
     output logic                               resync_o,
     output zq_round_t                          resync_round_o,
+    input  logic            [ ZqFeedlines-1:0] out_of_step_clear_i,
+    output logic            [ ZqFeedlines-1:0] out_of_step_set_o,
     output zq_counter_inc_t                    counter_inc_o
 );
 
@@ -453,10 +455,23 @@ module zq_shot_tagger
         generation_q <= generation_q + zq_gen_t'(1);
       end
     end
+
+    // Feedlines out of step, by the status of the rules also for OVERRUN and swap-late entries
+    zq_tagger_out_of_step u_out_of_step (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .restart_i   (restart_i),
+        .lead_valid_i(read_valid_q && entry.lead),
+        .feedline_i  (ZqFeedlines'(read_q.group_select)),
+        .stray_i     (status inside {ZqStLate, ZqStOutOfRange}),
+        .clear_i     (out_of_step_clear_i),
+        .set_o       (out_of_step_set_o)
+    );
   end else begin : g_iq
     logic unused_entry;
 
-    assign unused_entry = ^{entry.bank, entry.far_trigger, entry.swap_late};
+    assign unused_entry = ^{entry.bank, entry.far_trigger, entry.swap_late, out_of_step_clear_i};
+    assign out_of_step_set_o = '0;
     assign bank = bank_for_round(active_bank_i, swap_pending_i, r_swap_i, decide_round);
     assign swap_late = swap_late_for_round(swap_reached_i, r_swap_i, decide_round);
     assign overrun = 1'b0;

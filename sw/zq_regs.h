@@ -82,6 +82,7 @@
 #define ZQ_REG_KERNEL_LEN(f)   (ZQ_REG_KERNEL_LEN_BASE + 4u * (uint32_t)(f))
 #define ZQ_REG_KERNEL_SELECT   0x0220u
 #define ZQ_REG_KERNEL_DATA     0x0224u
+#define ZQ_REG_OUT_OF_STEP     0x0228u
 #define ZQ_REG_OUT_SHIFT_BASE  0x0280u
 #define ZQ_REG_OUT_SHIFT(c)    (ZQ_REG_OUT_SHIFT_BASE + 4u * (uint32_t)(c))
 #define ZQ_REG_FREQ_BASE       0x0300u
@@ -375,6 +376,12 @@
 #define ZQ_KERNEL_DATA_WQ_SHIFT 16
 #define ZQ_KERNEL_DATA_WQ_MASK  0xFFFF0000u
 #define ZQ_KERNEL_TAPS          256u
+
+/* OUT_OF_STEP, W1C, one bit per feedline */
+#define ZQ_OUT_OF_STEP_FEEDLINES_SHIFT 0
+#define ZQ_OUT_OF_STEP_FEEDLINES_MASK  0x0000000Fu
+#define ZQ_OUT_OF_STEP_FEEDLINE(f)     (1u << (uint32_t)(f))
+#define ZQ_OUT_OF_STEP_LEADS           16u
 
 /* OUT_SHIFT, shadow, 0 to 47 */
 #define ZQ_OUT_SHIFT_VALUE_SHIFT 0

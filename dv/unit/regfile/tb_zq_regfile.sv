@@ -85,6 +85,9 @@ module tb_zq_regfile;
     forever #1 clk = ~clk;
   end
 
+  // The IQ build has no OUT_OF_STEP, so its sets are ignored and no clear leaves.
+  logic [3:0] out_of_step_clear;
+
   zq_regfile #(
       .Cfg(Cfg)
   ) dut (
@@ -117,7 +120,9 @@ module tb_zq_regfile;
       .stats_ctrl_o  (stats_ctrl),
       .stats_status_i(stats_status),
       .stats_rd_req_o(stats_rd_req),
-      .stats_rd_rsp_i(stats_rd_rsp)
+      .stats_rd_rsp_i(stats_rd_rsp),
+      .out_of_step_set_i('1),
+      .out_of_step_clear_o(out_of_step_clear)
   );
 
   // CHECKS
@@ -243,6 +248,7 @@ module tb_zq_regfile;
       check(!rsp.b_valid && !rsp.r_valid, "response while in reset");
       check(!restart && !swap_req && !fw_req && !enable, "control output while in reset");
     end
+    check(out_of_step_clear == '0, "OUT_OF_STEP clear in the IQ build");
   end
 
   function automatic void clear_events();
@@ -939,6 +945,7 @@ module tb_zq_regfile;
         16'h0170,
         16'h017C,
         16'h0200,
+        16'h0228,
         16'h03FC,
         16'h0800,
         16'h3FFC,

@@ -25,6 +25,7 @@ module tb_zq_regfile_adc;
   localparam logic [15:0] AddrKernelLen = 16'h0210;
   localparam logic [15:0] AddrKernelSelect = 16'h0220;
   localparam logic [15:0] AddrKernelData = 16'h0224;
+  localparam logic [15:0] AddrOutOfStep = 16'h0228;
   localparam logic [15:0] AddrOutShift = 16'h0280;
   localparam logic [15:0] AddrFreq = 16'h0300;
   localparam logic [15:0] AddrPhase = 16'h0380;
@@ -72,6 +73,8 @@ module tb_zq_regfile_adc;
   zq_adc_cfg_t adc_cfg;
   zq_kernel_fw_req_t kernel_req;
   zq_kernel_fw_rsp_t kernel_rsp;
+  logic [Feedlines-1:0] out_of_step_set = '0;
+  logic [Feedlines-1:0] out_of_step_clear;
 
   initial begin
     #2;
@@ -113,7 +116,9 @@ module tb_zq_regfile_adc;
       .stats_rd_rsp_i('0),
       .adc_cfg_o     (adc_cfg),
       .kernel_fw_o   (kernel_req),
-      .kernel_fw_i   (kernel_rsp)
+      .kernel_fw_i   (kernel_rsp),
+      .out_of_step_set_i(out_of_step_set),
+      .out_of_step_clear_o(out_of_step_clear)
   );
 
   assign fw_rdata = {4{32'hC0DE_0000}};
@@ -163,6 +168,41 @@ module tb_zq_regfile_adc;
       check(!kernel_req.req, "kernel request while in reset");
     end
   end
+
+  // OUT_OF_STEP SETS AND CLEARS
+  // The tagger's set pulses come from here, either between transactions or in the cycle of a
+  // clear pulse, which is seen at the falling edge and answered before the next rising one.
+  int n_clear_pulses = 0;
+  logic [Feedlines-1:0] last_clear;
+  logic [Feedlines-1:0] set_on_clear = '0;
+  int n_set_wins = 0;
+
+  always @(posedge clk) begin
+    if (rst_ni && out_of_step_clear != '0) begin
+      n_clear_pulses++;
+      last_clear = out_of_step_clear;
+      if ((out_of_step_set & out_of_step_clear) != '0) n_set_wins++;
+    end
+  end
+
+  logic [Feedlines-1:0] set_request = '0;
+
+  always @(negedge clk) begin
+    out_of_step_set = set_request;
+    m_out_of_step |= set_request;
+    set_request = '0;
+    if (rst_ni && out_of_step_clear != '0 && set_on_clear != '0) begin
+      out_of_step_set |= set_on_clear;
+      m_out_of_step |= set_on_clear;
+      set_on_clear = '0;
+    end
+  end
+
+  task automatic pulse_set(input logic [Feedlines-1:0] bits);
+    set_request = bits;
+    wait (set_request == '0);
+    @(negedge clk);
+  endtask
 
   // KERNEL MEMORY RESPONDER
   // The memory of bank b, feedline f holds one 256-bit word per tap. A request is served at the
@@ -233,6 +273,7 @@ module tb_zq_regfile_adc;
   logic [31:0] m_freq[Channels];
   logic [31:0] m_phase[Channels];
   logic [31:0] m_map[Channels];
+  logic [Feedlines-1:0] m_out_of_step;
   logic [31:0] m_select;
   logic [23:0] m_timeout;
   logic [31:0] m_refused;
@@ -241,6 +282,7 @@ module tb_zq_regfile_adc;
     logic [1:0]  resp;
     logic [31:0] data;
     bit          data_known;  // read data modelled here
+    logic [3:0]  clear;       // OUT_OF_STEP clear pulse
     bit          counted;
     bit          kernel;
     bit          kernel_we;
@@ -261,6 +303,7 @@ module tb_zq_regfile_adc;
     KindFreq,
     KindPhase,
     KindMap,
+    KindOutOfStep,
     KindReadOnly,
     KindOther
   } kind_e;
@@ -273,6 +316,7 @@ module tb_zq_regfile_adc;
     if (a >= int'(AddrKernelLen) && a < int'(AddrKernelLen) + 16) return KindKernelLen;
     if (addr == AddrKernelSelect) return KindKernelSelect;
     if (addr == AddrKernelData) return KindKernelData;
+    if (addr == AddrOutOfStep) return KindOutOfStep;
     if (a >= int'(AddrOutShift) && a < int'(AddrOutShift) + 4 * Channels) return KindOutShift;
     if (a >= int'(AddrFreq) && a < int'(AddrFreq) + 4 * Channels) return KindFreq;
     if (a >= int'(AddrPhase) && a < int'(AddrPhase) + 4 * Channels) return KindPhase;
@@ -313,6 +357,7 @@ module tb_zq_regfile_adc;
     foreach (m_freq[c]) m_freq[c] = '0;
     foreach (m_phase[c]) m_phase[c] = '0;
     foreach (m_map[c]) m_map[c] = '0;
+    m_out_of_step = '0;
     m_select  = '0;
     m_timeout = 24'h01_0000;
     m_refused = '0;
@@ -324,6 +369,7 @@ module tb_zq_regfile_adc;
         resp: resp,
         data: '0,
         data_known: 1'b1,
+        clear: '0,
         kernel_feedline: '0,
         kernel_tap: '0,
         kernel_tone: '0,
@@ -382,6 +428,10 @@ module tb_zq_regfile_adc;
       KindOutShift: m_out_shift[shadow][c] = data[5:0];
       KindFreq: m_freq[c] = data;
       KindPhase: m_phase[c] = data;
+      KindOutOfStep: begin
+        e.clear = data[Feedlines-1:0];
+        m_out_of_step &= ~data[Feedlines-1:0];
+      end
       KindMap: begin
         // Index collisions are not modelled here, and entries stay disabled.
         if (data[31]) $fatal(1, "tb_zq_regfile_adc: enabled map entry written");
@@ -434,6 +484,7 @@ module tb_zq_regfile_adc;
       KindFreq: e.data = m_freq[c];
       KindPhase: e.data = m_phase[c];
       KindMap: e.data = m_map[(int'(addr)-int'(AddrMap))/4];
+      KindOutOfStep: e.data = 32'(m_out_of_step);
       default: begin
         unique case (addr)
           AddrId: e.data = 32'h5A51_5244;
@@ -520,6 +571,7 @@ module tb_zq_regfile_adc;
     expect_t e;
     logic [1:0] resp;
     int kernel_before = n_kernel_req;
+    int clears_before = n_clear_pulses;
     string where = $sformatf("write %h = %h strobe %b", addr, data, strb);
     e = model_write(addr, data, strb);
     b_seen = 1'b0;
@@ -530,6 +582,11 @@ module tb_zq_regfile_adc;
     if (e.kernel) n_kernel_writes++;
     check(resp == e.resp, $sformatf("%s: response %0d, expected %0d", where, resp, e.resp));
     check_kernel(e, n_kernel_req - kernel_before, 1'b1, where);
+    check(n_clear_pulses - clears_before == int'(e.resp == Okay && e.clear != '0), $sformatf(
+          "%s: %0d OUT_OF_STEP clear pulses", where, n_clear_pulses - clears_before));
+    if (e.resp == Okay && e.clear != '0)
+      check(last_clear == e.clear, $sformatf(
+            "%s: OUT_OF_STEP clear %b, expected %b", where, last_clear, e.clear));
     check_outputs(where);
   endtask
 
@@ -579,6 +636,7 @@ module tb_zq_regfile_adc;
     read_reg(AddrBuild);
     read_reg(AddrFbLatency);
     read_reg(AddrVersion);
+    read_reg(AddrOutOfStep);
     read_reg(AddrTimeout);
     read_reg(AddrCntRefused);
     read_reg(AddrKernelSelect);
@@ -640,7 +698,6 @@ module tb_zq_regfile_adc;
 
   task automatic test_unlisted();
     logic [15:0] unlisted[$] = '{
-        16'h0228,
         16'h022C,
         16'h0240,
         16'h027C,
@@ -796,6 +853,47 @@ module tb_zq_regfile_adc;
     read_reg(AddrCntRefused);
   endtask
 
+  task automatic test_out_of_step();
+    $display("test: OUT_OF_STEP");
+    read_reg(AddrOutOfStep);
+    pulse_set(4'b0101);
+    read_reg(AddrOutOfStep);
+    pulse_set(4'b1000);
+    read_reg(AddrOutOfStep);
+
+    // Write 1 to clear, 0 leaves a bit alone, whatever the state of the block
+    drained = 1'b0;
+    swap_pending = 1'b1;
+    write_reg(AddrOutOfStep, 32'h0000_0001);
+    read_reg(AddrOutOfStep);
+    write_reg(AddrOutOfStep, 32'hFFFF_FFF0);
+    read_reg(AddrOutOfStep);
+    write_reg(AddrOutOfStep, 32'h0000_000F, 4'h3);
+    read_reg(AddrOutOfStep);
+    write_reg(AddrOutOfStep, 32'h0000_000C);
+    read_reg(AddrOutOfStep);
+    drained = 1'b1;
+    swap_pending = 1'b0;
+
+    // A set in the cycle of the clear wins, and a clear of another bit still takes effect
+    pulse_set(4'b1111);
+    set_on_clear = 4'b0010;
+    write_reg(AddrOutOfStep, 32'h0000_0003);
+    check(n_set_wins == 1, $sformatf("%0d sets in the cycle of a clear, expected 1", n_set_wins));
+    read_reg(AddrOutOfStep);
+    set_on_clear = 4'b1100;
+    write_reg(AddrOutOfStep, 32'h0000_0007);
+    check(n_set_wins == 2, $sformatf("%0d sets in the cycle of a clear, expected 2", n_set_wins));
+    read_reg(AddrOutOfStep);
+    write_reg(AddrOutOfStep, 32'h0000_000F);
+    read_reg(AddrOutOfStep);
+    read_reg(AddrCntRefused);
+
+    // Reset clears the bits.
+    pulse_set(4'b0110);
+    read_reg(AddrOutOfStep);
+  endtask
+
   task automatic test_kernel();
     $display("test: kernel memory access");
     drained = 1'b1;
@@ -899,8 +997,9 @@ module tb_zq_regfile_adc;
       end else if (pick < 97) begin
         addr = AddrCntRefused;
       end else begin
-        addr = 16'h0200 + 16'($urandom_range(511, 0));
+        addr = ($urandom_range(1, 0) == 0) ? AddrOutOfStep : 16'h0200 + 16'($urandom_range(511, 0));
       end
+      if ($urandom_range(19, 0) == 0) pulse_set(4'($urandom));
 
       if ($urandom_range(9, 0) < 6) write_reg(addr, data, strb);
       else read_reg(addr);
@@ -934,6 +1033,7 @@ module tb_zq_regfile_adc;
     test_ranges();
     test_cross_rule();
     test_state_refusals();
+    test_out_of_step();
     test_kernel();
     test_kernel_reset();
     test_random();

@@ -14,6 +14,7 @@ module tb_zq_shot_tagger
   localparam int unsigned HeldRounds = Cfg.held_rounds;
   localparam int unsigned DrainLimit = 20000;
   localparam int unsigned Groups = Adc ? ZqFeedlines : 1;
+  localparam int unsigned OutOfStepLeads = 16;
 
   // DUT
   logic clk_i = 1'b0;
@@ -53,6 +54,8 @@ module tb_zq_shot_tagger
   zq_round_t resync_round;
   zq_counter_inc_t tagger_inc;
   logic [1:0] bank_busy;
+  logic [ZqFeedlines-1:0] out_of_step_clear = '0;
+  logic [ZqFeedlines-1:0] out_of_step_set;
 
   zq_shot_tagger #(
       .Cfg(Cfg)
@@ -86,6 +89,8 @@ module tb_zq_shot_tagger
       .bank_select_o      (bank_select),
       .resync_o           (resync),
       .resync_round_o     (resync_round),
+      .out_of_step_clear_i(out_of_step_clear),
+      .out_of_step_set_o  (out_of_step_set),
       .counter_inc_o      (tagger_inc)
   );
 
@@ -159,6 +164,9 @@ module tb_zq_shot_tagger
   int unsigned m_slot_offset;  // slot(r) = (r - m_slot_offset) mod 128
   int unsigned m_generation;
   bit m_resync;  // the record just applied resynchronised
+  int unsigned m_stray[ZqFeedlines];  // consecutive stray lead entries of each feedline
+  int unsigned out_of_step_sets[ZqFeedlines];
+  int unsigned out_of_step_set_wins;  // sets in the cycle of a clear of the same bit
 
   sent_t sent_q[$];
   longint tq = -1;  // the DUT's time counter in the current cycle
@@ -449,7 +457,14 @@ module tb_zq_shot_tagger
     zq_status_e observed;
     bit overrun;
     sent_t s;
+    bit lead_seen;
+    bit lead_stray;
+    int unsigned lead_feedline;
+    logic [ZqFeedlines-1:0] expected_set;
     expected_inc = '0;
+    lead_seen = 0;
+    lead_stray = 0;
+    lead_feedline = 0;
     rule_seen = rule_last;
     resync_seen = resync_last;
     resync_round_seen = resync_round_last;
@@ -459,6 +474,7 @@ module tb_zq_shot_tagger
     if (!rst_ni) begin
       if (rec_valid || close_valid) fail("output valid during reset");
       model_reset();
+      foreach (m_stray[f]) m_stray[f] = 0;
       tq = -1;
     end else begin
       checks++;
@@ -551,6 +567,10 @@ module tb_zq_shot_tagger
           bank_log.push_back(rec.bank);
           shot_log.push_back(rec.shot);
           slot_log.push_back(int'(rec.slot));
+          // Lead entries count by the status of the rules, OVERRUN or not.
+          lead_seen = Adc && s.info.lead;
+          lead_stray = expected_status inside {ZqStLate, ZqStOutOfRange};
+          lead_feedline = (int'(rec.channel) / ZqTones) % ZqFeedlines;
           plan_valid = 1;
           plan_rec = rec;
           plan_status = expected_status;
@@ -588,6 +608,25 @@ module tb_zq_shot_tagger
 
       if (base != 16'(m_base)) fail($sformatf("base %0d, model %0d", base, m_base));
       if (held != (m_base != m_next)) fail("held flag differs from the model");
+
+      // Feedlines out of step: the 16th consecutive stray lead entry sets the bit, in the cycle of
+      // its record, and wins over a clear of that cycle.
+      expected_set = '0;
+      for (int unsigned f = 0; f < ZqFeedlines; f++) begin
+        if (lead_seen && lead_stray && lead_feedline == f && m_stray[f] == OutOfStepLeads - 1)
+          expected_set[f] = 1'b1;
+      end
+      if (out_of_step_set != expected_set)
+        fail($sformatf("OUT_OF_STEP set %b, model %b", out_of_step_set, expected_set));
+      for (int unsigned f = 0; f < ZqFeedlines; f++) begin
+        if (expected_set[f]) out_of_step_sets[f]++;
+        if (expected_set[f] && out_of_step_clear[f]) out_of_step_set_wins++;
+        if (restart) m_stray[f] = 0;
+        else if (expected_set[f]) m_stray[f] = OutOfStepLeads;
+        else if (out_of_step_clear[f]) m_stray[f] = 0;
+        else if (lead_seen && lead_feedline == f)
+          m_stray[f] = lead_stray ? ((m_stray[f] < OutOfStepLeads) ? m_stray[f] + 1 : m_stray[f]) : 0;
+      end
 
       if (restart) begin
         model_restart(int'(round_start));
@@ -1425,6 +1464,97 @@ module tb_zq_shot_tagger
     close_log.delete();
   endtask
 
+  // ADC build: the count of stray lead entries behind OUT_OF_STEP. The monitor checks every set
+  // against its own count, and this case checks how many sets fall where.
+  task automatic expect_sets(input string name, input int unsigned expected[ZqFeedlines]);
+    settle();
+    for (int unsigned f = 0; f < ZqFeedlines; f++) begin
+      if (out_of_step_sets[f] != expected[f])
+        fail($sformatf("%s: feedline %0d set %0d times, expected %0d", name, f,
+                       out_of_step_sets[f], expected[f]));
+    end
+  endtask
+
+  // Stray lead entries of feedline 0: LATE, far, and OVERRUN with LATE by the rules.
+  task automatic send_strays(input int unsigned count);
+    for (int unsigned n = 0; n < count; n++) begin
+      unique case (n % 3)
+        0: send(0, 90);
+        1: send(0, 100, 0, 0, 1);
+        default: send(0, 91, 0, 1);
+      endcase
+    end
+  endtask
+
+  task automatic test_adc_out_of_step();
+    feedline_map();
+    do_restart(100);
+    clear_logs();
+    timeout = 300;
+    foreach (out_of_step_sets[f]) out_of_step_sets[f] = 0;
+    out_of_step_set_wins = 0;
+
+    // 15 stray lead entries, with entries that are not leads and other feedlines in between
+    send_strays(10);
+    send(1, 100, 0, 0, 0, 0);
+    send(1, 90, 0, 0, 0, 0);
+    send(8, 100);
+    send(9, 90, 0, 0, 0, 0);
+    send_strays(5);
+    expect_sets("15 strays", '{0, 0, 0, 0});
+
+    // The 16th sets the bit, and further strays keep the count at 16
+    send_strays(1);
+    expect_sets("16 strays", '{1, 0, 0, 0});
+    send_strays(20);
+    expect_sets("36 strays", '{1, 0, 0, 0});
+
+    // A NORMAL lead entry sets the count to 0
+    send(0, 101);
+    send_strays(15);
+    send(0, 101, 0, 0, 0, 1);
+    send_strays(15);
+    expect_sets("duplicate lead", '{1, 0, 0, 0});
+
+    // A restart sets every count to 0
+    do_restart(100);
+    send_strays(15);
+    expect_sets("restart", '{1, 0, 0, 0});
+    send_strays(1);
+    expect_sets("after restart", '{2, 0, 0, 0});
+
+    // A clear sets the count to 0
+    @(negedge clk_i);
+    point_valid = 1'b0;
+    out_of_step_clear = 4'b0001;
+    @(negedge clk_i);
+    out_of_step_clear = '0;
+    send_strays(15);
+    expect_sets("clear", '{2, 0, 0, 0});
+
+    // A set and a clear in one cycle: the set wins and the count stays at 16. The record of an
+    // entry leaves the tagger three cycles after its point.
+    send_strays(1);
+    idle(2);
+    @(negedge clk_i);
+    out_of_step_clear = 4'b0001;
+    @(negedge clk_i);
+    out_of_step_clear = '0;
+    expect_sets("set and clear", '{3, 0, 0, 0});
+    if (out_of_step_set_wins != 1) fail("set and clear: no set in the cycle of the clear");
+    send_strays(16);
+    expect_sets("after set and clear", '{3, 0, 0, 0});
+
+    // Feedline 1 alone, interleaved with the in-step feedline 0
+    for (int unsigned n = 0; n < OutOfStepLeads; n++) begin
+      send(8, 90);
+      send(0, 100);
+    end
+    expect_sets("feedline 1", '{3, 1, 0, 0});
+    drain();
+    close_log.delete();
+  endtask
+
   // Checks 0 and 1 of every feedline, channel 2 disabled.
   task automatic feedline_map();
     map = '0;
@@ -1804,11 +1934,11 @@ module tb_zq_shot_tagger
     if (!$value$plusargs("rounds=%d", random_rounds)) random_rounds = 400;
     if (!$value$plusargs("test=%s", only)) only = "all";
     if (!(only inside {"all", "rounds", "order", "timer", "resync", "swap", "adc", "adc_resync",
-                       "restart", "reset", "random"}))
+                       "adc_out_of_step", "restart", "reset", "random"}))
       $fatal(1, "tb_zq_shot_tagger: no test named %s", only);
     // The swap cases expect the bank chosen at the decide stage, which the ADC build takes from
     // the trigger path instead, and the ADC cases need the ADC build.
-    if ((Adc && only == "swap") || (!Adc && only inside {"adc", "adc_resync"}))
+    if ((Adc && only == "swap") || (!Adc && only inside {"adc", "adc_resync", "adc_out_of_step"}))
       $fatal(1, "tb_zq_shot_tagger: test %s does not apply to this build", only);
     base_map();
     #1 rst_ni = 1'b0;
@@ -1845,6 +1975,10 @@ module tb_zq_shot_tagger
     if (Adc && (only == "all" || only == "adc_resync")) begin
       drain();
       test_adc_resync();
+    end
+    if (Adc && (only == "all" || only == "adc_out_of_step")) begin
+      drain();
+      test_adc_out_of_step();
     end
     if (only == "all" || only == "restart") begin
       drain();
