@@ -289,6 +289,12 @@ module zq_adc_top
   assert property (@(posedge clk_i) disable iff (!rst_sync_n) (entry_valid & ~entry_ready) == '0)
   else $error("zq_adc_top: the expander refused a trigger entry");
 
+  // R_swap is taken from the highest round as registered the cycle before, which holds only
+  // while no trigger is accepted in the cycle the request takes effect.
+  a_no_trigger_at_swap :
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n) swap_req |-> trig_ready_o == '0)
+  else $error("zq_adc_top: trigger ready in the cycle a swap request takes effect");
+
   a_kernel_one_done :
   assert property (@(posedge clk_i) disable iff (!rst_sync_n) $onehot0(kernel_done))
   else $error("zq_adc_top: kernel access answered by two feedlines");
