@@ -97,6 +97,13 @@ are smaller than the run-to-run spread of the ideal-clock figure.
 Failing tests
 -------------
 
+* ``top_registers`` and ``adc_registers`` fail since ``VERSION`` (0x0030,
+  both builds) and ``OUT_OF_STEP`` (0x0228, ADC build) were added. Both tests
+  still probe these addresses as unlisted and expect SLVERR, where the design
+  now answers with OKAY as the specification requires (``VERSION`` reads
+  0x00000100). The top-level tests are brought up to date in a change of
+  their own.
+
 * ``top_swap_late_flood`` failed on the testbench and the reference model, not
   on the design. The reference model completed a swap requested with no round
   opened in the cycle of its effect even when LATE records took the old bank
@@ -233,6 +240,18 @@ Mutants
 
 Weaknesses
 ----------
+
+* ``OUT_OF_STEP`` is checked in the unit tests only: the tagger testbench
+  checks every set pulse against its own count (``tagger_adc``,
+  ``tagger_adc_2``, ``tagger_adc_out_of_step``), and the ADC register file
+  testbench the bits, the clear and a set in the cycle of a clear
+  (``regfile_adc``, ``regfile_adc_2``). No top-level test of this change
+  reads the register, so the read timing of ``R >= e + 8`` through the whole
+  block has not been run. The new tagger unit has no mutant rows.
+* The specification does not say whether a stray lead entry that does not
+  reach the 16th counts when a clear of its bit falls in the same cycle. The
+  design lets the clear win there, so that entry is not counted. The cycle of
+  the clear is not visible at the ports, so a test can only allow either.
 
 * Between synthesis runs with no change to the paths concerned, the
   ideal-clock figure has been seen to move by more than 100 ps, because
