@@ -1320,7 +1320,9 @@ If the 16th consecutive stray lead entry of feedline ``f`` is granted in cycle
 8`` returns bit ``f`` set, and a read accepted in ``R <= e + 1`` returns it as
 it was before (set only by earlier entries). A write of 1 to bit ``f`` clears
 the bit and the feedline's count, so the bit is set again only after 16 more
-consecutive stray lead entries. A write of 0 changes nothing, and the write is
+consecutive stray lead entries. A stray lead entry granted within 8 cycles
+of the write's acceptance, before or after it, may be counted before the clear
+(and so forgotten) or after it. A write of 0 changes nothing, and the write is
 never refused for the state of the block. When a clear and a set of one bit
 fall in the same cycle, the set wins. ``CTRL.RESTART`` and reset set every
 count to 0, and reset clears every bit. A restart does not clear the bits.
