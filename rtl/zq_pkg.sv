@@ -14,6 +14,7 @@ package zq_pkg;
     int unsigned open_rounds;
     int unsigned held_rounds;
     int unsigned round_slots;
+    int unsigned frame_positions;  // entries of one round slot, four to a word
     int unsigned max_depth;
     int unsigned out_fifo_depth;
   } zq_cfg_t;
@@ -25,6 +26,7 @@ package zq_pkg;
       open_rounds: 16,
       held_rounds: 32,
       round_slots: 128,
+      frame_positions: 256,
       max_depth: 16,
       out_fifo_depth: 128
   };
@@ -36,6 +38,7 @@ package zq_pkg;
       open_rounds: 16,
       held_rounds: 32,
       round_slots: 128,
+      frame_positions: 256,
       max_depth: 16,
       out_fifo_depth: 128
   };

@@ -60,21 +60,31 @@ module zq_round_buffer #(
 
   import zq_pkg::*;
 
+  // The slot and position fields and the ports keep their package widths. Only the low bits
+  // that the configuration sizes are used, and the others must be zero.
   localparam int unsigned Slots = Cfg.round_slots;
+  localparam int unsigned Positions = Cfg.frame_positions;
+  localparam int unsigned PosW = $clog2(Positions);
   localparam int unsigned EntryW = $bits(zq_entry_t);
   localparam int unsigned LanesPerWord = 4;
   localparam int unsigned LaneW = $clog2(LanesPerWord);
-  localparam int unsigned WordsPerSlot = 2 ** WordW;
+  localparam int unsigned GroupW = PosW - LaneW;
+  localparam int unsigned WordsPerSlot = Positions / LanesPerWord;
 
-  if (SlotW != ZqSlotW) begin : g_bad_slots
-    $error("zq_round_buffer: round slots must match the slot field of %0d bits", ZqSlotW);
+  if ((Slots < 2) || (Slots != (1 << SlotW)) || (SlotW > ZqSlotW)) begin : g_bad_slots
+    $error("zq_round_buffer: round slots must be a power of two from 2 to %0d", 2 ** ZqSlotW);
+  end
+
+  if ((Positions < 2 * LanesPerWord) || (Positions != (1 << PosW)) || (Positions > MaskW))
+  begin : g_bad_positions
+    $error("zq_round_buffer: frame positions must be a power of two from 8 to %0d", MaskW);
   end
 
   // RECORD STAGE
   logic record_valid_q;
   zq_round_t record_round_q;
   logic [SlotW-1:0] record_slot_q;
-  logic [ZqPosW-1:0] record_position_q;
+  logic [PosW-1:0] record_position_q;
   zq_entry_t record_entry_q;
 
   logic in_frame;
@@ -108,8 +118,8 @@ module zq_round_buffer #(
   always_ff @(posedge clk_i) begin
     if (in_frame) begin
       record_round_q <= res_i.rec.round;
-      record_slot_q <= res_i.rec.slot;
-      record_position_q <= res_i.rec.position;
+      record_slot_q <= res_i.rec.slot[SlotW-1:0];
+      record_position_q <= res_i.rec.position[PosW-1:0];
       record_entry_q <= entry;
     end
   end
@@ -128,7 +138,7 @@ module zq_round_buffer #(
   logic stale;
   logic write;
   logic [SlotW-1:0] write_slot;
-  logic [ZqPosW-1:0] write_position;
+  logic [PosW-1:0] write_position;
   zq_entry_t write_entry;
   logic [LaneW-1:0] write_lane;
   logic [DataW-1:0] write_mask;
@@ -180,8 +190,11 @@ module zq_round_buffer #(
       end
     end
 
+    logic [SlotW-1:0] token_slot;
+
     assign claim = token_valid_q && token_q.kind == ZqCloseRound;
-    assign skip  = token_valid_q && token_q.kind == ZqCloseSkip;
+    assign skip = token_valid_q && token_q.kind == ZqCloseSkip;
+    assign token_slot = token_q.slot[SlotW-1:0];
 
     // CURRENT GENERATION
     zq_gen_t generation_q;
@@ -220,8 +233,8 @@ module zq_round_buffer #(
     logic claimed;
     logic abandoned_late;
 
-    assign look_claim = claim && token_q.slot == res_i.rec.slot;
-    assign look_leave = leave_valid_i && leave_slot_i == res_i.rec.slot;
+    assign look_claim = claim && token_slot == res_i.rec.slot[SlotW-1:0];
+    assign look_leave = leave_valid_i && leave_slot_i == res_i.rec.slot[SlotW-1:0];
 
     always_ff @(posedge clk_i) begin
       if (in_frame) begin
@@ -236,7 +249,7 @@ module zq_round_buffer #(
     assign owner_match = seen_round_q == record_round_q && seen_gen_q == record_gen_q;
     assign keep = !stale && (owned ? owner_match : record_gen_q == generation_q);
     assign leaving = leave_valid_i && leave_slot_i == record_slot_q;
-    assign claimed = claim && token_q.slot == record_slot_q;
+    assign claimed = claim && token_slot == record_slot_q;
 
     // A record for a slot without an owner, checked in the cycle that a skip clears those
     // slots, would be counted after the clear. Its round was abandoned, so it is discarded.
@@ -251,7 +264,7 @@ module zq_round_buffer #(
     logic put_discard_q;
     logic put_owned_q;
     logic [SlotW-1:0] put_slot_q;
-    logic [ZqPosW-1:0] put_position_q;
+    logic [PosW-1:0] put_position_q;
     zq_entry_t put_entry_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -295,7 +308,7 @@ module zq_round_buffer #(
     logic [HeldW-1:0] abandoned_q;
 
     assign held_add = put_q && !put_owned_q;
-    assign held_inc = held_add && !(claim && put_slot_q == token_q.slot);
+    assign held_inc = held_add && !(claim && put_slot_q == token_slot);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -309,7 +322,7 @@ module zq_round_buffer #(
       end else begin
         // A skip never shares its cycle with a handover.
         held_q <= skip ? '0 : held_q + HeldW'(held_inc) - HeldW'(claim_count_q);
-        claim_count_q <= claim ? count_q[token_q.slot] : '0;
+        claim_count_q <= claim ? count_q[token_slot] : '0;
         abandoned_q <= skip ? held_q + HeldW'(held_add) - HeldW'(claim_count_q) : '0;
       end
     end
@@ -333,7 +346,7 @@ module zq_round_buffer #(
         end
       end else begin
         for (int unsigned s = 0; s < Slots; s++) begin
-          if (claim && token_q.slot == SlotW'(s)) begin
+          if (claim && token_slot == SlotW'(s)) begin
             owned_q[s] <= 1'b1;
           end else if (leave_valid_i && leave_slot_i == SlotW'(s)) begin
             owned_q[s] <= 1'b0;
@@ -350,9 +363,9 @@ module zq_round_buffer #(
 
     always_ff @(posedge clk_i) begin
       if (claim) begin
-        owner_round_q[token_q.slot] <= token_q.round;
-        owner_gen_q[token_q.slot] <= token_q.generation;
-        expected_q[token_q.slot] <= token_q.arrived;
+        owner_round_q[token_slot] <= token_q.round;
+        owner_gen_q[token_slot] <= token_q.generation;
+        expected_q[token_slot] <= token_q.arrived;
       end
     end
 
@@ -377,6 +390,10 @@ module zq_round_buffer #(
     write_mask[write_lane*EntryW+:EntryW] = '1;
   end
 
+  logic [SlotW+GroupW-1:0] word_addr;
+
+  assign word_addr = {word_addr_i[SlotW+WordW-1:WordW], word_addr_i[GroupW-1:0]};
+
   zq_ram_1r1w #(
       .Depth(Slots * WordsPerSlot),
       .Width(DataW)
@@ -384,18 +401,19 @@ module zq_round_buffer #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (write),
-      .waddr_i({write_slot, write_position[ZqPosW-1:LaneW]}),
+      .waddr_i({write_slot, write_position[PosW-1:LaneW]}),
       .wdata_i({LanesPerWord{write_entry}}),
       .wmask_i(write_mask),
       .re_i   (word_read_i),
-      .raddr_i(word_addr_i),
+      .raddr_i(word_addr),
       .rdata_o(word_o)
   );
 
   // ARRIVAL MASKS
   logic mask_write;
   logic [SlotW-1:0] mask_slot_q;
-  logic [MaskW-1:0] mask_q;
+  logic [Positions-1:0] mask_q;
+  logic [Positions-1:0] mask_rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -407,14 +425,14 @@ module zq_round_buffer #(
 
   always_ff @(posedge clk_i) begin
     if (close_valid_i) begin
-      mask_slot_q <= close_i.slot;
-      mask_q <= close_mask_i;
+      mask_slot_q <= close_i.slot[SlotW-1:0];
+      mask_q <= close_mask_i[Positions-1:0];
     end
   end
 
   zq_ram_1r1w #(
       .Depth(Slots),
-      .Width(MaskW)
+      .Width(Positions)
   ) u_masks (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -424,12 +442,59 @@ module zq_round_buffer #(
       .wmask_i('1),
       .re_i   (mask_read_i),
       .raddr_i(mask_slot_i),
-      .rdata_o(mask_o)
+      .rdata_o(mask_rdata)
   );
+
+  assign mask_o = MaskW'(mask_rdata);
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   /* verilator lint_off SYNCASYNCNET */
+  // FIELDS ABOVE THE CONFIGURED SIZE
+  logic record_outside;
+  logic close_outside;
+  logic word_outside;
+
+  assign record_outside = in_frame && (res_i.rec.slot != ZqSlotW'(res_i.rec.slot[SlotW-1:0]) ||
+      res_i.rec.position != ZqPosW'(res_i.rec.position[PosW-1:0]));
+  assign close_outside = close_valid_i && (close_i.slot != ZqSlotW'(close_i.slot[SlotW-1:0]) ||
+      close_mask_i != MaskW'(close_mask_i[Positions-1:0]));
+  assign word_outside = word_read_i && word_addr_i[WordW-1:0] != WordW'(word_addr_i[GroupW-1:0]);
+
+  a_record_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !record_outside)
+  else
+    $error(
+        "zq_round_buffer: record of slot %0d at position %0d lies outside the buffer",
+        $sampled(
+            res_i.rec.slot
+        ),
+        $sampled(
+            res_i.rec.position
+        )
+    );
+
+  a_close_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !close_outside)
+  else
+    $error(
+        "zq_round_buffer: handover of slot %0d, or its mask, lies outside the buffer",
+        $sampled(
+            close_i.slot
+        )
+    );
+
+  a_word_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !word_outside)
+  else
+    $error(
+        "zq_round_buffer: word %0d read past the %0d words of a slot",
+        $sampled(
+            word_addr_i[WordW-1:0]
+        ),
+        WordsPerSlot
+    );
+
   if (Cfg.build != ZqBuildAdc) begin : g_iq_checks
     // SLOT TAGS
     // A round holds its slot from its first record or its mask until it is read out, dropped or
@@ -685,7 +750,7 @@ module zq_round_buffer #(
     assign start_wrong = start_valid_i && !(g_adc.owned_q[start_slot_i] &&
         g_adc.owner_round_q[start_slot_i] == start_round_i &&
         g_adc.count_q[start_slot_i] == start_arrived_i);
-    assign claim_taken = g_adc.claim && g_adc.owned_q[g_adc.token_q.slot];
+    assign claim_taken = g_adc.claim && g_adc.owned_q[g_adc.token_slot];
     assign leave_free = leave_valid_i && !g_adc.owned_q[leave_slot_i];
     assign held_short = {1'b0, g_adc.held_q} + HeldCheckW'(g_adc.held_inc) <
         HeldCheckW'(g_adc.claim_count_q);
@@ -722,7 +787,7 @@ module zq_round_buffer #(
               g_adc.token_q.round
           ),
           $sampled(
-              g_adc.token_q.slot
+              g_adc.token_slot
           )
       );
 

@@ -24,6 +24,7 @@ module zq_iq_top_reduced
       open_rounds: ZqCfgIq.open_rounds,
       held_rounds: ZqCfgIq.held_rounds,
       round_slots: ZqCfgIq.round_slots,
+      frame_positions: ZqCfgIq.frame_positions,
       max_depth: ZqCfgIq.max_depth,
       out_fifo_depth: ZqCfgIq.out_fifo_depth
   };

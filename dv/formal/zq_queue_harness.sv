@@ -38,6 +38,7 @@ module zq_queue_harness
       open_rounds: ZqCfgIq.open_rounds,
       held_rounds: ZqCfgIq.held_rounds,
       round_slots: ZqCfgIq.round_slots,
+      frame_positions: ZqCfgIq.frame_positions,
       max_depth: MaxDepth,
       out_fifo_depth: OutBeats
   };
