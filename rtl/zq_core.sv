@@ -423,6 +423,21 @@ module zq_core
   assert property (@(posedge clk_i) disable iff (!rst_ni) restart |-> drained_q)
   else $error("zq_core: round state restarted while not drained");
 
+  // The tagger's rules on the records that reach the round buffer, which its proof assumes:
+  // a kept record of the current generation has its slot's owner, or belongs to a round the
+  // tagger still holds, at the free slot that round will take.
+  if (Cfg.build == ZqBuildAdc) begin : g_record_rules
+    a_record_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !u_assembler.u_round_buffer.g_adc_checks.record_ahead_wrong)
+    else $error("zq_core: record of a held round in a slot that is taken or not its own");
+
+    a_record_behind :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !u_assembler.u_round_buffer.g_adc_checks.record_behind)
+    else $error("zq_core: record kept without an owner behind the newest handover");
+  end
+
   // A swap completes within the specification's bound once its round condition holds.
   localparam int unsigned SwapDrainBound = (Cfg.build == ZqBuildAdc) ? 1240 : 1;
   localparam int unsigned SwapDrainW = $clog2(SwapDrainBound + 2);

@@ -724,9 +724,11 @@ module zq_round_buffer #(
   end else begin : g_adc_checks
     // Messages print sampled values, since the action blocks run after the registers update.
     localparam int unsigned HeldCheckW = $bits(zq_inc_t) + 1;
+    localparam int unsigned HeldW = $bits(zq_inc_t);
 
     logic [Slots-1:0] over;
     zq_round_t put_round_q;
+    zq_gen_t put_gen_q;
     logic late_put;
     logic start_wrong;
     logic claim_taken;
@@ -742,6 +744,7 @@ module zq_round_buffer #(
     always_ff @(posedge clk_i) begin
       if (record_valid_q) begin
         put_round_q <= record_round_q;
+        put_gen_q   <= g_adc.record_gen_q;
       end
     end
 
@@ -818,6 +821,259 @@ module zq_round_buffer #(
           "zq_round_buffer: record for round %0d arrives while its frame is read",
           $sampled(
               put_round_q
+          )
+      );
+
+    // HANDOVER AND RECORD RULES
+    // The tagger's next slot is followed from the handovers, in step with handed_end_q.
+    logic [SlotW-1:0] next_slot_q;
+    logic token_wrong;
+    logic restart_busy;
+    logic [ZqRoundW-1:0] ahead;
+    logic ahead_in_reach;
+    logic record_current;
+    logic record_ahead_wrong;
+    logic record_behind;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_slot_q <= '0;
+      end else if (restart_i) begin
+        next_slot_q <= '0;
+      end else if (close_valid_i) begin
+        next_slot_q <= close_i.slot[SlotW-1:0] + SlotW'(close_i.kind == ZqCloseRound);
+      end
+    end
+
+    assign token_wrong = (g_adc.claim && g_adc.token_q.generation != g_adc.generation_q) ||
+        (g_adc.skip && g_adc.token_q.generation != g_adc.generation_q + zq_gen_t'(1));
+    assign restart_busy = restart_i && (in_frame || record_valid_q || g_adc.put_valid_q ||
+        close_valid_i || g_adc.token_valid_q);
+
+    // A kept record of the current generation either has its slot's owner or belongs to a
+    // round the tagger still holds, at the slot that round will take, and that slot is free.
+    // The core asserts this, because the tagger guarantees it and a testbench of the assembler
+    // alone need not.
+    assign ahead = record_round_q - handed_end;
+    assign ahead_in_reach = ahead < ZqRoundW'(FutureReach);
+    assign record_current = record_valid_q && !stale && !g_adc.skip &&
+        g_adc.record_gen_q == g_adc.generation_q;
+    assign record_ahead_wrong = record_current && ahead_in_reach &&
+        (g_adc.owned || record_slot_q != next_slot_q + SlotW'(ahead));
+    assign record_behind = record_current && !ahead_in_reach && !g_adc.owned && !g_adc.claimed;
+
+    a_token_generation :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !token_wrong)
+    else
+      $error(
+          "zq_round_buffer: token of generation %0d after generation %0d",
+          $sampled(
+              g_adc.token_q.generation
+          ),
+          $sampled(
+              g_adc.generation_q
+          )
+      );
+
+    a_restart_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !restart_busy)
+    else $error("zq_round_buffer: restart with a record or a handover on its way");
+
+    // SLOT OWNERS
+    for (genvar s = 0; s < Slots; s++) begin : g_owner_checks
+      logic staying;
+      logic owned;
+      logic [$bits(zq_round_t)+$bits(zq_gen_t)+ZqCountW-1:0] owner;
+
+      assign staying = g_adc.owned_q[s] && !restart_i &&
+          !(leave_valid_i && leave_slot_i == SlotW'(s));
+      assign owned = g_adc.owned_q[s];
+      assign owner = {g_adc.owner_round_q[s], g_adc.owner_gen_q[s], g_adc.expected_q[s]};
+
+      a_owner_kept :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) staying |=> owned && $stable(owner))
+      else $error("zq_round_buffer: slot %0d changed its owner before its round left", s);
+    end
+
+    // WRITES
+    logic outcome_wrong;
+    logic put_foreign;
+
+    assign outcome_wrong = (g_adc.put_q || g_adc.put_discard_q) != g_adc.put_valid_q ||
+        (g_adc.put_q && g_adc.put_discard_q);
+    assign put_foreign = g_adc.put_q && g_adc.owned_q[g_adc.put_slot_q] &&
+        !(g_adc.owner_round_q[g_adc.put_slot_q] == put_round_q &&
+          g_adc.owner_gen_q[g_adc.put_slot_q] == put_gen_q);
+
+    a_record_outcome :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !outcome_wrong)
+    else $error("zq_round_buffer: a record is both or neither written and discarded");
+
+    a_put_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !put_foreign)
+    else
+      $error(
+          "zq_round_buffer: record of round %0d written into slot %0d of round %0d",
+          $sampled(
+              put_round_q
+          ),
+          $sampled(
+              g_adc.put_slot_q
+          ),
+          $sampled(
+              g_adc.owner_round_q[g_adc.put_slot_q]
+          )
+      );
+
+    // ARRIVALS
+    // One bit per slot and position, set by a write and cleared when the round leaves, or at a
+    // skip while the slot has no owner. A clear wins over a write in the same cycle.
+    logic [Positions-1:0] arrived_q[Slots];
+    logic put_twice;
+    logic count_wrong;
+    logic [ZqCountW-1:0] head_arrivals;
+    logic [ZqCountW-1:0] put_arrivals;
+    logic head_known;
+    logic head_known_q;
+    logic [SlotW-1:0] head_slot_q;
+    logic head_done_q;
+    logic head_wrong;
+    logic skip_q;
+    logic [HeldW-1:0] abandoned_expected_q;
+    logic abandoned_wrong;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int unsigned s = 0; s < Slots; s++) begin
+          arrived_q[s] <= '0;
+        end
+      end else if (restart_i) begin
+        for (int unsigned s = 0; s < Slots; s++) begin
+          arrived_q[s] <= '0;
+        end
+      end else begin
+        for (int unsigned s = 0; s < Slots; s++) begin
+          if ((leave_valid_i && leave_slot_i == SlotW'(s)) || (g_adc.skip && !g_adc.owned_q[s]))
+          begin
+            arrived_q[s] <= '0;
+          end else if (g_adc.put_q && g_adc.put_slot_q == SlotW'(s)) begin
+            arrived_q[s][g_adc.put_position_q] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    // Records written into each slot since it was cleared, for the abandoned count
+    logic [ZqCountW-1:0] writes_q[Slots];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int unsigned s = 0; s < Slots; s++) begin
+          writes_q[s] <= '0;
+        end
+      end else if (restart_i) begin
+        for (int unsigned s = 0; s < Slots; s++) begin
+          writes_q[s] <= '0;
+        end
+      end else begin
+        for (int unsigned s = 0; s < Slots; s++) begin
+          if ((leave_valid_i && leave_slot_i == SlotW'(s)) || (g_adc.skip && !g_adc.owned_q[s]))
+          begin
+            writes_q[s] <= '0;
+          end else if (g_adc.put_q && g_adc.put_slot_q == SlotW'(s)) begin
+            writes_q[s] <= writes_q[s] + ZqCountW'(1);
+          end
+        end
+      end
+    end
+
+    function automatic logic [HeldW-1:0] unowned_writes();
+      logic [HeldW-1:0] total;
+      total = '0;
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (!g_adc.owned_q[s]) begin
+          total = total + HeldW'(writes_q[s]);
+        end
+      end
+      return total;
+    endfunction
+
+    // The head flag is compared only while the head slot stays, and the abandoned records are
+    // summed only at a skip, to keep the checks light in simulation.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_known_q <= 1'b0;
+        skip_q <= 1'b0;
+      end else begin
+        head_known_q <= !restart_i && head_known;
+        skip_q <= g_adc.skip && !restart_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      head_slot_q <= head_slot_i;
+      head_done_q <= g_adc.owned_q[head_slot_i] && ZqCountW'($countones(
+          arrived_q[head_slot_i]
+      )) == g_adc.expected_q[head_slot_i];
+      if (g_adc.skip) begin
+        abandoned_expected_q <= unowned_writes() + HeldW'(g_adc.put_q && !g_adc.put_owned_q);
+      end
+    end
+
+    // Arrivals are compared in owned slots, where only records of the owner's round land. A
+    // record outside the tagger's rules may still fill a slot without an owner twice.
+    assign put_twice = g_adc.put_q && g_adc.put_owned_q &&
+        arrived_q[g_adc.put_slot_q][g_adc.put_position_q];
+    assign head_known = !$isunknown(head_slot_i);
+    assign head_arrivals = ZqCountW'($countones(arrived_q[head_slot_i]));
+    assign put_arrivals = ZqCountW'($countones(arrived_q[g_adc.put_slot_q]));
+    assign count_wrong = (head_known && g_adc.owned_q[head_slot_i] &&
+        g_adc.count_q[head_slot_i] != head_arrivals) ||
+        (g_adc.put_q && g_adc.put_owned_q && g_adc.count_q[g_adc.put_slot_q] != put_arrivals);
+    assign head_wrong = head_known && head_known_q && head_slot_i == head_slot_q &&
+        head_done_o != head_done_q;
+    assign abandoned_wrong = skip_q ? abandoned_o != abandoned_expected_q : abandoned_o != '0;
+
+    a_arrival_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !put_twice)
+    else
+      $error(
+          "zq_round_buffer: position %0d of slot %0d written twice for one round",
+          $sampled(
+              g_adc.put_position_q
+          ),
+          $sampled(
+              g_adc.put_slot_q
+          )
+      );
+
+    a_arrival_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !count_wrong)
+    else $error("zq_round_buffer: a slot count differs from the positions written");
+
+    a_head_done :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !head_wrong)
+    else
+      $error(
+          "zq_round_buffer: head flag %0d for slot %0d disagrees with its arrivals",
+          $sampled(
+              head_done_o
+          ),
+          $sampled(
+              head_slot_i
+          )
+      );
+
+    a_abandoned_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !abandoned_wrong)
+    else
+      $error(
+          "zq_round_buffer: %0d abandoned records counted, %0d expected",
+          $sampled(
+              abandoned_o
+          ),
+          $sampled(
+              abandoned_expected_q
           )
       );
   end
