@@ -196,9 +196,11 @@ coverage:
 	COV_OPT=$(COV_OPT) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_DIR) $(COV_TESTS)
 
-# proofs of the round queue and frame emitter, and of the swap in both builds
+# proofs of the round queue and frame emitter, of the swap in both builds, and of the round
+# buffer, whose cover points run as a task of their own
 FORMAL_PROOFS = dv/formal/zq_queue.sby:order dv/formal/zq_queue.sby:frame dv/formal/zq_swap.sby:iq \
-  dv/formal/zq_swap.sby:adc
+  dv/formal/zq_swap.sby:adc dv/formal/zq_round_buffer.sby:slots dv/formal/zq_round_buffer.sby:arrivals \
+  dv/formal/zq_round_buffer.sby:abandoned dv/formal/zq_round_buffer.sby:cover
 
 formal:
 	mkdir -p $(B)/formal
