@@ -164,7 +164,8 @@ specification.
        expander, record, lane and merge FIFOs, and every handed-over round
        waiting or gone. RESTART advances a generation that records carry, so
        records from before it never match a slot.
-     - ``adc_drain_restart``
+     - ``adc_drain_restart``; round buffer proof (``zq_round_buffer.sby``,
+       bounded)
    * - Stalled decoder, DEPTH 1. Round r's window records are still inside a
        1,200-cycle window while rounds r+1 and r+2 complete from OVERRUN
        erasures, so r+1 is dropped and its gap frame leaves before frame r.
@@ -219,7 +220,8 @@ from the block model's random tests and from questions on the specification.
        its handover, counts of unowned slots are cleared at a skip report, and
        records that match neither the owner nor the current generation are
        discarded and counted.
-     - ``tb_zq_assembler_adc``; ``adc_model_random_2``
+     - ``tb_zq_assembler_adc``; ``adc_model_random_2``; round buffer proof
+       (``zq_round_buffer.sby``, bounded)
    * - A far trigger's entry tagged after another resynchronisation moved the
        window base past its round would resynchronise backwards over about
        65,000 rounds.
@@ -403,7 +405,8 @@ long random runs were added on further seeds.
        so records from cycle D - 1 on are discarded and counted. The round
        buffer counts the record that finds its slot leaving.
      - ``tb_zq_assembler_adc`` (capacity drop while the missing records
-       arrive, exact count and drop cycle)
+       arrive, exact count and drop cycle); round buffer proof
+       (``zq_round_buffer.sby``, bounded)
 
 Review of the swap progress rule
 --------------------------------

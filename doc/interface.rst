@@ -40,6 +40,7 @@ lanes                         1          4
 open rounds (tagger)          16         16
 held rounds (tagger)          32         32
 round slots (assembler)       128        128
+frame positions per slot      256        256
 maximum DEPTH                 16         16
 frame output FIFO (beats)     128        128
 ============================  =========  =========
@@ -454,9 +455,9 @@ Detector frames
 Round buffer
 ~~~~~~~~~~~~
 
-The assembler keeps 128 round slots, used in round order. The tagger numbers
-the slots: consecutive rounds take consecutive slots modulo 128, and after a
-resynchronisation the first new round takes the slot of the first skipped
+The assembler keeps 128 round slots of 256 frame positions, used in round
+order. The tagger numbers the slots: consecutive rounds take consecutive
+slots modulo 128, and after a resynchronisation the first new round takes the slot of the first skipped
 round, so a skipped range takes no slot however far the round number jumps.
 Records of the abandoned rounds reach those slots before any record of the new
 rounds, whose arrival masks hide them. The rounds in use then span at most

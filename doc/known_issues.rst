@@ -52,11 +52,22 @@ Features not built
   unbounded, but that proof takes about five minutes and is not in CI. Round
   order and drops are not proved unbounded (abc pdr proved none of them in
   seven minutes). Rounds take 21 cycles to reach the head, so the order proof sees
-  only the first few rounds leave. The round buffer itself (slot ownership,
-  arrival masks, the ADC build's slot counts and discards) is not in any
-  proof. Its 128 slots of 64 words are fixed by the slot field width, so the
-  configuration cannot size it down, and a proof at full size was not tried.
-  Its head flag and read data are free inputs of the queue proofs. The bound within which a waiting round
+  only the first few rounds leave. The round buffer is proved in the ADC
+  build only, at 4 slots of 2 words and only to 12 cycles, because each
+  further cycle takes the solver about three times as long. The IQ build's
+  round buffer, whose slots carry no owner, is in no proof. The buffer's
+  proof takes the next round to emit as exactly one past the last round that
+  left, whereas the queue moves it past a merged skip range too, and it
+  checks the arrival masks only through the read port. The arrival-mask rule
+  has no concurrent assertion in the RTL. The RTL's arrival checks are
+  narrower than the proof. They cover owned slots only and compare the count
+  of the head and the written slot, because the assembler's own testbench
+  sends records outside the tagger's rules that may fill a free slot's
+  position twice. The proof also shows that the ADC build counts in
+  ``CNT_DISCARDED``, at the skip, the records of abandoned rounds written
+  before it, as the reference model does, whereas the specification (Frames
+  in the ADC build) says that those are not counted. In the queue proofs the
+  head flag and the read data are still free inputs. The bound within which a waiting round
   leaves is not proved. A harness check of it from the handover failed at a
   40-cycle bound, because a burst of skips ahead of a round merges one token
   a cycle into the pending gap, and a bound that covers that needs a depth

@@ -201,6 +201,57 @@ are free. The input rules are those of the register file: no request while a
 swap is pending, no restart with a bank in use, and firmware reaches the
 parameters only with no swap pending.
 
+Round buffer
+~~~~~~~~~~~~
+
+The harness ``zq_round_buffer_harness`` holds the round buffer of the ADC
+build, unchanged, at 4 slots of 8 frame positions (2 words), with the tagger
+holding 1 round, so that records are kept up to 2 rounds past the newest
+handover. The round, generation and count fields keep their package widths.
+A model of the tagger and the queue drives the buffer's inputs:
+
+* Tokens cover the rounds in order. A round token takes the next slot, which
+  must be free or leaving in that cycle, and carries the current generation
+  and a free arrival count and mask. A skip names a free range from the next
+  round, keeps the slot and starts the next generation.
+* The oldest round handed over leaves, at any time from the cycle in which
+  the buffer owns its slot. The next round to emit is the one after the last
+  round that left.
+* A record is free in round, generation, slot and position within the
+  configured sizes, but one of the current generation belongs to a round that
+  is handed over and has not left, to the last round that left its slot, or
+  to one of the next 2 rounds at the slot it will take while that slot is
+  free. Each position of a round is filled once.
+* A restart comes only with no record or handover on its way.
+
+Each of these rules is also a concurrent assertion. The tagger's handover
+checks the order and slots of its tokens and the arrival count of each
+mask. The round buffer checks the field widths, the generations of tokens,
+free slots at a handover, owned slots at a leave and an idle buffer at a
+restart (``a_record_fields``, ``a_close_fields``, ``a_token_generation``,
+``a_claim_free``, ``a_leave_owned`` and ``a_restart_idle``), and
+``a_arrival_once`` finds a position of an owned slot filled twice. The record rules are
+asserted in the core (``a_record_ahead`` and ``a_record_behind``), because
+the testbench of the assembler alone sends records that no tagger would.
+The round queue checks that rounds leave in order (``a_head_in_order``).
+The next round to emit is taken as exactly one past the last round that
+left, although the queue also moves it past a skipped range.
+
+The harness keeps one arrival bit per slot and position, set when the buffer
+writes the position and cleared when the slot's round leaves, at a restart,
+or at a skip while the slot has no owner. Rounds, slots and arrivals are
+compared with the buffer's own registers.
+
+The proof is bounded to 12 cycles. A slot can take its third round from
+cycle 7 on, and by cycle 11 three of the four slots can have done so. The
+solver's time grows about threefold with each further cycle. The cover task
+reaches a round leaving its slot, a record discarded for an older generation
+and one discarded as a late record of a round that has left, a slot taken by
+its third round, all four slots owned, abandoned records counted at a skip,
+and the head flag raised for a round with arrivals, within 12 cycles. An
+unreached cover point fails the task. The cover task took 7 s in ``make
+formal``.
+
 Proof list
 ~~~~~~~~~~
 
@@ -252,6 +303,35 @@ formal`` runs the bounded one and the unbounded one is run by hand.
      - unbounded
      - smtbmc yices, k-induction of 4 steps
      - pass, 1 s
+   * - A round token takes a free slot, and the slot keeps that round, its
+       generation and its arrival count until the round leaves. A read of
+       the slot's arrival mask in that time returns the mask handed over with
+       the round. Every record that fills a frame position is written or
+       discarded two cycles after it arrives, never both, and a written
+       record goes to its own position in its own slot: the slot's owner is
+       its round and generation, or the slot has no owner and the record
+       belongs to the next round to take it. (``zq_round_buffer.sby``, task
+       ``slots``)
+     - ADC build, 4 slots of 2 words
+     - 12 cycles
+     - smtbmc bitwuzla
+     - pass, 92 s
+   * - Each arrival bit is set once, every slot count equals its arrival
+       bits, so it is cleared when its round leaves, and the head flag is
+       raised exactly when the head slot, owned a cycle earlier, held as many
+       arrivals as its round's arrival count. (``zq_round_buffer.sby``, task
+       ``arrivals``)
+     - as above
+     - 12 cycles
+     - smtbmc bitwuzla
+     - pass, 148 s
+   * - The records counted as abandoned at a skip are the arrivals held in
+       slots without an owner, and none are counted otherwise.
+       (``zq_round_buffer.sby``, task ``abandoned``)
+     - as above
+     - 12 cycles
+     - smtbmc bitwuzla
+     - pass, 130 s
 
 Concurrent assertions in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -283,3 +363,17 @@ Concurrent assertions in the RTL
        the firmware check of the feedline
    * - swap completion bound
      - ``a_swap_drain_bound`` (IQ core and ADC top), ``a_reached_kept`` (epoch)
+   * - round buffer slot keeps its round until it leaves
+     - ``a_owner_kept``, ``a_claim_free`` and ``a_leave_owned`` (round buffer,
+       ADC build)
+   * - arrival mask of an owned slot
+     - none, the mask is written only by a round token
+   * - every record written or discarded, into its own round's slot
+     - ``a_record_outcome``, ``a_put_owner`` and ``a_record_ahead`` (round
+       buffer, ADC build)
+   * - arrival bits, slot counts and head flag
+     - ``a_arrival_once`` and ``a_arrival_count`` (owned slots only, the
+       count at the head and the written slot) and ``a_head_done`` (round
+       buffer, ADC build)
+   * - abandoned records counted at a skip
+     - ``a_abandoned_count`` (round buffer, ADC build)
