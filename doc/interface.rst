@@ -457,8 +457,9 @@ Round buffer
 
 The assembler keeps 128 round slots of 256 frame positions, used in round
 order. The tagger numbers the slots: consecutive rounds take consecutive
-slots modulo 128, and after a resynchronisation the first new round takes the slot of the first skipped
-round, so a skipped range takes no slot however far the round number jumps.
+slots modulo 128, and after a resynchronisation the first new round takes
+the slot of the first skipped round, so a skipped range takes no slot however
+far the round number jumps.
 Records of the abandoned rounds reach those slots before any record of the new
 rounds, whose arrival masks hide them. The rounds in use then span at most
 about 86 slots. A NORMAL or OVERRUN record writes its entry at its frame
