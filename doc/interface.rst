@@ -40,6 +40,7 @@ lanes                         1          4
 open rounds (tagger)          16         16
 held rounds (tagger)          32         32
 round slots (assembler)       128        128
+frame positions per slot      256        256
 maximum DEPTH                 16         16
 frame output FIFO (beats)     128        128
 ============================  =========  =========
@@ -454,10 +455,11 @@ Detector frames
 Round buffer
 ~~~~~~~~~~~~
 
-The assembler keeps 128 round slots, used in round order. The tagger numbers
-the slots: consecutive rounds take consecutive slots modulo 128, and after a
-resynchronisation the first new round takes the slot of the first skipped
-round, so a skipped range takes no slot however far the round number jumps.
+The assembler keeps 128 round slots of 256 frame positions, used in round
+order. The tagger numbers the slots: consecutive rounds take consecutive
+slots modulo 128, and after a resynchronisation the first new round takes
+the slot of the first skipped round, so a skipped range takes no slot however
+far the round number jumps.
 Records of the abandoned rounds reach those slots before any record of the new
 rounds, whose arrival masks hide them. The rounds in use then span at most
 about 86 slots. A NORMAL or OVERRUN record writes its entry at its frame
@@ -1421,10 +1423,11 @@ last records exist. The assembler therefore tracks every round by its records:
   ``CNT_DISCARDED`` when its round lies outside the kept rounds (as in the IQ
   build), or when it matches neither a round that has been handed over and
   has not yet left the queue (same round, slot and generation) nor the
-  generation of the latest handover or skip. Records of rounds abandoned by a
-  resynchronisation that reach the assembler after its skip report are
-  discarded and counted. Earlier ones are written, hidden by the new round's
-  arrival mask and not counted, as in the IQ build.
+  generation of the latest handover or skip. Every record of a round
+  abandoned by a resynchronisation is discarded and counted exactly once:
+  one that reaches the assembler after the skip report when it arrives, and
+  an earlier one, which is written and then hidden by the new round's arrival
+  mask, at the skip report.
 * A record reaches the assembler in the cycle in which it leaves the merge,
   and it is checked by the rules above in the next cycle, against the queue
   and the kept rounds as they are after that cycle's take or drop. A record
