@@ -443,6 +443,16 @@ module zq_core
       swap_reached |-> swap_drain_q <= SwapDrainW'(SwapDrainBound))
   else $error("zq_core: swap pending %0d cycles past its round condition", SwapDrainBound);
 
+  a_restart_banks_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart |-> !bank_select_valid && bank_busy == '0)
+  else $error("zq_core: restart with a parameter bank in use");
+
+  a_fw_not_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      swap_pending |-> !fw_req && !kernel_fw_req_o.req)
+  else $error("zq_core: firmware parameter access while a swap is pending");
+
   a_fw_not_at_swap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       swap_done |-> !fw_req && !kernel_fw_req_o.req)

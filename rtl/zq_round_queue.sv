@@ -388,6 +388,58 @@ module zq_round_queue #(
   logic [ZqRoundW-1:0] gap_span;
   logic gap_saturated;
 
+  // Tokens and rounds waiting, counted from the delay line's output and the head's pops alone
+  logic [WaitCntW-1:0] held_tokens_q;
+  logic [WaitCntW-1:0] held_rounds_q;
+  logic drop_allowed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_tokens_q <= '0;
+      held_rounds_q <= '0;
+    end else if (restart_i) begin
+      held_tokens_q <= '0;
+      held_rounds_q <= '0;
+    end else begin
+      held_tokens_q <= held_tokens_q + WaitCntW'(wait_push) - WaitCntW'(wait_pop);
+      held_rounds_q <= held_rounds_q + WaitCntW'(round_arrives) - WaitCntW'(take || drop);
+    end
+  end
+
+  assign drop_allowed = held_tokens_q >= WaitCntW'(WaitDepth - 1) ||
+      (head_done_i && held_rounds_q > WaitCntW'(depth_i));
+
+  // Cycles that an offered job has waited for the emitter. The emitter takes a job once at
+  // most one beat of the previous job is left, and no job is longer than a final frame and
+  // its gap frame.
+  logic [BeatW:0] offered_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_cycles_q <= '0;
+    end else if (!job_valid_o || job_ready_i) begin
+      offered_cycles_q <= '0;
+    end else if (offered_cycles_q != '1) begin
+      offered_cycles_q <= offered_cycles_q + (BeatW + 1)'(1);
+    end
+  end
+
+  // Handover order: each token starts at the round after the previous one ends.
+  zq_round_t handover_next_q;
+  zq_round_t handover_last;
+
+  assign handover_last = close_i.kind == ZqCloseSkip ? close_i.last : close_i.round;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handover_next_q <= '0;
+    end else if (restart_i) begin
+      handover_next_q <= round_start_i;
+    end else if (close_valid_i) begin
+      handover_next_q <= handover_last + ZqRoundW'(1);
+    end
+  end
+
   assign credits_used = take ? head_need : BeatW'(gap_alone);
   assign skip_reversed = round_diff(head_q.last, head_q.round) < 0;
 
@@ -533,6 +585,40 @@ module zq_round_queue #(
   else
     $error(
         "zq_round_queue: round %0d has waited %0d cycles for its records", head_q.round, RecordBound
+    );
+
+  a_drop_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop |-> !take && drop_allowed)
+  else
+    $error(
+        "zq_round_queue: round %0d dropped with %0d rounds and %0d tokens waiting",
+        head_q.round,
+        held_rounds_q,
+        held_tokens_q
+    );
+
+  a_drop_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop |-> head_round && !gap_alone && head_q.round == next_emit_q)
+  else $error("zq_round_queue: round %0d dropped ahead of round %0d", head_q.round, next_emit_q);
+
+  a_held_tokens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_tokens_q == wait_count && held_rounds_q == wait_rounds_q)
+  else $error("zq_round_queue: %0d tokens held, %0d counted", wait_count, held_tokens_q);
+
+  a_job_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offered_cycles_q <= {1'b0, beats_final_q})
+  else $error("zq_round_queue: job offered for %0d cycles", offered_cycles_q);
+
+  a_handover_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      close_valid_i |-> close_i.round == handover_next_q)
+  else
+    $error(
+        "zq_round_queue: token for round %0d handed over, round %0d expected",
+        close_i.round,
+        handover_next_q
     );
 
   a_restart_drained :

@@ -813,6 +813,34 @@ module zq_shot_tagger
       round_held && round_bank_known_q[ctx] |-> bank == round_bank_q[ctx])
   else $error("zq_shot_tagger: round %0d mixes parameter banks", $sampled(decide_round));
 
+  // Bank of a record while a swap is pending: the bank left by the swap below R_swap, the other
+  // one at or above it. The bank left is the active bank before the request.
+  logic old_bank_q;
+  zq_round_t swap_distance;
+  logic swap_bank_wrong;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_bank_q <= 1'b0;
+    end else if (!swap_pending_i) begin
+      old_bank_q <= active_bank_i;
+    end
+  end
+
+  assign swap_distance = decide_round - r_swap_i;
+  assign swap_bank_wrong = bank_select_valid_o && swap_pending_i &&
+      bank != (swap_distance[ZqRoundW-1] ? old_bank_q : !old_bank_q);
+
+  a_swap_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !swap_bank_wrong)
+  else
+    $error(
+        "zq_shot_tagger: round %0d reads bank %0d with R_swap %0d pending",
+        decide_round,
+        bank,
+        r_swap_i
+    );
+
   // Force-close: after an in-range entry no open round is Open or more rounds behind it.
   localparam logic signed [ZqRoundW-1:0] OpenSpan = ZqRoundW'(Open);
 

@@ -264,6 +264,31 @@ module zq_trig_select
     else $error("zq_trig_select: in-flight count of bank %0d overflows", b);
   end
 
+  // Bank of a trigger while a swap is pending: the bank left by the swap below R_swap, the other
+  // one at or above it. The bank left is the active bank before the request.
+  logic old_bank_q;
+  logic [F-1:0] swap_bank_wrong;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_bank_q <= 1'b0;
+    end else if (!swap_pending_i) begin
+      old_bank_q <= active_bank_i;
+    end
+  end
+
+  for (genvar f = 0; f < F; f++) begin : g_swap_bank
+    zq_round_t swap_distance;
+
+    assign swap_distance = trig_i[f].round - r_swap_i;
+    assign swap_bank_wrong[f] = accept[f] && !swap_late_o[f] && swap_pending_i &&
+        bank_o[f] != (swap_distance[ZqRoundW-1] ? old_bank_q : !old_bank_q);
+  end
+
+  a_swap_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) swap_bank_wrong == '0)
+  else $error("zq_trig_select: trigger reads the wrong bank with R_swap %0d pending", r_swap_i);
+
   a_one_winner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
       winner
