@@ -475,6 +475,19 @@ range behind the last frame written. A gap frame naming that range is written
 before the next frame, or as soon as the output has room when no frame is
 ready. Counters: ``CNT_FRAMES``, ``CNT_GAP_FRAMES``, ``CNT_DROPPED_ROUNDS``.
 
+A waiting round leaves within a bound while ``m_axis_det`` is ready in every
+cycle. Let ``O`` be the depth of the frame output FIFO in beats (the
+configuration's value). A waiting round at the head of the queue is written
+or dropped within ``O + 12`` cycles, which covers the credits of its frame
+and of a pending gap frame coming back through the emitter and the output
+stage. A skipped range or a dropped round at the head leaves in one cycle,
+merged into the pending gap. A round stays at the head only while at most
+``DEPTH`` rounds are waiting, so of the rounds from the head to a given
+round, only the last ``DEPTH`` can stay there. A waiting round with every
+round ahead of it waiting therefore leaves within ``31 + DEPTH * (O + 12)``
+cycles of becoming waiting, because at most 30 entries of the queue are
+ahead of it. With ``O`` = 128 and ``DEPTH`` = 16 this is 2,271 cycles.
+
 A record that reaches the assembler for a round that has already been emitted,
 dropped or skipped is discarded and counted in ``CNT_DISCARDED``. The rounds
 that are kept run, in queue order, from the next round to emit to the end of

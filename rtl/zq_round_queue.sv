@@ -50,7 +50,7 @@ module zq_round_queue #(
   localparam int unsigned WaitDepth = 32;
   localparam int unsigned WaitCntW = $clog2(WaitDepth + 1);
   localparam int unsigned OutBeats = Cfg.out_fifo_depth;
-  localparam int unsigned ProgressBound = 2 * OutBeats + 64;
+  localparam int unsigned ProgressBound = OutBeats + 12;
   localparam int unsigned ProgressW = $clog2(ProgressBound + 1);
 
   // HANDOVER DELAY
