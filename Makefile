@@ -40,7 +40,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv gate gate-iq gate-adc test accuracy-adc coverage formal sweep clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv gate gate-iq gate-adc test accuracy-adc coverage formal formal-long sweep clean
 
 all: lint elab test
 
@@ -196,18 +196,40 @@ coverage:
 	COV_OPT=$(COV_OPT) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_DIR) $(COV_TESTS)
 
-# proofs of the round queue and frame emitter, and of the swap in both builds
-FORMAL_PROOFS = dv/formal/zq_queue.sby:order dv/formal/zq_queue.sby:frame dv/formal/zq_swap.sby:iq \
-  dv/formal/zq_swap.sby:adc
+# proofs and their cover tasks, in CI; a task fails unless sby ends in PASS with every cover reached
+FORMAL_PROOFS = \
+  dv/formal/zq_queue.sby:order \
+  dv/formal/zq_queue.sby:order_reach \
+  dv/formal/zq_queue.sby:frame \
+  dv/formal/zq_queue.sby:cover \
+  dv/formal/zq_swap.sby:iq \
+  dv/formal/zq_swap.sby:adc \
+  dv/formal/zq_swap.sby:cover_iq \
+  dv/formal/zq_swap.sby:cover_adc
+
+# proofs too slow for CI
+FORMAL_LONG_PROOFS = \
+  dv/formal/zq_queue.sby:frame_pdr
+
+FORMAL_TIMEOUT ?= 900
+
+define formal_run
+	mkdir -p $(B)/formal
+	status=0; for proof in $(1); do \
+	  file=$${proof%%:*}; task=$${proof##*:}; name=$$(basename $$file .sby)_$$task; log=$(B)/formal/$$name.log; \
+	  result=PASS; timeout $(FORMAL_TIMEOUT) sby -f -d $(B)/formal/$$name $$file $$task > $$log 2>&1 || result=FAIL; \
+	  grep -q 'DONE (PASS' $$log || result=FAIL; \
+	  ! grep -q 'Unreached cover' $$log || result=FAIL; \
+	  [ $$result = PASS ] || status=1; \
+	  printf '%-24s %s  %s\n' $$name $$result "$$(grep -o 'Elapsed clock time.*' $$log | tail -1)"; \
+	done; exit $$status
+endef
 
 formal:
-	mkdir -p $(B)/formal
-	status=0; for proof in $(FORMAL_PROOFS); do \
-	  file=$${proof%%:*}; task=$${proof##*:}; name=$$(basename $$file .sby)_$$task; \
-	  result=PASS; sby -f -d $(B)/formal/$$name $$file $$task > $(B)/formal/$$name.log 2>&1 || result=FAIL; \
-	  [ $$result = PASS ] || status=1; \
-	  printf '%-16s %s  %s\n' $$name $$result "$$(grep -o 'Elapsed clock time.*' $(B)/formal/$$name.log | tail -1)"; \
-	done; exit $$status
+	$(call formal_run,$(FORMAL_PROOFS))
+
+formal-long:
+	$(call formal_run,$(FORMAL_LONG_PROOFS))
 
 # seed sweep of the random top-level tests, outside CI
 SWEEP_SEEDS ?= 40

@@ -1,20 +1,32 @@
 [tasks]
 order
+order_reach
 frame
 frame_pdr frame
+cover
 
 [options]
-~frame_pdr: mode bmc
-frame_pdr: mode prove
-order: depth 27
+order: mode prove
+order: depth 1
+order_reach: mode bmc
+order_reach: depth 27
+frame: mode bmc
 frame: depth 43
+frame_pdr: mode prove
+cover: mode cover
+cover: depth 96
 
 [engines]
-~frame_pdr: abc bmc3
+order: smtbmc bitwuzla
+order_reach: abc bmc3
+frame: abc bmc3
 frame_pdr: abc pdr
+cover: smtbmc yices
 
 [script]
-order: read_slang -D SYNTHESIS --top zq_queue_harness -G Order=1 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_fifo.sv zq_prev_store.sv zq_boxplus_table.sv zq_boxplus.sv zq_round_queue.sv zq_frame_emitter.sv zq_queue_harness.sv
+order: read_slang -D SYNTHESIS --top zq_queue_harness -G Order=1 -G Induct=1 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_fifo.sv zq_prev_store.sv zq_boxplus_table.sv zq_boxplus.sv zq_round_queue.sv zq_frame_emitter.sv zq_queue_harness.sv
+order_reach: read_slang -D SYNTHESIS --top zq_queue_harness -G Order=1 -G Induct=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_fifo.sv zq_prev_store.sv zq_boxplus_table.sv zq_boxplus.sv zq_round_queue.sv zq_frame_emitter.sv zq_queue_harness.sv
+cover: read_slang -D SYNTHESIS --top zq_queue_harness -G Order=1 -G Induct=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_fifo.sv zq_prev_store.sv zq_boxplus_table.sv zq_boxplus.sv zq_round_queue.sv zq_frame_emitter.sv zq_queue_harness.sv
 frame: read_slang -D SYNTHESIS --top zq_queue_harness -G Order=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_fifo.sv zq_prev_store.sv zq_boxplus_table.sv zq_boxplus.sv zq_round_queue.sv zq_frame_emitter.sv zq_queue_harness.sv
 hierarchy -top zq_queue_harness
 proc

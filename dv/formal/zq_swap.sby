@@ -1,10 +1,14 @@
 [tasks]
-iq
-adc
+iq prove
+adc prove
+cover_iq iq covers
+cover_adc adc covers
 
 [options]
-mode prove
-depth 4
+prove: mode prove
+prove: depth 4
+covers: mode cover
+covers: depth 24
 
 [engines]
 smtbmc yices

@@ -129,7 +129,10 @@ module zq_swap_harness
   logic probe_bank_q;
   logic [DrainW-1:0] drain_q;
 
+  logic swap_done_now;
+
   assign request = swap_req_i && !swap_pending;
+  assign swap_done_now = u_epoch.complete_pending;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,6 +154,39 @@ module zq_swap_harness
         drain_q <= '0;
       end else if ((swap_reached || drain_q != '0) && drain_q <= DrainW'(Bound)) begin
         drain_q <= drain_q + DrainW'(1);
+      end
+    end
+  end
+
+  // COVERED CASES
+  // Banks taken by records of the pending swap, and a swap completing after both were taken.
+  logic [Banks-1:0] taken_q;
+  logic both_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+      both_busy_q <= 1'b0;
+    end else if (!swap_pending || request) begin
+      taken_q <= '0;
+      both_busy_q <= 1'b0;
+    end else begin
+      if (bank_select_valid) begin
+        taken_q[take_bank] <= 1'b1;
+      end
+      if (bank_busy == '1) begin
+        both_busy_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      c_swap_both_banks : cover (swap_pending && !restart_i && swap_done_now && taken_q == '1);
+      c_swap_late : cover (swap_pending && take_i && take_late);
+      c_swap_restart : cover (swap_pending && restart_i);
+      if (!Iq) begin
+        c_swap_both_busy : cover (swap_pending && swap_done_now && both_busy_q);
       end
     end
   end
