@@ -1,8 +1,8 @@
 [tasks]
 order
 order_reach
-frame
-frame_pdr frame
+frame frame_properties
+frame_pdr frame_properties
 cover
 
 [options]
@@ -27,7 +27,7 @@ cover: smtbmc yices
 order: read_slang -D SYNTHESIS --top zq_queue_harness -G Order=1 -G Induct=1 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_fifo.sv zq_prev_store.sv zq_boxplus_table.sv zq_boxplus.sv zq_round_queue.sv zq_frame_emitter.sv zq_queue_harness.sv
 order_reach: read_slang -D SYNTHESIS --top zq_queue_harness -G Order=1 -G Induct=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_fifo.sv zq_prev_store.sv zq_boxplus_table.sv zq_boxplus.sv zq_round_queue.sv zq_frame_emitter.sv zq_queue_harness.sv
 cover: read_slang -D SYNTHESIS --top zq_queue_harness -G Order=1 -G Induct=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_fifo.sv zq_prev_store.sv zq_boxplus_table.sv zq_boxplus.sv zq_round_queue.sv zq_frame_emitter.sv zq_queue_harness.sv
-frame: read_slang -D SYNTHESIS --top zq_queue_harness -G Order=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_fifo.sv zq_prev_store.sv zq_boxplus_table.sv zq_boxplus.sv zq_round_queue.sv zq_frame_emitter.sv zq_queue_harness.sv
+frame_properties: read_slang -D SYNTHESIS --top zq_queue_harness -G Order=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_fifo.sv zq_prev_store.sv zq_boxplus_table.sv zq_boxplus.sv zq_round_queue.sv zq_frame_emitter.sv zq_queue_harness.sv
 hierarchy -top zq_queue_harness
 proc
 flatten
