@@ -34,14 +34,17 @@ Faults found in the plan
      - high
      - Head drop. The oldest waiting round is dropped whole, so dropped rounds
        are contiguous behind the last frame and one range suffices.
-     - ``backpressure_depth``; ``tb_zq_detector_assembler``
+     - ``backpressure_depth``; ``tb_zq_detector_assembler``; proof
+       ``zq_queue.sby`` ``order`` with covers ``c_gap_range`` and
+       ``c_depth_drop``
    * - A swap requested after the last round of a run waits for a window base
        that never moves, so the next run uses the old set and every later
        shadow write is refused.
      - high
      - The swap completes when the base reaches ``R_swap`` and no old-bank
        record is in flight, at once when no round has opened, and on restart.
-     - ``swap_after_run``; ``tb_zq_shot_tagger``
+     - ``swap_after_run``; ``tb_zq_shot_tagger``; proofs ``zq_swap.sby``
+       ``iq`` and ``adc`` (completion bound)
    * - ADC build. A silent feedline or a 15-round jump puts up to 480 timeout
        erasures into the lanes at once, a lane FIFO overflows and a round
        never completes.
@@ -66,7 +69,8 @@ Faults found in the plan
        the round alone.
      - ``swap_race``; ``tb_zq_shot_tagger``; ``adc_swap_mid`` (ADC build: swap
        requests in the cycle before, of and after triggers of one round on
-       different feedlines, kernels and shifts included)
+       different feedlines, kernels and shifts included); proofs
+       ``zq_swap.sby`` ``iq`` and ``adc`` (bank by round)
    * - With one or two checks per round, a header beat plus a payload beat per
        frame leaves more slowly than one record per clock arrives, so rounds
        are dropped with the decoder ready.
@@ -171,7 +175,8 @@ specification.
      - high
      - Only the head of the round queue is dropped. While the head is handed
        over but not yet waiting, drops wait until it is.
-     - ``adc_stalled_head``; ``tb_zq_assembler_adc``
+     - ``adc_stalled_head``; ``tb_zq_assembler_adc``; proof
+       ``zq_queue.sby`` ``order`` (head drop only)
    * - A trigger held high for 1,000 cycles on one feedline makes 8,000
        OVERRUN entries, which delay the other feedlines' window tags past the
        feedback bound and overflow a queue.
@@ -233,7 +238,9 @@ from the block model's random tests and from questions on the specification.
      - DEPTH drops still wait for the head, but a queue one entry short of
        full drops the head at once, waiting or not. Its later records are
        discarded and counted.
-     - ``adc_stalled_head``; ``tb_zq_assembler_adc``
+     - ``adc_stalled_head``; ``tb_zq_assembler_adc``; proof
+       ``zq_queue.sby`` ``order`` with covers ``c_full_drop`` and
+       ``c_full_wrapped``
    * - A window trigger with an empty tone mask still gives a result, which
        the record join would have paired with the next window's records.
      - medium

@@ -44,33 +44,31 @@ Features not built
 * CI runs lint, elab, the tests, the mutants, the mutant proofs and ``make
   formal``, but not ``make coverage``, which has not yet completed a run over
   the whole test list (below).
-* The proofs of ``make formal`` (listed in the verification notes, Formal proofs) are
-  partial. In ``make formal`` the round queue and frame emitter are proved
-  only to bounded depths (27 cycles for round order and drops, 43 for the
-  frame checks and the output FIFO), because the solvers slow down steeply
-  once rounds leave the queue. The frame properties are also proved
-  unbounded, but that proof takes about five minutes and is not in CI. Round
-  order and drops are not proved unbounded (abc pdr proved none of them in
-  seven minutes). Rounds take 21 cycles to reach the head, so the order proof sees
-  only the first few rounds leave. The round buffer itself (slot ownership,
-  arrival masks, the ADC build's slot counts and discards) is not in any
+* The proofs of ``make formal`` (listed in the verification notes, Formal
+  proofs) are partial. Round order and drops are proved unbounded by
+  k-induction, but only at the proof's size (8 output beats, 2 checks,
+  ``DEPTH`` up to 3, skips of up to 4 rounds). The checks that no job names a
+  round not yet handed over are proved to 27 cycles only, because their
+  induction needs the rounds in flight summed over the queue and did not
+  finish within ten minutes. The frame properties and the head bound are
+  proved to 43 cycles in ``make formal``, and unbounded only in ``make
+  formal-long``, which takes about nine minutes and is not in CI. The round
+  buffer itself (slot ownership, arrival masks, the ADC build's slot counts
+  and discards) is not in any
   proof. Its 128 slots of 64 words are fixed by the slot field width, so the
   configuration cannot size it down, and a proof at full size was not tried.
-  Its head flag and read data are free inputs of the queue proofs. The bound within which a waiting round
-  leaves is not proved. A harness check of it from the handover failed at a
-  40-cycle bound, because a burst of skips ahead of a round merges one token
-  a cycle into the pending gap, and a bound that covers that needs a depth
-  the bounded proof cannot reach. Simulation checks it with ``a_progress``.
+  Its head flag and read data are free inputs of the queue proofs.
+* The bound within which a waiting round behind others leaves, ``31 + DEPTH *
+  (O + 12)`` cycles, is derived from the head bound, the one-cycle departure
+  of skips and drops and the drop rule, and is not proved as one property.
+  The head bound is proved with a model of the output stage that returns a
+  credit in the cycle a beat leaves, where the design returns it one cycle
+  later. Simulation checks the head bound with ``a_progress``.
 * The swap proofs take the epoch controller with a model of the bank users
   that calls the same package functions as the tagger and the trigger
   selection. The tagger, the trigger selection, the lanes and the feedlines'
   bank-busy flags are not in the proof. The ADC build's window of up to 1,240
-  cycles is scaled down to 6 cycles. The rule that a record of a pending
-  swap reads the old bank below ``R_swap`` and the new one at or above it has
-  no concurrent assertion in the RTL of either build yet. The other swap
-  properties have theirs (see the verification notes, Formal proofs).
-  Of the queue proofs, the drop rule and the wait of an offered job have no
-  concurrent assertion either.
+  cycles is scaled down to 6 cycles.
 
 Missed targets
 --------------

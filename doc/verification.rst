@@ -167,10 +167,16 @@ Formal proofs
 ``make formal`` runs SymbiYosys on small harness modules in ``dv/formal``.
 Each harness instantiates the RTL units unchanged, drives their inputs freely
 under the rules of the specification, and checks its properties as immediate
-assertions, because the proof front end takes no other form. Where a proved
-rule is also written as a concurrent assertion in the RTL, that assertion runs
-in every simulation. The known issues name the proved rules that have none.
-A proof that fails, ends undecided or does not finish fails the target.
+assertions, because the proof front end takes no other form. Every proved
+rule is also written as a concurrent assertion in the RTL, which runs in every
+simulation, except where the table of assertions below says otherwise. Each
+harness also carries cover statements for the cases its properties are
+about, run as cover tasks of their own.
+
+A task passes only when SymbiYosys ends in PASS, so a failed, undecided or
+unfinished proof and an unreached cover fail ``make formal``. Each task is
+stopped after ``FORMAL_TIMEOUT`` seconds (900). Proofs too slow for CI are in
+``make formal-long``, which is not run in CI.
 
 Round queue and frame emitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -180,12 +186,33 @@ of the IQ build's configuration, with an output FIFO of 8 beats, 2 checks, 0 to
 2 data entries and ``DEPTH`` from 1 to 3. The handover is free: a round token
 or a skip of 1 to 4 rounds in any cycle, rounds numbered from 0 after reset,
 each final or not. The slot and arrival count of a token are 0, because only
-the round buffer reads them. The round buffer is left out. Its head flag and read data
-are free inputs. A model of the output
-FIFO takes the beats and pops them when the decoder is ready.
+the round buffer reads them. The round buffer is left out. Its head flag and
+read data are free inputs. A model of the output FIFO takes the beats and pops
+them when the decoder is ready, and returns the credit in the same cycle.
 
 Rounds take 21 cycles from their handover to the head of the queue, so a
-bounded proof sees the first rounds leave from about cycle 24.
+bounded proof sees the first rounds leave from about cycle 22. The waiting
+delay is a package constant, not a field of the configuration, so it is not
+scaled down. Round order and drops are therefore proved by k-induction (task
+``order``) with these invariants, each between neighbouring tokens:
+
+* The delay line holds exactly the tokens handed over in the last 20 cycles.
+  Each stage keeps the next round to hand over as it was when the stage was
+  written, and each valid token starts at that round.
+* The head token starts at the next round to emit. The second register, the
+  first FIFO entry and every later FIFO entry start at the round after the
+  end of the token before them. The end of the queue is the next round to
+  hand over as it was 20 cycles ago.
+* The FIFO's pointers, count and flags agree, the queue holds at most 31
+  tokens, and its token and round counts equal the harness's own counts.
+* A pending gap ends just before the next round to emit, starts where the
+  last frame left off, and counts the rounds dropped or skipped into it,
+  saturating at 65,535.
+
+Two checks against the newest round handed over (no job names a round that
+has not been handed over) need the rounds in flight summed over the queue,
+which the solvers did not finish within ten minutes. They are proved to 27
+cycles only (task ``order_reach``).
 
 Swap
 ~~~~
@@ -197,61 +224,164 @@ call. A record holds its bank for the cycle after it takes it (IQ build). A
 trigger holds it for 1 to 6 cycles (ADC build), which stands for its window,
 its alignment and its records' way to the lane, 1,240 cycles at most in the
 chip. The request, restart, window base ``h``, highest round and record rounds
-are free. The input rules are those of the register file: no request while a
-swap is pending, no restart with a bank in use, and firmware reaches the
-parameters only with no swap pending.
+are free.
 
 Proof list
 ~~~~~~~~~~
 
-The wall times were measured by ``make formal`` on the shared, loaded build
-machine. The unbounded proof of the frame properties (``sby -f
-dv/formal/zq_queue.sby frame_pdr``) takes about five minutes, so ``make
-formal`` runs the bounded one and the unbounded one is run by hand.
+The times are wall-clock times of ``make formal`` on the shared build
+machine, one task at a time. The time of ``frame_pdr`` was measured by running
+that task alone with ``sby``, as ``make formal-long`` does.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 18 14 14 14
+   :widths: 40 16 14 14 16
 
    * - Property
-     - Sizes
+     - Task
      - Depth
      - Engine
      - Result
    * - Every round leaves once and in order, as a frame or inside a gap range
-       that starts at the next round and counts its rounds. Only the oldest
-       round is dropped, and only while more than ``DEPTH`` rounds are held or
-       31 tokens have been handed over. (``zq_queue.sby``, task ``order``)
-     - as above
+       that starts at the next round. The gap range counts its rounds,
+       saturating at 65,535. Only the oldest round is dropped, never in the
+       cycle it is taken, and only while more than ``DEPTH`` rounds wait with
+       the head waiting, or 31 tokens wait.
+     - ``zq_queue.sby`` ``order``
+     - unbounded (k-induction, 1 step)
+     - smtbmc bitwuzla
+     - pass, 111 s
+   * - No job, frame or drop names a round that has not been handed over.
+     - ``zq_queue.sby`` ``order_reach``
      - 27 cycles
      - abc bmc3
-     - pass, 14 s
+     - pass, 16 s
    * - Every job has a gap or a frame, and waits at most 2 cycles for the
-       emitter once offered. The output FIFO never overflows. A
-       frame reads its slices in order from its first, and every slice marks
-       exactly the positions below ``CHECK_COUNT`` as checks, so each check
-       appears once per frame. (``zq_queue.sby``, task ``frame``)
-     - as above
-     - 43 cycles, and unbounded in task ``frame_pdr``
+       emitter once offered. A waiting round at the head leaves within
+       ``O + 12`` cycles (20) while the decoder is ready. The output FIFO
+       never overflows. A frame reads its slices in order from its first, and
+       every slice marks exactly the positions below ``CHECK_COUNT`` as
+       checks, so each check appears once per frame.
+     - ``zq_queue.sby`` ``frame``, and ``frame_pdr`` in ``make formal-long``
+     - 43 cycles, and unbounded
      - abc bmc3, and abc pdr
-     - pass, 14 s (40 s on a busier machine), and pass, 314 s
+     - pass, 20 s, and pass, 561 s
    * - While a swap is pending, the bank of a record is a function of its
        round: the old bank below ``R_swap``, the new one at or above it. No
        swap-late record reads a bank. With no swap pending the shadow bank is
        not in use, and firmware never meets a bank in use. The round
        condition is kept once it holds, and the swap completes in ``X`` or
-       ``X + 1``. (``zq_swap.sby``, task ``iq``)
-     - IQ build
-     - unbounded
-     - smtbmc yices, k-induction of 4 steps
+       ``X + 1``.
+     - ``zq_swap.sby`` ``iq``
+     - unbounded (k-induction, 4 steps)
+     - smtbmc yices
      - pass, 1 s
    * - The same properties, with the swap completing within ``X + 6`` for
        triggers that hold their bank 6 cycles at most.
-       (``zq_swap.sby``, task ``adc``)
-     - ADC build, banks held 1 to 6 cycles
-     - unbounded
-     - smtbmc yices, k-induction of 4 steps
+     - ``zq_swap.sby`` ``adc``
+     - unbounded (k-induction, 4 steps)
+     - smtbmc yices
      - pass, 1 s
+
+The bound of the specification (Detector frames, Round buffer) for a round
+behind others, ``31 + DEPTH * (O + 12)`` cycles, follows from the head bound,
+the one-cycle departure of skips and drops, and the drop rule, but is not
+proved as one property.
+
+Covers
+~~~~~~
+
+Each cover task runs SymbiYosys's cover mode on the same harness and
+assumptions as the proofs, the queue's to 96 cycles (85 s) and the swap's to
+24 cycles (1 s each). All covers below were reached, in the step given. The
+queue is first full at step 52, and its FIFO has wrapped twice at step 85.
+``make formal`` took 235 s in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 14 14
+
+   * - Cover
+     - Case
+     - Task
+     - Step
+   * - ``c_frame``
+     - a round leaves as a frame
+     - ``zq_queue.sby`` ``cover``
+     - 22
+   * - ``c_gap_range``
+     - a gap frame names a range of two or more rounds
+     - ``zq_queue.sby`` ``cover``
+     - 23
+   * - ``c_depth_drop``
+     - the head is dropped by the ``DEPTH`` rule
+     - ``zq_queue.sby`` ``cover``
+     - 24
+   * - ``c_full_drop``
+     - the head is dropped with 31 tokens waiting
+     - ``zq_queue.sby`` ``cover``
+     - 52
+   * - ``c_full_wrapped``
+     - the queue has been full and its FIFO's write pointer has wrapped twice
+     - ``zq_queue.sby`` ``cover``
+     - 85
+   * - ``c_head_wait``
+     - a waiting head round stays 2 cycles with the decoder ready
+     - ``zq_queue.sby`` ``cover``
+     - 26
+   * - ``c_swap_both_banks``
+     - a swap completes after records of it took both banks
+     - ``zq_swap.sby`` ``cover_iq`` and ``cover_adc``
+     - 4 and 4
+   * - ``c_swap_both_busy``
+     - a swap completes after both banks were in use at once (ADC build)
+     - ``zq_swap.sby`` ``cover_adc``
+     - 4
+   * - ``c_swap_late``
+     - a swap-late record
+     - ``zq_swap.sby`` ``cover_iq`` and ``cover_adc``
+     - 2 and 2
+   * - ``c_swap_restart``
+     - a restart while a swap is pending
+     - ``zq_swap.sby`` ``cover_iq`` and ``cover_adc``
+     - 2 and 2
+
+Assumptions
+~~~~~~~~~~~
+
+Each assumption on an input that the design's own RTL drives is asserted where
+that input is driven. The others are the sizes of the proof or stand for a
+part of the design that is left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Assumption
+     - Asserted in the RTL
+   * - Tokens are handed over in round order, each from the round after the
+       previous token's end, from 0 after reset (queue)
+     - ``a_handover_order`` (round queue)
+   * - A skip range is not reversed (queue)
+     - ``a_skip_range`` (round queue). The proof takes ranges of 1 to 4
+       rounds, the design up to 2^15.
+   * - ``DEPTH`` and ``DATA_COUNT`` are held (queue)
+     - ``a_config_static`` (detector assembler) while the assembler is busy,
+       ``a_static_drained`` (register file)
+   * - Slot and arrival count 0, no restart, 2 checks, ``DATA_COUNT`` up to 2,
+       ``DEPTH`` 1 to 3, 8 output beats (queue)
+     - none, sizes and parts of the proof
+   * - No swap request while a swap is pending (swap)
+     - ``a_request_idle`` (epoch)
+   * - No swap request in a restart cycle (swap)
+     - ``a_request_restart`` (epoch)
+   * - No restart while a bank is taken or in use (swap)
+     - ``a_restart_banks_idle`` (core)
+   * - No firmware parameter access while a swap is pending (swap)
+     - ``a_fw_not_pending`` (core)
+   * - A bank is held 1 cycle (IQ build) or 1 to 6 cycles (ADC build) (swap)
+     - none, the model of the bank users. ``a_swap_drain_bound`` (core)
+       checks the resulting completion bound in simulation.
 
 Concurrent assertions in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -270,16 +400,24 @@ Concurrent assertions in the RTL
    * - each check once per frame
      - ``a_checks_once``, ``a_entries_once`` and ``a_slice_bound`` (frame
        emitter)
-   * - a waiting round leaves with the output ready
+   * - a waiting head round leaves within ``O + 12`` cycles with the output
+       ready
      - ``a_progress`` (round queue)
-   * - only the oldest round dropped, only above ``DEPTH``
-     - none, the drop condition is the queue's own expression
-   * - an offered job waits at most 2 cycles
-     - none, the bound holds only for frames of up to 4 entries
+   * - only the oldest round dropped, only above ``DEPTH`` or with 31 tokens
+       waiting
+     - ``a_drop_rule``, ``a_drop_oldest`` and ``a_held_tokens`` (round queue),
+       with token and round counts of their own
+   * - an offered job waits at most as many cycles as a final frame has beats
+       (2 at the proof's size)
+     - ``a_job_wait`` (round queue)
+   * - no job, frame or drop names a round not yet handed over
+     - none of its own. It follows from ``a_handover_order`` and
+       ``a_head_in_order`` (round queue) while fewer than 2^15 rounds are in
+       flight.
    * - bank by round while a swap is pending
-     - none yet
+     - ``a_swap_bank`` (tagger, IQ build; trigger selection, ADC build)
    * - shadow bank and firmware
-     - ``a_shadow_not_read`` and ``a_fw_not_at_swap`` (IQ core and ADC top),
-       the firmware check of the feedline
+     - ``a_shadow_not_read`` (IQ lanes), ``a_fw_not_pending`` and
+       ``a_fw_not_at_swap`` (core), the firmware check of the feedline
    * - swap completion bound
-     - ``a_swap_drain_bound`` (IQ core and ADC top), ``a_reached_kept`` (epoch)
+     - ``a_swap_drain_bound`` (core), ``a_reached_kept`` (epoch)
