@@ -661,4 +661,30 @@ package zq_pkg;
     return swap_reached && round_diff(round, r_swap) < 0;
   endfunction
 
+  // ROW PRODUCT
+  // A product written out as one shifted row of the multiplicand for each bit of the row factor,
+  // because synthesis builds a shorter tree from the rows than from a multiply operator. Only the
+  // low rows_w bits of rows are read, and where rows_signed is set the top one of them has
+  // negative weight. The multiplicand comes sign- or zero-extended as its caller needs, and the
+  // caller keeps the low bits of the result it needs, which are exact.
+  localparam int unsigned ZqRowsMaxW = 10;
+  localparam int unsigned ZqRowProductW = 20;
+
+  function automatic logic signed [ZqRowProductW-1:0] row_product(
+      logic [ZqRowsMaxW-1:0] rows, int unsigned rows_w, logic rows_signed,
+      logic signed [ZqRowProductW-1:0] multiplicand);
+    logic signed [ZqRowProductW-1:0] sum;
+    sum = '0;
+    for (int unsigned j = 0; j < ZqRowsMaxW; j++) begin
+      if (j < rows_w) begin
+        if (rows_signed && j == rows_w - 1) begin
+          sum -= rows[j] ? (multiplicand <<< j) : '0;
+        end else begin
+          sum += rows[j] ? (multiplicand <<< j) : '0;
+        end
+      end
+    end
+    return sum;
+  endfunction
+
 endpackage
