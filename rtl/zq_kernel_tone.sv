@@ -111,22 +111,17 @@ module zq_kernel_tone
   // as many terms.
   typedef logic signed [Pieces-1:0][PieceW-1:0] pieces_t;
 
-  // The rows of each part product are written out, because synthesis builds a much shorter tree
-  // from them than from a multiply operator of the same size. A signed part has its top bit of
-  // negative weight, and its rows are sign-extended.
+  // Each part product is a row product with one row for each bit of the tap part. A signed tap
+  // part has its top row of negative weight, and a signed box part is sign-extended.
+  if (PartW > ZqRowsMaxW || PieceW > ZqRowProductW) begin : g_bad_part_width
+    $error("zq_kernel_tone: a part product does not fit the row product");
+  end
+
   function automatic logic signed [PieceW-1:0] part_product(logic [PartW-1:0] b, logic b_signed,
                                                             logic [PartW-1:0] w, logic w_signed);
-    logic signed [PieceW-1:0] b_ext, sum;
-    b_ext = b_signed ? PieceW'($signed(b)) : PieceW'(b);
-    sum   = '0;
-    for (int j = 0; j < PartW; j++) begin
-      if (w_signed && j == PartW - 1) begin
-        sum -= w[j] ? (b_ext <<< j) : '0;
-      end else begin
-        sum += w[j] ? (b_ext <<< j) : '0;
-      end
-    end
-    return sum;
+    logic signed [ZqRowProductW-1:0] b_ext;
+    b_ext = b_signed ? ZqRowProductW'($signed(b)) : ZqRowProductW'(b);
+    return PieceW'(row_product(w, PartW, w_signed, b_ext));
   endfunction
 
   function automatic logic [PartW-1:0] box_part(logic signed [ZqBoxW-1:0] b, int m);

@@ -89,29 +89,18 @@ module zq_likelihood
   end
 
   // STAGE 2: PARTIAL PRODUCTS
-  // The rows of each piece are written out, one for each bit of the m part, because synthesis
-  // builds a shorter tree from them than from a multiply operator. The top row of a high m part
-  // has negative weight.
+  // Each piece is a row product with one row for each bit of the m part. The top row of a high m
+  // part has negative weight.
   logic signed [PieceW-1:0] p11_q[Pieces], p21_q[Pieces], p22_q[Pieces];
   logic [ShiftW-1:0] shift2_q;
   logic signed [KW-1:0] k2_q;
   logic signed [RawW-1:0] rnd2_q;
 
-  // d enters sign-extended from its high part, or as an unsigned low part.
-  function automatic logic signed [PieceW-1:0] piece(logic [MPartW-1:0] m_part,
-                                                     logic signed [PieceW-1:0] d_ext, logic high);
-    logic signed [PieceW-1:0] sum;
-    sum = '0;
-    for (int j = 0; j < MPartW; j++) begin
-      if (high && j == MPartW - 1) begin
-        sum -= m_part[j] ? (d_ext <<< j) : '0;
-      end else begin
-        sum += m_part[j] ? (d_ext <<< j) : '0;
-      end
-    end
-    return sum;
-  endfunction
+  if (MPartW > ZqRowsMaxW || PieceW > ZqRowProductW) begin : g_bad_piece_width
+    $error("zq_likelihood: a piece does not fit the row product");
+  end
 
+  // d enters sign-extended from its high part, or as an unsigned low part.
   logic signed [PieceW-1:0] d_ext[Products][Pieces];
 
   always_comb begin
@@ -125,9 +114,9 @@ module zq_likelihood
 
   always_ff @(posedge clk_i) begin
     for (int n = 0; n < Pieces; n++) begin
-      p11_q[n] <= piece(m1_q[0][n], d_ext[0][n], n[1]);
-      p21_q[n] <= piece(m1_q[1][n], d_ext[1][n], n[1]);
-      p22_q[n] <= piece(m1_q[2][n], d_ext[2][n], n[1]);
+      p11_q[n] <= PieceW'(row_product(m1_q[0][n], MPartW, n[1], d_ext[0][n]));
+      p21_q[n] <= PieceW'(row_product(m1_q[1][n], MPartW, n[1], d_ext[1][n]));
+      p22_q[n] <= PieceW'(row_product(m1_q[2][n], MPartW, n[1], d_ext[2][n]));
     end
     shift2_q <= shift1_q;
     k2_q <= k1_q;
@@ -247,27 +236,15 @@ module zq_likelihood
     logic signed [CrossW-1:0] high_mid;
   } square_parts_t;
 
-  // The rows of each product are written out, one for each bit of the first factor, as in stage
-  // 2. Unsigned parts enter with a zero sign bit, so their top row is empty.
+  // Each product is a row product with one row for each bit of the first factor, as in stage 2.
+  // Unsigned parts enter with a zero sign bit, so their top row is empty.
   localparam int unsigned FactorMaxW = YHighW;
-  localparam int unsigned RowProductW = 2 * FactorMaxW;
+
+  if (FactorMaxW > ZqRowsMaxW || 2 * FactorMaxW > ZqRowProductW) begin : g_bad_square_width
+    $error("zq_likelihood: a square part does not fit the row product");
+  end
 
   typedef logic signed [FactorMaxW-1:0] factor_t;
-
-  function automatic logic signed [RowProductW-1:0] row_product(factor_t rows,
-                                                                factor_t multiplicand);
-    logic signed [RowProductW-1:0] extended, sum;
-    extended = RowProductW'(multiplicand);
-    sum = '0;
-    for (int j = 0; j < FactorMaxW; j++) begin
-      if (j == FactorMaxW - 1) begin
-        sum -= rows[j] ? (extended <<< j) : '0;
-      end else begin
-        sum += rows[j] ? (extended <<< j) : '0;
-      end
-    end
-    return sum;
-  endfunction
 
   typedef enum logic [1:0] {
     PartLow,
@@ -287,13 +264,16 @@ module zq_likelihood
       logic signed [YW-1:0] y, logic signed [YW-1:0] rows, logic signed [YW-1:0] copy[Crosses]);
     square_parts_t parts;
     parts.diag = {
-      (2 * YHighW - 1)'(row_product(y_part(rows, PartHigh), y_part(y, PartHigh))),
-      (2 * YMidW)'(row_product(y_part(rows, PartMid), y_part(y, PartMid))),
-      (2 * YLowW)'(row_product(y_part(rows, PartLow), y_part(y, PartLow)))
+      (2 * YHighW - 1)'(row_product(y_part(rows, PartHigh), FactorMaxW, 1'b1, y_part(y, PartHigh))),
+      (2 * YMidW)'(row_product(y_part(rows, PartMid), FactorMaxW, 1'b1, y_part(y, PartMid))),
+      (2 * YLowW)'(row_product(y_part(rows, PartLow), FactorMaxW, 1'b1, y_part(y, PartLow)))
     };
-    parts.mid_low = CrossW'(row_product(y_part(copy[0], PartLow), y_part(copy[0], PartMid)));
-    parts.high_low = CrossW'(row_product(y_part(copy[1], PartLow), y_part(copy[1], PartHigh)));
-    parts.high_mid = CrossW'(row_product(y_part(copy[2], PartMid), y_part(copy[2], PartHigh)));
+    parts.mid_low =
+        CrossW'(row_product(y_part(copy[0], PartLow), FactorMaxW, 1'b1, y_part(copy[0], PartMid)));
+    parts.high_low =
+        CrossW'(row_product(y_part(copy[1], PartLow), FactorMaxW, 1'b1, y_part(copy[1], PartHigh)));
+    parts.high_mid =
+        CrossW'(row_product(y_part(copy[2], PartMid), FactorMaxW, 1'b1, y_part(copy[2], PartHigh)));
     return parts;
   endfunction
 

@@ -57,25 +57,12 @@ module zq_mix_tone
   localparam int unsigned SubProducts = 4;  // high-high, high-low, low-high, low-low
   localparam int unsigned RowW = SampleHighW + 1;  // a sample part with its sign
   localparam int unsigned MultiplicandW = LoHighW + 1;  // an oscillator part with its sign
-  localparam int unsigned RowProductW = RowW + MultiplicandW;
 
-  // The rows of each part are written out, one for each bit of the sample part, because synthesis
-  // builds a shorter tree from them than from a multiply operator. Unsigned parts enter with a zero
-  // sign bit, so their top row is empty.
-  function automatic logic signed [RowProductW-1:0] row_product(
-      logic signed [RowW-1:0] rows, logic signed [MultiplicandW-1:0] multiplicand);
-    logic signed [RowProductW-1:0] extended, sum;
-    extended = RowProductW'(multiplicand);
-    sum = '0;
-    for (int j = 0; j < RowW; j++) begin
-      if (j == RowW - 1) begin
-        sum -= rows[j] ? (extended <<< j) : '0;
-      end else begin
-        sum += rows[j] ? (extended <<< j) : '0;
-      end
-    end
-    return sum;
-  endfunction
+  // Each part is a row product with one row for each bit of the sample part. Unsigned parts enter
+  // with a zero sign bit, so their top row is empty.
+  if (RowW > ZqRowsMaxW || RowW + MultiplicandW > ZqRowProductW) begin : g_bad_part_width
+    $error("zq_mix_tone: a mixer part does not fit the row product");
+  end
 
   zq_mix_lanes_t mix_q;
 
@@ -115,12 +102,12 @@ module zq_mix_tone
       assign lo = (part == 0) ? cos[l] : neg_sin[l];
       assign lo_high = MultiplicandW'($signed(lo[ZqLoW-1:LoLowW]));
       assign lo_low = $signed({1'b0, lo[LoLowW-1:0]});
-      assign low_low = LowLowW'(row_product(sample_low[1], lo_low));
+      assign low_low = LowLowW'(row_product(sample_low[1], RowW, 1'b1, lo_low));
 
       always_ff @(posedge clk_i) begin
-        high_high_q <= HighHighW'(row_product(sample_high[0], lo_high));
-        high_low_q  <= HighLowW'(row_product(sample_high[1], lo_low));
-        low_high_q  <= LowHighW'(row_product(sample_low[0], lo_high));
+        high_high_q <= HighHighW'(row_product(sample_high[0], RowW, 1'b1, lo_high));
+        high_low_q  <= HighLowW'(row_product(sample_high[1], RowW, 1'b1, lo_low));
+        low_high_q  <= LowHighW'(row_product(sample_low[0], RowW, 1'b1, lo_high));
         low_low_q   <= LowKeptW'((low_low + LowRound) >> SampleLowW);
       end
 

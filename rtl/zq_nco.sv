@@ -249,27 +249,14 @@ module zq_nco
   typedef logic [LowKeptW-1:0] low_kept_t;
   typedef logic signed [BaseW-1:0] base_t;
 
-  // The rows of each part are written out, one for each bit of the offset part, because synthesis
-  // builds a shorter tree from them than from a multiply operator. Unsigned parts enter with a zero
-  // sign bit, so their top row is empty.
+  // Each part is a row product with one row for each bit of the offset part. Unsigned parts enter
+  // with a zero sign bit, so their top row is empty.
   localparam int unsigned RowW = OffsetHighW + 1;  // an offset part with its sign
   localparam int unsigned MultiplicandW = ValueLowW + 1;  // a value part with a zero sign
-  localparam int unsigned RowProductW = RowW + MultiplicandW;
 
-  function automatic logic signed [RowProductW-1:0] offset_product(
-      logic signed [RowW-1:0] rows, logic signed [MultiplicandW-1:0] multiplicand);
-    logic signed [RowProductW-1:0] extended, sum;
-    extended = RowProductW'(multiplicand);
-    sum = '0;
-    for (int j = 0; j < RowW; j++) begin
-      if (j == RowW - 1) begin
-        sum -= rows[j] ? (extended <<< j) : '0;
-      end else begin
-        sum += rows[j] ? (extended <<< j) : '0;
-      end
-    end
-    return sum;
-  endfunction
+  if (RowW > ZqRowsMaxW || RowW + MultiplicandW > ZqRowProductW) begin : g_bad_part_width
+    $error("zq_nco: an interpolation part does not fit the row product");
+  end
 
   high_high_t high_high2_q[Lanes][Fixes];
   high_low_t high_low2_q[Lanes][Fixes];
@@ -308,10 +295,10 @@ module zq_nco
       assign value = (f == 0) ? cos1_q[l] : sin1_q[l];
       assign value_high = MultiplicandW'({1'b0, value[ValueW-1:ValueLowW]});
       assign value_low = $signed({1'b0, value[ValueLowW-1:0]});
-      assign high_high = HighHighW'(offset_product(offset_high[0], value_high));
-      assign high_low = HighLowW'(offset_product(offset_high[1], value_low));
-      assign low_high = LowHighW'(offset_product(offset_low[0], value_high));
-      assign low_low = LowLowW'(offset_product(offset_low[1], value_low));
+      assign high_high = HighHighW'(row_product(offset_high[0], RowW, 1'b1, value_high));
+      assign high_low = HighLowW'(row_product(offset_high[1], RowW, 1'b1, value_low));
+      assign low_high = LowHighW'(row_product(offset_low[0], RowW, 1'b1, value_high));
+      assign low_low = LowLowW'(row_product(offset_low[1], RowW, 1'b1, value_low));
 
       // Parts of a difference are held inverted, and every part with its sign bit flipped, so that
       // stage 3 extends them with zeros.
