@@ -117,11 +117,11 @@ module zq_kernel_tone
     $error("zq_kernel_tone: a part product does not fit the row product");
   end
 
-  function automatic logic signed [PieceW-1:0] part_product(logic [PartW-1:0] b, logic b_signed,
-                                                            logic [PartW-1:0] w, logic w_signed);
+  function automatic logic signed [ZqRowProductW-1:0] part_product(
+      logic [PartW-1:0] b, logic b_signed, logic [PartW-1:0] w, logic w_signed);
     logic signed [ZqRowProductW-1:0] b_ext;
     b_ext = b_signed ? ZqRowProductW'($signed(b)) : ZqRowProductW'(b);
-    return PieceW'(row_product(w, PartW, w_signed, b_ext));
+    return row_product(ZqRowsMaxW'(w), PartW, w_signed, b_ext);
   endfunction
 
   function automatic logic [PartW-1:0] box_part(logic signed [ZqBoxW-1:0] b, int m);
@@ -132,14 +132,14 @@ module zq_kernel_tone
                                      logic signed [ZqBoxW-1:0] b2, logic signed [ZqTapW-1:0] w2,
                                      logic subtract);
     pieces_t p;
-    logic signed [PieceW-1:0] first, second;
+    logic signed [ZqRowProductW-1:0] first, second;
     for (int m = 0; m < BoxParts; m++) begin
       for (int n = 0; n < TapParts; n++) begin
         first =
             part_product(box_part(b1, m), m == BoxParts - 1, w1[n*PartW+:PartW], n == TapParts - 1);
         second =
             part_product(box_part(b2, m), m == BoxParts - 1, w2[n*PartW+:PartW], n == TapParts - 1);
-        p[m*TapParts+n] = subtract ? first - second : first + second;
+        p[m*TapParts+n] = PieceW'(subtract ? first - second : first + second);
       end
     end
     return p;

@@ -667,6 +667,8 @@ package zq_pkg;
   // low rows_w bits of rows are read, and where rows_signed is set the top one of them has
   // negative weight. The multiplicand comes sign- or zero-extended as its caller needs, and the
   // caller keeps the low bits of the result it needs, which are exact.
+  // A cut between the product and a sum that takes it can keep synthesis from merging the rows
+  // into that sum's tree. In the kernel tone it cost about 20 ps, so there the cut follows the sum.
   localparam int unsigned ZqRowsMaxW = 10;
   localparam int unsigned ZqRowProductW = 20;
 
