@@ -75,24 +75,32 @@ Features not built
 Missed targets
 --------------
 
-No synthesis target is missed at present. With the per-tone window control,
-the written-out partial products and their operand copies, the moments'
-select copies, and synthesis aiming at 92% of the period, the three runs on
-the merged RTL meet 600 MHz by both figures:
+The ADC build misses 600 MHz with an ideal clock by 4.5 ps, on stage 2 of
+one kernel tone, where bit 14 of the tap copy ``wq_qq_q`` selects rows of
+three part products. It meets the clock by the layout estimate, and the other
+two runs meet it by both figures. With the per-tone window control, the
+written-out partial products and their operand copies, the moments' select
+copies, and synthesis aiming at 92% of the period, the three runs give:
 
 =====================  ===================  ===============  ===========
 run                    ideal clock          layout estimate  area (um2)
 =====================  ===================  ===============  ===========
 ``make synth``         +38.8 ps             +146 ps          74,008.4
-``make synth-adc``     +42.8 ps             +144 ps          263,639.5
-``make synth-fe``      +45.5 ps             +136 ps          39,072.9
+``make synth-adc``     -4.5 ps              +137 ps          263,530.5
+``make synth-fe``      +73.0 ps             +152 ps          39,075.1
 =====================  ===================  ===============  ===========
 
-The ADC run was made on the merged RTL just before the moments' select
-copies. Before those copies the IQ build missed by 7.4 ps and, in another
-run, by 16.2 ps with an ideal clock on the moments' add and product stages,
-so the statistics are the block's tightest paths by that figure. The margins
-are smaller than the run-to-run spread of the ideal-clock figure.
+The three runs were made on the RTL with every written-out product taken
+from the package's row product function. The IQ build gave the same figures
+as before that change. The feedline's first run with the function, where the
+kernel tone cut each part product to the piece width before adding the two,
+had +26.8 ps with an ideal clock against +45.5 ps before the change, so the
+tone now adds at the function's width and cuts after the sum. The ADC build
+had +42.8 ps on the merged RTL just before the moments' select copies, and
+-2.4 ps on the same path in the first run with the function. Before those
+copies the IQ build missed by 7.4 ps and, in another run, by 16.2 ps with an
+ideal clock on the moments' add and product stages. The margins are smaller
+than the run-to-run spread of the ideal-clock figure.
 
 Failing tests
 -------------
@@ -354,12 +362,10 @@ Weaknesses
   output checks, and the two RAM wrappers repeat their macro tiling. The two
   tops share only their reset synchronizer and core hook-up, which each build
   needs.
-* The written-out row product (one shifted row for each bit of a signed
-  part, the top row subtracted) stands five times with different widths: in
-  the likelihood (twice), the kernel tone, the oscillator and the mixer. One
-  package function over the widest parts would serve all of them, but every
-  copy sits on a path that meets the clock by a few tens of picoseconds, so
-  the change waits for a round of synthesis runs to confirm it.
+* The package's row product works at the widest parts in use (10 rows, 20
+  bits), and each caller keeps the low bits it needs. Synthesis then merges
+  the rows into the following sum only where the cut comes after that sum. A
+  cut before it cost the kernel tone about 20 ps in a feedline run.
 * ``CNT_STAT_OVERFLOW`` and ``CNT_STAT_SKIPPED`` are read by the testbench
   only at quiet points, so their delay bound of 16 cycles is not checked.
 * The statistics add about 24,800 um2, mostly 62 register-file macros.
