@@ -102,6 +102,12 @@ copies the IQ build missed by 7.4 ps and, in another run, by 16.2 ps with an
 ideal clock on the moments' add and product stages. The margins are smaller
 than the run-to-run spread of the ideal-clock figure.
 
+A trial ``make synth-adc`` run on a copy of the RTL in which every box part
+of a kernel tone reads a tap copy of its own (128 more registers a tone) met
+the clock by +50.1 ps with an ideal clock and +181 ps by the layout estimate,
+in 264,813.2 um2. That change is not in the RTL, because its tests and the
+feedline run have not been made on it.
+
 Failing tests
 -------------
 
