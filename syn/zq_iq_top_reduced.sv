@@ -16,17 +16,15 @@ module zq_iq_top_reduced
 );
 
   // Only the channel count differs from the shipped configuration, which
-  // shrinks the channel map, the tagger's lookup and the parameter bank.
-  localparam zq_cfg_t Cfg = '{
-      build: ZqBuildIq,
-      channels: Channels,
-      lanes: ZqCfgIq.lanes,
-      open_rounds: ZqCfgIq.open_rounds,
-      held_rounds: ZqCfgIq.held_rounds,
-      round_slots: ZqCfgIq.round_slots,
-      max_depth: ZqCfgIq.max_depth,
-      out_fifo_depth: ZqCfgIq.out_fifo_depth
-  };
+  // shrinks the channel map, the tagger's lookup and the parameter bank. The
+  // other fields are copied, so that fields added later follow the build.
+  function automatic zq_cfg_t reduced_cfg();
+    zq_cfg_t cfg = ZqCfgIq;
+    cfg.channels = Channels;
+    return cfg;
+  endfunction
+
+  localparam zq_cfg_t Cfg = reduced_cfg();
 
   zq_iq_top #(
       .Cfg(Cfg)
