@@ -28,7 +28,18 @@ foreach word [split [read $fh] "\n"] {
   }
 }
 close $fh
-read_rtl -top $opt(top) $srcs
+
+# Units checked apart are read as black boxes, named by their parameters as
+# the reference of the equivalence check names them.
+set read_options {}
+if {[info exists opt(params)]} {
+  foreach param $opt(params) { lappend read_options -parameter $param }
+}
+if {[info exists opt(blackboxes)] && [llength $opt(blackboxes)] > 0} {
+  foreach box $opt(blackboxes) { lappend read_options -blackbox $box }
+  lappend read_options -boxes_by_parameters
+}
+read_rtl -top $opt(top) {*}$read_options $srcs
 
 set_design_rules -same_polarity
 set_reset_inputs $opt(reset)

@@ -28,13 +28,19 @@ SYNTH_LEFS = $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_R
   $(foreach m,$(MACRO_NAMES),$(ASAP7)/lef/$m.lef)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_CMD = $(SYNTH) tools/synth.tcl top $(TOP) reset $(RESET) sdc $(SDC) files $(SYN_DIR)/files.f out $(SYN_DIR) \
-  libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" dont_use "$(SYNTH_DONT_USE)" rc $(ASAP7)/setRC.tcl threads $(NPROC)
+  libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" dont_use "$(SYNTH_DONT_USE)" rc $(ASAP7)/setRC.tcl threads $(NPROC) \
+  params "$(TOP_PARAMS)" blackboxes "$(BLACKBOXES)"
 
 SYNTH_SUMMARY := grep -e FLOW-040 -e '^worst slack'
 
 # equivalence
+# $(call equiv_rtl,OUT,TOP,NETLIST_DIR,FILE_LIST): synthesized netlist against the RTL
+# $(call equiv_netlist,OUT,TOP,GOLDEN,CANDIDATE): one netlist against another
 EQCHECK := eqcheck
-EQUIV_CMD = EQ_REF="$(SYNTH) ref" EQ_CHECK=$(EQCHECK) tools/equiv.sh $(B)/equiv $(TOP) $(CLOCK) $(SYN_DIR) $(IQ_F) $(SYNTH_LIBS)
+EQ_ENV = EQ_CHECK=$(EQCHECK) EQ_THREADS=$(NPROC)
+equiv_rtl = EQ_REF="$(SYNTH) ref" $(EQ_ENV) EQ_PARAMS="$(TOP_PARAMS)" EQ_BOXES="$(BLACKBOXES)" \
+  tools/equiv.sh rtl $(1) $(2) $(CLOCK) $(3) $(4) $(SYNTH_LIBS)
+equiv_netlist = $(EQ_ENV) tools/equiv.sh netlist $(1) $(2) $(CLOCK) $(3) $(4) $(SYNTH_LIBS)
 
 # place and route: the ORFS flow on laypnr, one unit at a time from its own netlist
 PNR := laypnr
@@ -50,8 +56,6 @@ PNR_CMD = timeout $(PNR_LIMIT_S) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=
   WORK_HOME=$(abspath $(PNR_WORK)) PNR_TOP=$(PNR_UNIT) PNR_NETLIST=$(abspath $(PNR_NETLIST)) PNR_SDC=$(abspath $(SDC)) \
   PNR_MACRO_LEFS="$(foreach m,$(PNR_MACROS),$(ASAP7)/lef/$m.lef)" \
   PNR_MACRO_LIBS="$(foreach m,$(PNR_MACROS),$(ASAP7)/lib/NLDM/$m.lib)"
-PNR_EQUIV_CMD = EQ_REF="$(SYNTH) ref" EQ_CHECK=$(EQCHECK) tools/equiv.sh $(PNR_WORK)/equiv $(PNR_UNIT) $(CLOCK) \
-  $(PNR_WORK)/routed $(IQ_F) $(SYNTH_LIBS)
 
 # coverage: the simulator's own options in dv/tests/tests.list, as Verilator takes them. Its random
 # start covers every 4-state variable without an initializer, the testbench's too, and its seed is
