@@ -28,6 +28,7 @@ PNR_IQ_UNITS := zq_lane zq_detector_assembler
 PNR_UNITS ?= $(PNR_REDUCED_UNITS) $(PNR_ADC_UNITS) $(PNR_IQ_UNITS)
 PNR_ROOT := $(B)/pnr
 PNR_WORK = $(PNR_ROOT)/$(PNR_UNIT)
+PNR_ROUTED = $(PNR_WORK)/results/asap7/$(PNR_UNIT)/base/6_final.v
 PNR_F = $(if $(filter $(PNR_UNIT),$(PNR_REDUCED_UNITS)),syn/$(PNR_UNIT).f,$(if $(filter $(PNR_UNIT),$(PNR_ADC_UNITS)),$(ADC_F),$(IQ_F)))
 
 # coverage: every testbench of dv/tests/tests.list in Verilator
@@ -40,7 +41,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv gate gate-iq gate-adc test accuracy-adc coverage formal sweep clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv equiv-iq equiv-adc equiv-unit pnr pnr-unit pnr-flow pnr-equiv gate gate-iq gate-adc test accuracy-adc coverage formal sweep clean
 
 all: lint elab test
 
@@ -88,9 +89,43 @@ synth-fe:
 synth-adc:
 	$(MAKE) --no-print-directory synth TOP=$(ADC_TOP) IQ_F=$(ADC_F) SYN_DIR=$(B)/synth_adc
 
-# equivalence of the synthesized netlist to the RTL
-equiv: $(IQ_F) $(B)/macros.txt
-	$(EQUIV_CMD)
+# equivalence of each build's synthesized netlist to its RTL, unit by unit
+# Each unit is synthesized as its own top with its build's configuration, and
+# the other units of the list are black boxes in its netlist and reference, so
+# the units of a list together cover the build. The ADC build is about 1.5
+# million cells and is cut at its feedlines, its core and its lane group.
+EQUIV_IQ_UNITS ?= zq_iq_top
+EQUIV_ADC_UNITS ?= zq_adc_top zq_core zq_adc_lanes zq_adc_feedline zq_trig_select zq_trig_expander \
+  zq_record_join zq_param_flops zq_lane zq_lane_merge
+EQUIV_ROOT := $(B)/equiv
+EQUIV_WORK = $(EQUIV_ROOT)/$(EQUIV_BUILD)/$(EQUIV_UNIT)
+EQUIV_F = $(if $(filter adc,$(EQUIV_BUILD)),$(ADC_F),$(IQ_F))
+EQUIV_CFG = Cfg=zq_pkg::$(if $(filter adc,$(EQUIV_BUILD)),ZqCfgAdc,ZqCfgIq)
+EQUIV_BOXES = $(filter-out $(EQUIV_UNIT),$(if $(filter adc,$(EQUIV_BUILD)),$(EQUIV_ADC_UNITS),$(EQUIV_IQ_UNITS)))
+
+equiv: equiv-iq equiv-adc
+
+equiv-iq equiv-adc: $(B)/macros.txt
+	build=$(@:equiv-%=%); units="$(if $(filter equiv-adc,$@),$(EQUIV_ADC_UNITS),$(EQUIV_IQ_UNITS))"; status=0; \
+	for unit in $$units; do \
+	  $(MAKE) --no-print-directory equiv-unit EQUIV_BUILD=$$build EQUIV_UNIT=$$unit || status=1; \
+	done; \
+	for unit in $$units; do cat $(EQUIV_ROOT)/$$build/$$unit/summary.txt || status=1; done; exit $$status
+
+equiv-unit: TOP_PARAMS = $(EQUIV_CFG)
+equiv-unit: BLACKBOXES = $(EQUIV_BOXES)
+equiv-unit: $(B)/macros.txt
+	[[ -n "$(EQUIV_BUILD)" && -n "$(EQUIV_UNIT)" ]] || { echo "equiv-unit: set EQUIV_BUILD and EQUIV_UNIT" >&2; exit 1; }
+	rm -rf $(EQUIV_WORK) && mkdir -p $(EQUIV_WORK)
+	start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory synth TOP=$(EQUIV_UNIT) IQ_F=$(EQUIV_F) SYN_DIR=$(EQUIV_WORK)/synth \
+	  TOP_PARAMS=$(TOP_PARAMS) BLACKBOXES="$(BLACKBOXES)" > $(EQUIV_WORK)/synth.log 2>&1 || status=$$?; \
+	synth_s=$$(( $$(date +%s) - start )); \
+	[[ $$status -ne 0 ]] || { $(call equiv_rtl,$(EQUIV_WORK)/check,$(EQUIV_UNIT),$(EQUIV_WORK)/synth,$(EQUIV_WORK)/synth/files.f) \
+	  > $(EQUIV_WORK)/equiv.log 2>&1 || status=$$?; }; \
+	result=proved; [[ $$status -eq 0 ]] || result="not proved (exit $$status)"; \
+	printf '%-4s %-20s %-24s synthesis %5d s, check %5d s\n' $(EQUIV_BUILD) $(EQUIV_UNIT) "$$result" $$synth_s \
+	  $$(( $$(date +%s) - start - synth_s )) | tee $(EQUIV_WORK)/summary.txt; exit $$status
 
 # place and route, unit by unit
 # Both builds are past 40,000 cells. The IQ build is taken whole with 32
@@ -128,12 +163,17 @@ pnr-flow:
 	} > $(PNR_WORK)/summary.txt; \
 	cat $(PNR_WORK)/summary.txt; exit $$status
 
-# equivalence of the routed netlist to the RTL
+# equivalence of the routed netlist to the RTL, in two steps
+# The synthesized netlist is proved against the RTL with the stages that
+# synthesis wrote, and the routed netlist against the synthesized one. The
+# stages lead to the synthesized netlist only, so a direct check of the routed
+# netlist against the RTL finds nothing to follow where layout removed logic
+# (the dead register copies of the reduced feedline) or rebuilt it.
 pnr-equiv:
-	rm -rf $(PNR_WORK)/routed && mkdir -p $(PNR_WORK)/routed
-	cp $(PNR_WORK)/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_WORK)/routed/$(PNR_UNIT).v
-	cp -r $(PNR_WORK)/synth/stages $(PNR_WORK)/routed/stages
-	status=0; $(PNR_EQUIV_CMD) > $(PNR_WORK)/equiv.log 2>&1 || status=$$?; \
+	status=0; { $(call equiv_rtl,$(PNR_WORK)/equiv_synth,$(PNR_UNIT),$(PNR_WORK)/synth,$(IQ_F)) && \
+	  $(call equiv_netlist,$(PNR_WORK)/equiv_routed,$(PNR_UNIT),$(PNR_WORK)/synth/$(PNR_UNIT).v,$(PNR_ROUTED)); \
+	} > $(PNR_WORK)/equiv.log 2>&1 || status=$$?; \
+	grep '^equiv:' $(PNR_WORK)/equiv.log || true; \
 	result=proved; [[ $$status -eq 0 ]] || result="not proved (exit $$status)"; \
 	printf '%-22s %s\n' equivalence "$$result" | tee -a $(PNR_WORK)/summary.txt; exit $$status
 
