@@ -189,7 +189,7 @@ define gate_run
 	{ scripts/flist.sh $(3) | awk '!/\/rtl\/zq_[a-z0-9_]+\.sv$$/ || /_pkg\.sv$$/'; \
 	  printf '%s\n' $(abspath $(GATE_CELLS) $(2)); } > $(B)/gate/$(1)_test.f
 	{ scripts/flist.sh $(3) | grep -E '/rtl/zq_[a-z0-9_]*pkg\.sv$$'; scripts/flist.sh $(MACROS_F); \
-	  printf '%s\n' $(abspath $(GATE_CELLS) $(2) dv/gate/tb_gate_$(1)_reset.sv); } > $(B)/gate/$(1)_reset.f
+	  printf '%s\n' $(abspath $(GATE_CELLS) $(2) dv/gate/tb_gate_reset.sv dv/gate/tb_gate_$(1)_reset.sv); } > $(B)/gate/$(1)_reset.f
 	line=$$(awk '$$1 == "$(4)" { $$1 = "gate_$(4)"; $$2 = "$(B)/gate/$(1)_test.f"; print }' dv/tests/tests.list); \
 	[[ -n $$line ]] || { echo "gate: no test $(4) in the test list" >&2; exit 1; }; \
 	status=0; for run in "$$line" "gate_$(1)_reset $(B)/gate/$(1)_reset.f tb_gate_$(1)_reset 1"; do \

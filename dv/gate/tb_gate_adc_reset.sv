@@ -2,13 +2,8 @@
 module tb_gate_adc_reset;
   import zq_pkg::*;
 
-  localparam int unsigned ResetCycles = 32;
-  localparam int unsigned SettleCycles = 16;
-  localparam int unsigned CheckCycles = 64;
-  localparam int unsigned Controls = 6 + 2 * ZqFeedlines;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic clk;
+  logic rst_n;
   zq_axil_req_t axil_req;
   zq_axil_rsp_t axil_rsp;
   zq_adc_word_t [ZqFeedlines-1:0] adc;
@@ -18,16 +13,11 @@ module tb_gate_adc_reset;
   zq_axis_req_t det_req;
   zq_axis_rsp_t det_rsp;
   zq_feedback_t [ZqFeedlines-1:0] feedback;
-  int unsigned unknown = 0;
+  logic [ZqFeedlines-1:0] feedback_valid;
 
-  always #1 clk = !clk;
-
-  // IDLE INPUTS
-  assign axil_req = '0;
   assign adc = '0;
   assign trig_valid = '0;
   assign trig = '0;
-  assign det_rsp = '{tready: 1'b1};
 
   zq_adc_top u_dut (
       .clk_i           (clk),
@@ -43,35 +33,20 @@ module tb_gate_adc_reset;
       .fb_o            (feedback)
   );
 
-  // CONTROL OUTPUTS
-  function automatic logic [Controls-1:0] control();
-    logic [ZqFeedlines-1:0] feedback_valid;
-    for (int f = 0; f < ZqFeedlines; f++) feedback_valid[f] = feedback[f].valid;
-    return {
-      axil_rsp.aw_ready,
-      axil_rsp.w_ready,
-      axil_rsp.b_valid,
-      axil_rsp.ar_ready,
-      axil_rsp.r_valid,
-      trig_ready,
-      det_req.tvalid,
-      feedback_valid
-    };
-  endfunction
-
-  initial begin
-    repeat (ResetCycles) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (SettleCycles) @(posedge clk);
-    repeat (CheckCycles) begin
-      @(negedge clk);
-      if ($isunknown(control())) begin
-        unknown++;
-        $error("unknown control output after reset: %b", control());
-      end
-    end
-    if (unknown == 0) $display("PASS: control outputs known in %0d cycles", CheckCycles);
-    $finish;
+  for (genvar f = 0; f < ZqFeedlines; f++) begin : g_feedback
+    assign feedback_valid[f] = feedback[f].valid;
   end
+
+  tb_gate_reset #(
+      .BuildControls(2 * ZqFeedlines)
+  ) u_reset (
+      .clk_o           (clk),
+      .rst_no          (rst_n),
+      .axil_req_o      (axil_req),
+      .det_rsp_o       (det_rsp),
+      .axil_rsp_i      (axil_rsp),
+      .det_req_i       (det_req),
+      .build_controls_i({trig_ready, feedback_valid})
+  );
 
 endmodule
