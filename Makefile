@@ -93,10 +93,12 @@ synth-adc:
 # Each unit is synthesized as its own top with its build's configuration, and
 # the other units of the list are black boxes in its netlist and reference, so
 # the units of a list together cover the build. The ADC build is about 1.5
-# million cells and is cut at its feedlines, its core and its lane group.
+# million cells and is cut at its feedlines, its trigger units and the units
+# of its lane group. The core and the lane group stay in the top's part,
+# because a black box can't take their type parameters.
 EQUIV_IQ_UNITS ?= zq_iq_top
-EQUIV_ADC_UNITS ?= zq_adc_top zq_core zq_adc_lanes zq_adc_feedline zq_trig_select zq_trig_expander \
-  zq_record_join zq_param_flops zq_lane zq_lane_merge
+EQUIV_ADC_UNITS ?= zq_adc_top zq_adc_feedline zq_trig_select zq_trig_expander zq_record_join \
+  zq_param_flops zq_lane zq_lane_merge
 EQUIV_ROOT := $(B)/equiv
 EQUIV_WORK = $(EQUIV_ROOT)/$(EQUIV_BUILD)/$(EQUIV_UNIT)
 EQUIV_F = $(if $(filter adc,$(EQUIV_BUILD)),$(ADC_F),$(IQ_F))
