@@ -12,8 +12,7 @@ Features not built
   test plan's cover points, but it has not completed over the whole test list
   (see the coverage items below), so no line, branch or cover-point figure of
   the full run exists yet.
-* ``make equiv`` of the whole block has not been run, and CI does not run
-  ``make pnr``.
+* CI does not run ``make pnr`` or ``make equiv``.
 * ``make pnr`` takes the IQ build whole with 32 channels in place of 256, and
   one feedline whole with only its first tone brought out (the wrapper tops
   in ``syn/``). The other seven tones of the feedline get zero settings and
@@ -26,21 +25,65 @@ Features not built
   record join, the parameter flops, the lane merge and the register file's
   ADC part are laid out as units of their own, so the wires between them,
   the lanes and the feedlines are timed only by the port delays.
-* The routed netlist of the reduced feedline was not proved equal to its
-  RTL. The equivalence check ran out of its 1,800 s budget with all 72,092
-  compare points undecided (exit 2). Synthesis keeps the registers marked
-  to be kept in all eight tones (17,460 registers), and the layout flow
-  removed those without a load (5,079 registers after routing), which may
-  hinder the register matching. This was not investigated further.
-* The equivalence check of the reduced IQ build's routed netlist (219,014
-  cells) had not ended after about 15 minutes and was stopped, so that
-  layout is not proved equal to its RTL either.
+* A routed netlist is now proved against its RTL in two steps (``make
+  pnr-unit``): the synthesized netlist against the RTL, guided by the
+  intermediate netlists that synthesis writes, and then the routed netlist
+  against the synthesized one. The former single check from the RTL straight to the routed netlist
+  left all 72,092 compare points of the reduced feedline undecided, because
+  its guidance leads only to the synthesized netlist. Synthesis keeps the
+  register copies marked to be kept in all eight tones, and the layout flow's
+  dead-logic removal in the floorplan step took out 63,091 instances, 12,382
+  of them registers, which the wrapper leaves unread. Repair also resizes,
+  buffers and rebuilds cells. The single check was not run again in its old
+  form.
+* On the RTL of this branch, ``make pnr-unit
+  PNR_UNIT=zq_adc_feedline_reduced`` proved the reduced feedline's routed
+  netlist (40,553 cells) equal to its RTL. The synthesized netlist (99,739
+  cells) took 386 s against the RTL, and the routed netlist 12 s against it.
+  The first pass lets an unknown value of the RTL take any value, because
+  the reference holds one from an index, which was not traced to its line.
+  The feedline's swap-late trigger input had been left open by the wrapper
+  since that input was added, so the earlier layout had it undriven. The
+  wrapper now brings it out.
+* The reduced IQ build's layout is not proved equal to its RTL. On this
+  branch's RTL its synthesized netlist (195,504 cells) ended against the RTL
+  after 1,116 s with no answer (exit 2), because the checker could not pair
+  the output register of the reset synchronizer with a register of the
+  reference of its own, which it needs to rule out pulses on the resets. The routed netlist
+  (217,798 cells, 111 macros) was proved equal to the synthesized one in
+  49 s. The ADC top ends the same way (below), so any top with the reset
+  synchronizer is affected, and the cause has not been found. The flow of
+  this run, on one core, also reached the 2,400 s limit in the final GDS
+  merge, after the routed netlist and the sign-off report were written
+  (setup +227.2 ps WC and +772.8 ps BC, hold +33.3 ps and +9.4 ps, no router
+  violation, no unrouted net).
 * ``make gate-iq`` passes on the IQ build's synthesized netlist of the final
   RTL: ``top_smoke`` runs on it with the cell models, and its reset from
   unknown values leaves every AXI4-Lite ready and valid, the point stream's
   ready, the detector stream's valid and the feedback valid known within the
-  64 cycles checked. ``make gate-adc`` has not been run, and neither has
-  ``make equiv`` of either build.
+  64 cycles checked. The reset harness shared by both builds has not been
+  run on the IQ netlist since the two harnesses were merged.
+* ``make gate-adc`` passes on the ADC build's synthesized netlist (``make
+  synth-adc``, 1,466,923 cells) of this branch's RTL: ``adc_smoke`` runs on
+  it with the cell models (512 records, 10,645 cycles, no error), and its
+  reset from unknown values leaves the AXI4-Lite ready and valid signals,
+  the detector stream's valid, the four trigger readies and the four
+  feedback valids known within the 64 cycles checked. Both runs took 3.4
+  minutes together.
+* ``make equiv`` now proves each build unit by unit, each unit synthesized
+  as its own top with the others as black boxes. Only the ADC top's part
+  has been run (``make equiv-unit EQUIV_BUILD=adc EQUIV_UNIT=zq_adc_top``,
+  107,567 cells with the core and the lane group): synthesis took 112 s on
+  one core, and the check ended after 929 s with no answer (exit 2) on the
+  reset synchronizer's register, as for the reduced IQ build. The IQ build
+  and the other ADC units have not been run, so neither build is proved
+  equal to its RTL and the cost of the whole target is not known. The
+  units' netlists are not the flat netlist of ``make synth-adc``.
+* ``make synth-adc`` on this branch's RTL meets 600 MHz by its layout
+  estimate (+176 ps) but misses by 13.7 ps with an ideal clock, on two
+  endpoints of stage 2 of a kernel tone (``re_q`` from the tap copy
+  ``wq_qq_q[14]``, whose inverter drives 23 loads). The run took 28 minutes
+  on one core.
 * CI runs lint, elab, the tests, the mutants, the mutant proofs and ``make
   formal``, but not ``make coverage``, which has not yet completed a run over
   the whole test list (below).
@@ -350,8 +393,7 @@ Weaknesses
   of register checks beyond their common AXI4-Lite manager, the cover-point
   files of the two builds (``dv/tb/tb_cover.sv`` and
   ``dv/tb_adc/tb_adc_cover.sv``) repeat their record-status and frame
-  points, the two gate-level reset harnesses (``dv/gate``) repeat their
-  output checks, and the two RAM wrappers repeat their macro tiling. The two
+  points, and the two RAM wrappers repeat their macro tiling. The two
   tops share only their reset synchronizer and core hook-up, which each build
   needs.
 * The written-out row product (one shifted row for each bit of a signed
