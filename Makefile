@@ -172,9 +172,9 @@ pnr-flow:
 # netlist against the RTL finds nothing to follow where layout removed logic
 # (the dead register copies of the reduced feedline) or rebuilt it.
 pnr-equiv:
-	status=0; { $(call equiv_rtl,$(PNR_WORK)/equiv_synth,$(PNR_UNIT),$(PNR_WORK)/synth,$(IQ_F)) && \
-	  $(call equiv_netlist,$(PNR_WORK)/equiv_routed,$(PNR_UNIT),$(PNR_WORK)/synth/$(PNR_UNIT).v,$(PNR_ROUTED)); \
-	} > $(PNR_WORK)/equiv.log 2>&1 || status=$$?; \
+	status=0; { $(call equiv_rtl,$(PNR_WORK)/equiv_synth,$(PNR_UNIT),$(PNR_WORK)/synth,$(IQ_F)) || status=$$?; \
+	  $(call equiv_netlist,$(PNR_WORK)/equiv_routed,$(PNR_UNIT),$(PNR_WORK)/synth/$(PNR_UNIT).v,$(PNR_ROUTED)) || status=$$?; \
+	} > $(PNR_WORK)/equiv.log 2>&1; \
 	grep '^equiv:' $(PNR_WORK)/equiv.log || true; \
 	result=proved; [[ $$status -eq 0 ]] || result="not proved (exit $$status)"; \
 	printf '%-22s %s\n' equivalence "$$result" | tee -a $(PNR_WORK)/summary.txt; exit $$status
