@@ -51,8 +51,11 @@ Features not built
   the output register of the reset synchronizer with a register of the
   reference of its own, which it needs to rule out pulses on the resets. The routed netlist
   (217,798 cells, 111 macros) was proved equal to the synthesized one in
-  49 s. The ADC top ends the same way (below), so any top with the reset
-  synchronizer is affected, and the cause has not been found. The flow of
+  49 s. A second run that held clocks and resets to plain trees and
+  synchronizers ended the same way after 924 s. The ADC top ends the same
+  way (below), so any top with the reset synchronizer is affected, and the
+  cause has not been found. Turning off the checker's guard against pulses
+  on the resets was not tried, as a pass under it would say less. The flow of
   this run, on one core, also reached the 2,400 s limit in the final GDS
   merge, after the routed netlist and the sign-off report were written
   (setup +227.2 ps WC and +772.8 ps BC, hold +33.3 ps and +9.4 ps, no router
@@ -75,7 +78,9 @@ Features not built
   has been run (``make equiv-unit EQUIV_BUILD=adc EQUIV_UNIT=zq_adc_top``,
   107,567 cells with the core and the lane group): synthesis took 112 s on
   one core, and the check ended after 929 s with no answer (exit 2) on the
-  reset synchronizer's register, as for the reduced IQ build. The IQ build
+  reset synchronizer's register, as for the reduced IQ build. A second run
+  that also required the synchronizer's registers to be kept ended the same
+  way after 714 s. The IQ build
   and the other ADC units have not been run, so neither build is proved
   equal to its RTL and the cost of the whole target is not known. The
   units' netlists are not the flat netlist of ``make synth-adc``.
