@@ -89,20 +89,23 @@ module zq_kernel_tone
   endfunction
 
   // STAGE 1: COPIES
-  // Each product reads copies of its boxcar sum and tap of its own, which synthesis must not join
-  // with the others, to keep the load on each register low.
+  // Each product reads copies of its boxcar sum and tap of its own, and each box part of a product
+  // a tap copy of its own, which synthesis must not join, to keep the load on each register low.
   (* keep *) logic signed [ZqBoxW-1:0] bi_ii_q, bi_iq_q, bq_qq_q, bq_qi_q;
-  (* keep *) logic signed [ZqTapW-1:0] wi_ii_q, wi_qi_q, wq_qq_q, wq_iq_q;
+  (* keep *) logic signed [ZqTapW-1:0] wi_ii_q[BoxParts], wi_qi_q[BoxParts];
+  (* keep *) logic signed [ZqTapW-1:0] wq_qq_q[BoxParts], wq_iq_q[BoxParts];
 
   always_ff @(posedge clk_i) begin
     bi_ii_q <= box_i.i;
     bi_iq_q <= box_i.i;
     bq_qq_q <= box_i.q;
     bq_qi_q <= box_i.q;
-    wi_ii_q <= tap_i.i;
-    wi_qi_q <= tap_i.i;
-    wq_qq_q <= tap_i.q;
-    wq_iq_q <= tap_i.q;
+    for (int m = 0; m < BoxParts; m++) begin
+      wi_ii_q[m] <= tap_i.i;
+      wi_qi_q[m] <= tap_i.i;
+      wq_qq_q[m] <= tap_i.q;
+      wq_iq_q[m] <= tap_i.q;
+    end
   end
 
   // STAGE 2: PIECES
@@ -128,17 +131,17 @@ module zq_kernel_tone
     return (m == BoxParts - 1) ? PartW'($signed(b[ZqBoxW-1:2*PartW])) : b[m*PartW+:PartW];
   endfunction
 
-  function automatic pieces_t pieces(logic signed [ZqBoxW-1:0] b1, logic signed [ZqTapW-1:0] w1,
-                                     logic signed [ZqBoxW-1:0] b2, logic signed [ZqTapW-1:0] w2,
-                                     logic subtract);
+  function automatic pieces_t pieces(
+      logic signed [ZqBoxW-1:0] b1, logic signed [ZqTapW-1:0] w1[BoxParts],
+      logic signed [ZqBoxW-1:0] b2, logic signed [ZqTapW-1:0] w2[BoxParts], logic subtract);
     pieces_t p;
     logic signed [ZqRowProductW-1:0] first, second;
     for (int m = 0; m < BoxParts; m++) begin
       for (int n = 0; n < TapParts; n++) begin
-        first =
-            part_product(box_part(b1, m), m == BoxParts - 1, w1[n*PartW+:PartW], n == TapParts - 1);
-        second =
-            part_product(box_part(b2, m), m == BoxParts - 1, w2[n*PartW+:PartW], n == TapParts - 1);
+        first = part_product(box_part(b1, m), m == BoxParts - 1, w1[m][n*PartW+:PartW],
+                             n == TapParts - 1);
+        second = part_product(box_part(b2, m), m == BoxParts - 1, w2[m][n*PartW+:PartW],
+                              n == TapParts - 1);
         p[m*TapParts+n] = PieceW'(subtract ? first - second : first + second);
       end
     end
