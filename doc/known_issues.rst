@@ -80,25 +80,25 @@ Features not built
 Missed targets
 --------------
 
-The ADC build misses 600 MHz with an ideal clock by 4.5 ps, on stage 2 of
-one kernel tone, where bit 14 of the tap copy ``wq_qq_q`` selects rows of
-three part products. It meets the clock by the layout estimate, and the other
-two runs meet it by both figures. With the per-tone window control, the
-written-out partial products and their operand copies, the moments' select
-copies, and synthesis aiming at 92% of the period, the three runs give:
+The three runs meet 600 MHz by both figures. The ADC build's margin with an
+ideal clock is small, on the accumulator of one feedline's integrator. With
+the per-tone window control, the written-out partial products and their
+operand copies, the moments' select copies, a tap copy for every box part of
+each kernel tone, and synthesis aiming at 92% of the period, the three runs
+give:
 
 =====================  ===================  ===============  ===========
 run                    ideal clock          layout estimate  area (um2)
 =====================  ===================  ===============  ===========
 ``make synth``         +38.8 ps             +146 ps          74,008.4
-``make synth-adc``     -4.5 ps              +137 ps          263,530.5
-``make synth-fe``      +73.0 ps             +152 ps          39,075.1
+``make synth-adc``     +6.9 ps              +155 ps          264,878.6
+``make synth-fe``      +43.4 ps             +138 ps          39,402.0
 =====================  ===================  ===============  ===========
 
-The three runs were made on the RTL with every written-out product taken
-from the package's row product function. The IQ build gave the same figures
-as before that change. The feedline's first run with the function, where the
-kernel tone cut each part product to the piece width before adding the two,
+The IQ build has no kernel tone, so its figures are from the run before the
+tap copies, on the RTL with every written-out product taken from the
+package's row product function. It gave the same figures as before that
+change. The feedline's first run with the function, where the kernel tone cut each part product to the piece width before adding the two,
 had +26.8 ps with an ideal clock against +45.5 ps before the change, so the
 tone now adds at the function's width and cuts after the sum. The ADC build
 had +42.8 ps on the merged RTL just before the moments' select copies, and
@@ -107,11 +107,17 @@ copies the IQ build missed by 7.4 ps and, in another run, by 16.2 ps with an
 ideal clock on the moments' add and product stages. The margins are smaller
 than the run-to-run spread of the ideal-clock figure.
 
-A trial ``make synth-adc`` run on a copy of the RTL in which every box part
-of a kernel tone reads a tap copy of its own (128 more registers a tone) met
-the clock by +50.1 ps with an ideal clock and +181 ps by the layout estimate,
-in 264,813.2 um2. That change is not in the RTL, because its tests and the
-feedline run have not been made on it.
+Before the tap copies, ``make synth-adc`` gave -4.5 ps with an ideal clock
+and +137 ps by the layout estimate, in 263,530.5 um2. The path was in stage 2
+of one kernel tone, where bit 14 of the tap copy ``wq_qq_q`` drove about 23
+loads toward the real-part pieces. Every box part of a tone now reads a tap copy of its own, which adds
+128 registers a tone. A trial ``make synth-adc`` run with these copies on a
+copy of the RTL gave +50.1 ps and +181 ps in 264,813.2 um2. The run on the
+RTL gave the figures in the table, 1,474,024 cells and 238,548 registers,
+and the kernel tone's worst path there has +37.8 ps. The worst paths of this
+run and of ``make synth-fe`` (+43.4 ps against +73.0 ps before) are in the
+integrator, which the change does not touch. These differences are within
+the run-to-run spread of the ideal-clock figure.
 
 Failing tests
 -------------
@@ -363,10 +369,11 @@ Weaknesses
   firmware reaches.
 * A firmware access to a kernel bank in use is caught only by an assertion in
   the feedline. No test drives it, because a test cannot expect a failure.
-* The ADC build's margin with an ideal clock is small (see Missed targets).
-  Its worst path is in stage 2 of a kernel tone, where each bit of a tap copy
-  selects rows of three pieces. A copy of each tap part for every box part
-  would lower that load, at 128 more flops per tone.
+* The ADC build's margin with an ideal clock is small, 6.9 ps by
+  ``make synth-adc`` (see Missed targets). Its worst path is the accumulator
+  of one feedline's integrator. Stage 2 of a kernel tone, the worst path
+  before, now has a tap copy for every box part, 128 more flops per tone,
+  and 37.8 ps to spare.
 * The integrator decodes the window control a cycle ahead and takes it from
   32 registered copies (one for each half of every tone's I and Q sums). Like
   the other register copies in the mixer, the oscillator, the kernel tone and
