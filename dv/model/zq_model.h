@@ -306,9 +306,9 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
               int *qubit, unsigned int *shot, int *bank_mask, int *ambiguous);
 
 /* The erasure flag of the next point's feedback record, given before
- * zqm_point. A LATE or UNMAPPED record of a round below R_swap that takes its
- * bank while the round condition holds and the swap has not completed is
- * swap-late: not classified, old bank reported. Where the specification lets a
+ * zqm_point. A LATE, UNMAPPED or OUT_OF_RANGE record of a round below R_swap
+ * that takes its bank while the round condition holds and the swap has not
+ * completed is swap-late: not classified, old bank reported. Where the specification lets a
  * record be either, the model follows this flag; without it (or with -1) the
  * model takes a classified record. */
 void zqm_dut_erasure(int erasure);

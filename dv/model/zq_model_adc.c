@@ -309,6 +309,7 @@ static int expected_size(int final_bit)
 
 static void highest_note(uint64_t c);
 static void swap_check_due(uint64_t t);
+static int round_condition(uint64_t c);
 static int bank_rule(uint64_t c, uint16_t round);
 
 /* RESET */
@@ -824,7 +825,7 @@ int zqma_swap_seen(unsigned long long cycle, int pending)
 static void swap_check_due(uint64_t t)
 {
     int old = m.active;
-    if (m.pending && !m.swap_due && diff16(h_at(t), m.r_swap) >= 0 && m.bank_until[old] < t &&
+    if (m.pending && !m.swap_due && round_condition(t) && m.bank_until[old] < t &&
         m.bank_ovr[old] == 0 && !(m.bank_acc_valid[old] && m.bank_acc[old] >= t)) {
         m.swap_due = 1;
         m.swap_due_at = t;
@@ -942,12 +943,18 @@ static int bank_rule(uint64_t c, uint16_t round)
     return old;
 }
 
+/* The round condition is kept once it holds, also when a resynchronisation
+ * then moves the window base more than half the round range. */
+static int round_condition(uint64_t c)
+{
+    return m.pending && ((m.swap_x_known && c >= m.swap_x) || diff16(h_at(c), m.r_swap) >= 0);
+}
+
 /* A trigger below R_swap accepted once the round condition holds, up to the
  * completion cycle, opens no window and gives records that are not classified */
 static int swap_late_at(uint64_t c, uint16_t round)
 {
-    return !m.old_rules && m.pending && !m.swap_window && diff16(h_at(c), m.r_swap) >= 0 &&
-           diff16(round, m.r_swap) < 0;
+    return !m.old_rules && !m.swap_window && round_condition(c) && diff16(round, m.r_swap) < 0;
 }
 
 static int bank_of(uint64_t c, uint16_t round)

@@ -1378,6 +1378,13 @@ int zqm_swap_refused(void)
    completion, and the new bank after the completion. */
 enum { OUT_OLD = 1, OUT_SWAP_LATE = 2, OUT_NEW = 4 };
 
+/* A record below R_swap is LATE once the window base has reached R_swap, or
+   OUT_OF_RANGE after a resynchronisation of half the round range or more. */
+static int may_be_swap_late(int status)
+{
+    return status == ZQM_ST_LATE || status == ZQM_ST_UNMAPPED || status == ZQM_ST_OUT_OF_RANGE;
+}
+
 static int below_outcomes(uint64_t t, int status)
 {
     uint64_t x_lo, x_hi;
@@ -1386,8 +1393,7 @@ static int below_outcomes(uint64_t t, int status)
     int out = 0;
     if (d < x_hi)
         out |= OUT_OLD;
-    if ((status == ZQM_ST_LATE || status == ZQM_ST_UNMAPPED) && d >= x_lo &&
-        d <= uadd(x_hi, 1))
+    if (may_be_swap_late(status) && d >= x_lo && d <= uadd(x_hi, 1))
         out |= OUT_SWAP_LATE;
     if (d >= uadd(x_lo, 1))
         out |= OUT_NEW;
@@ -1730,7 +1736,7 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
     int base_mask = bank_allowed(t, round, joins, st, &late);
     int in_window = m.window && t >= m.win_accept;
     int mask = in_window ? 3 : base_mask;
-    if (in_window && (st == ZQM_ST_LATE || st == ZQM_ST_UNMAPPED))
+    if (in_window && may_be_swap_late(st))
         late = 3;
     if (mask != 1 && mask != 2)
         several = 1;
@@ -1749,7 +1755,7 @@ int zqm_point(unsigned long long cycle, unsigned long long tdata, int dut_status
         swap_complete(m.req_accept + 1, swap_shown());
     }
 
-    /* swap-late: a LATE or UNMAPPED record on the old bank that reads none */
+    /* swap-late: a LATE, UNMAPPED or OUT_OF_RANGE record on the old bank that reads none */
     int swap_late = 0;
     int late_bank = !in_window && immediate_held(t, round) ? m.req_old : old;
     if (bank != late_bank || !classifies(st))

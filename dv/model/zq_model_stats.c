@@ -529,7 +529,7 @@ void zqs_record(unsigned long long fb_cycle, int channel, int i, int q, int prep
                 unsigned long long timestamp)
 {
     long long cycle = (long long)fb_cycle;
-    /* a swap-late record is LATE or UNMAPPED and not classified */
+    /* a swap-late record carries the erasure flag, whatever its status */
     int labelled = status != ST_UNMAPPED && status != ST_OVERRUN && !erasure && prepared >= 0 &&
                    prepared <= 2;
     ensure_ready();

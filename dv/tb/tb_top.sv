@@ -178,9 +178,9 @@ module tb;
       fail($sformatf("%s: erased record with LLR %0d hard %0d leak %0d", where, record.llr,
                      record.hard, record.leak));
     if (record.status > ZqStExtra) fail($sformatf("%s: status %0d", where, record.status));
-    // a LATE record may be swap-late, which the model decides
+    // a LATE or OUT_OF_RANGE record may be swap-late, which the model decides
     if (record.status == ZqStUnmapped ? !record.erasure :
-        record.erasure && record.status != ZqStLate)
+        record.erasure && record.status != ZqStLate && record.status != ZqStOutOfRange)
       fail($sformatf("%s: erasure %0d with status %0d", where, record.erasure, record.status));
 
     // reference model
