@@ -31,10 +31,16 @@ fi
 seeds=${SWEEP_SEEDS:-40}
 first=${SWEEP_FIRST:-1}
 simulators=${SWEEP_SIMULATORS:-sim verilator}
-[[ -n ${SIM_TEST:-} && -n ${COV_SIM:-} && -n ${COV_F:-} ]] ||
-  { echo "sweep: SIM_TEST, COV_SIM and COV_F are not set (run it by make sweep)" >&2; exit 1; }
-[[ $simulators != *verilator* || -x $COV_SIM ]] || { echo "sweep: no Verilator build $COV_SIM" >&2; exit 1; }
-COV_SIM=$(realpath "$COV_SIM")
+[[ -n ${SIM_TEST:-} ]] || { echo "sweep: SIM_TEST is not set (run it by make sweep)" >&2; exit 1; }
+# The Verilator half needs the coverage build; a run in the simulator alone does not.
+if [[ $simulators == *verilator* ]]; then
+  [[ -n ${COV_SIM:-} && -n ${COV_F:-} ]] ||
+    { echo "sweep: COV_SIM and COV_F are not set for the Verilator half" >&2; exit 1; }
+  [[ -x $COV_SIM ]] || { echo "sweep: no Verilator build $COV_SIM" >&2; exit 1; }
+  COV_SIM=$(realpath "$COV_SIM")
+fi
+COV_F=${COV_F:-}
+COV_SIM=${COV_SIM:-}
 export SIM_TEST COV_SIM
 
 # RANDOM TESTS
