@@ -274,12 +274,6 @@ Weaknesses
   waits only once every record the tagger counted for it has reached its
   slot. No IQ test drives a queue-full drop to its exact cycle, so the IQ
   build's share of that rule rests on the model's allowance above.
-* The reference model keeps the round condition of a pending swap once it
-  holds, as the specification now requires, but it lets only LATE and
-  UNMAPPED records be swap-late. A swap-late record that is OUT_OF_RANGE,
-  possible after a resynchronisation of 2^15 rounds or more in the cycle or
-  two before the swap completes, would be refused by the model and the
-  testbench. No test makes one.
 * ``make sweep`` has run the IQ build's three random settings over 40 seeds
   each in the simulator only (120 runs, one failure, now ``top_random_11``).
   Its Verilator half and the ADC build's settings have not been run, so the

@@ -649,6 +649,7 @@
       "swap_race": test_swap_race();
       "swap_mid_round": test_swap_mid_round();
       "resync": test_resync();
+      "swap_late_far": test_swap_late_far();
       "long_gap": test_long_gap();
       "data_in_regular": test_data_in_regular();
       "shadow_read_pending": test_shadow_read_pending();

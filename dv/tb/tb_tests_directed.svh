@@ -403,6 +403,110 @@
     expect_activity(120, 19);
   endtask
 
+  // SWAP-LATE OUT_OF_RANGE RECORD
+  // Round S is left open and a swap requested, so R_swap is S + 1 and the
+  // round condition waits. A pair of far entries for round S + 100 then moves
+  // the window base to S + 101 in cycle e + 4, which makes the condition hold
+  // there (X = e + 4). The entry accepted in cycle e + 1 takes its bank in X.
+  // Its round S + 32800 is below R_swap and 32,699 rounds past the new base,
+  // so it is swap-late and OUT_OF_RANGE. With second_pair, the next entry names
+  // the same round, finds the swap complete and completes a second
+  // resynchronisation with it.
+  task automatic swap_late_far_trial(input bit second_pair, input logic [15:0] start);
+    logic [63:0] burst[$];
+    logic [15:0] far_round, late_round, r_swap, resume;
+    logic [1:0] resp;
+    logic [31:0] value;
+    longint unsigned count, accepted;
+    int old_bank, new_bank, found;
+
+    set_static(2000, 16, start);
+    restart_enable();
+    fb_log.delete();
+    keep_fb_log = 1;
+    u_source.gap_percent = 0;
+    far_round = start + 16'd100;
+    late_round = start + 16'd32800;
+
+    // round S open, then the request
+    count = u_source.accepted;
+    u_source.push(shot_point(check_channel[0], start, 1'b0));
+    wait_accepted(count + 1, accepted);
+    wait_cycles(20);
+    load_generated(64'($urandom), 2, 0.0);
+    old_bank = swap_bank;
+    request_swap(resp, r_swap);
+    new_bank = swap_bank;
+    if (resp != ZqRespOkay) fail("swap refused");
+    if (r_swap != start + 16'd1) fail($sformatf("R_SWAP %0d, expected %0d", r_swap, start + 1));
+    read_status(value);
+    if (!value[2]) fail("swap complete before the resynchronisation");
+
+    // the far pair, the swap-late entry and, with second_pair, its partner
+    burst.push_back(shot_point(check_channel[0], far_round, 1'b0));
+    burst.push_back(shot_point(check_channel[1], far_round, 1'b0));
+    burst.push_back(shot_point(check_channel[2], late_round, 1'b0));
+    if (second_pair) burst.push_back(shot_point(check_channel[3], late_round, 1'b0));
+    count = u_source.accepted;
+    foreach (burst[k]) u_source.push(burst[k]);
+    wait_accepted(count + longint'(burst.size()), accepted);
+    wait_cycles(60);
+    wait_swap_done();
+
+    // records of the burst
+    found = 0;
+    foreach (fb_log[n]) begin
+      if (fb_log[n].record.status != ZqStOutOfRange) continue;
+      found++;
+      if (found > 1 && fb_log[n].accepted != fb_log[n-1].accepted + 1)
+        fail($sformatf("burst entry %0d accepted in cycle %0d, not on the next clock", found,
+                       fb_log[n].accepted));
+      if (found == 3) begin
+        if (fb_log[n].record.round != late_round || !fb_log[n].record.erasure ||
+            int'(fb_log[n].record.bank) != old_bank)
+          fail($sformatf({"entry after the pair: round %0d erasure %0d bank %0d, expected ",
+                          "round %0d swap-late on bank %0d"}, fb_log[n].record.round,
+                         fb_log[n].record.erasure, fb_log[n].record.bank, late_round, old_bank));
+      end else if (fb_log[n].record.erasure || int'(fb_log[n].record.bank) != new_bank) begin
+        fail($sformatf("OUT_OF_RANGE entry %0d of the burst: erasure %0d bank %0d, expected %0d",
+                       found, fb_log[n].record.erasure, fb_log[n].record.bank, new_bank));
+      end
+    end
+    if (found != burst.size())
+      fail($sformatf("%0d OUT_OF_RANGE records, the burst sent %0d", found, burst.size()));
+
+    // the rounds after the new window base
+    resume = second_pair ? late_round + 16'd1 : far_round + 16'd1;
+    reg_expect(ZqRegWindow, 32'(resume), 32'hffff);
+    send_rounds(resume, 4);
+    drain();
+    for (int r = 0; r < 4; r++)
+      if (frame_of(resume + 16'(r)) == null) fail($sformatf("no frame for round %0d", resume + r));
+    keep_fb_log = 0;
+  endtask
+
+  task automatic test_swap_late_far();
+    logic [15:0] start;
+    logic [31:0] value;
+
+    reset_block();
+    start = 16'($urandom);
+    bring_up(4, 0, 2000, 16, start, 64'($urandom), 2, 0.0);
+    drain();
+    swap_late_far_trial(1'b1, start);
+    reg_read(ZqRegCounterBase + 4 * ZqCntResync, value);
+    if (value != 2) fail($sformatf("CNT_RESYNC %0d after the first trial, expected 2", value));
+    start = 16'($urandom);
+    swap_late_far_trial(1'b0, start);
+    reg_read(ZqRegCounterBase + 4 * ZqCntResync, value);
+    if (value != 3) fail($sformatf("CNT_RESYNC %0d after the second trial, expected 3", value));
+    reg_read(ZqRegCounterBase + 4 * ZqCntOutOfRange, value);
+    if (value != 7) fail($sformatf("CNT_OUT_OF_RANGE %0d, expected 7", value));
+    finish_run();
+    if (swap_tally != 3) fail($sformatf("%0d swaps", swap_tally));
+    expect_activity(2 + 7 + 8 * 4, 8);
+  endtask
+
   // LONG GAP BEHIND A STALLED DECODER
   // The output FIFO fills and a few rounds wait, so the gap frame cannot leave before the sink
   // opens and every skipped range of the outages merges into it. Two outages make a range
