@@ -436,10 +436,6 @@ ADC build
   the same bank is dropped, as in the IQ build's banks. It cannot happen while
   the register file refuses parameter accesses during a swap, and it is
   asserted against.
-* Both builds' testbenches use one frame sink, whose ready patterns are
-  declared in ``dv/tb/tb_sink_pkg.sv``. The ADC testbench package still
-  declares its own copy of that enum, in the same order, and the sink takes
-  the pattern as a number so that both enums can be passed. The register
-  file and assembler testbenches of the two builds share their AXI4-Lite
-  manager and their DUT harness, and keep their own register models,
-  stimulus and monitors.
+* The register file and assembler testbenches of the two builds share their
+  AXI4-Lite manager and their DUT harness, and keep their own register
+  models, stimulus and monitors.

@@ -19,13 +19,8 @@ module tb_axis_sink (
 
   initial rsp_o = '0;
 
-  // The pattern is taken as its number, because the ADC testbench package still declares its own
-  // copy of the enum, in the same order.
-  function automatic void set_mode(input int new_mode);
-    if (new_mode < int'(SinkAlways) || new_mode > int'(SinkNever)) begin
-      $fatal(1, "sink: no ready pattern %0d", new_mode);
-    end
-    mode = sink_mode_e'(new_mode);
+  function automatic void set_mode(input sink_mode_e new_mode);
+    mode = new_mode;
     run_left = 0;
   endfunction
 

@@ -31,15 +31,6 @@ package tb_adc_pkg;
     bit enable;
   } zq_adc_setup_t;
 
-  // SINK READY PATTERNS
-  typedef enum int {
-    SinkAlways,
-    SinkRandom,
-    SinkBursts,
-    SinkStall,
-    SinkNever
-  } sink_mode_e;
-
   // LOGS
   typedef struct {
     int f;

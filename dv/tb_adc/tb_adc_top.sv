@@ -2,6 +2,7 @@
 module tb_adc;
   import zq_pkg::*;
   import tb_adc_pkg::*;
+  import tb_sink_pkg::*;
 
   // CLOCK, RESET AND CYCLE COUNT
   logic clk = 1'b0;
