@@ -67,6 +67,7 @@ extern "C" {
 #define ZQM_LLR_MAX       127
 #define ZQM_D_MAX         ((1 << 22) - 1)
 #define ZQM_TRACE_LEN     256
+#define ZQM_VERSION       0x00000100u /* VERSION register, release 1.0 */
 
 /* record status codes */
 #define ZQM_ST_NORMAL        0

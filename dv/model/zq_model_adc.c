@@ -87,6 +87,21 @@ typedef struct {
     int positions;
 } item_t;
 
+/* Stray lead entries of one feedline. The count is known as a range, lo to hi,
+ * because a W1C write clears it in a cycle the ports do not show. A read of
+ * OUT_OF_STEP accepted from maybe_from on may show the bit, and one accepted
+ * from sure_from on must. */
+#define OUT_OF_STEP_LEADS 16
+#define STRAY_HIST 32
+typedef struct {
+    int lo, hi;
+    uint64_t lo_at, hi_at; /* grant cycles of the entries that took lo and hi to 16 */
+    uint64_t maybe_from, sure_from;
+    uint64_t lead_cycle[STRAY_HIST];
+    uint8_t lead_stray[STRAY_HIST];
+    int lead_n, lead_next;
+} stray_t;
+
 static struct {
     /* firmware view */
     uint32_t map[CH];
@@ -166,6 +181,7 @@ static struct {
     uint16_t oor_y1;
     int group_pending[FL]; /* pending out-of-range lead entry of each feedline */
     uint16_t group_y1[FL];
+    stray_t stray[FL];
     int timer_delay;
     round_t *rounds;
 
@@ -268,6 +284,125 @@ static void pending_clear(void)
         m.group_pending[f] = 0;
 }
 
+/* FEEDLINES OUT OF STEP */
+static void stray_counts_clear(int f)
+{
+    stray_t *k = &m.stray[f];
+    k->lo = k->hi = 0;
+    k->lo_at = k->hi_at = UINT64_MAX;
+    k->lead_n = k->lead_next = 0;
+}
+
+static void stray_reset(int f)
+{
+    stray_counts_clear(f);
+    m.stray[f].maybe_from = m.stray[f].sure_from = UINT64_MAX;
+}
+
+/* a lead entry of feedline f granted in cycle t, stray when LATE or OUT_OF_RANGE */
+static void stray_lead(int f, uint64_t t, int stray)
+{
+    stray_t *k = &m.stray[f];
+    k->lead_cycle[k->lead_next] = t;
+    k->lead_stray[k->lead_next] = (uint8_t)stray;
+    k->lead_next = (k->lead_next + 1) % STRAY_HIST;
+    if (k->lead_n < STRAY_HIST)
+        k->lead_n++;
+    if (!stray) {
+        k->lo = k->hi = 0;
+        k->lo_at = k->hi_at = UINT64_MAX;
+        return;
+    }
+    if (k->hi < OUT_OF_STEP_LEADS && ++k->hi == OUT_OF_STEP_LEADS) {
+        k->hi_at = t;
+        if (t + 2 < k->maybe_from)
+            k->maybe_from = t + 2;
+    }
+    if (k->lo < OUT_OF_STEP_LEADS && ++k->lo == OUT_OF_STEP_LEADS) {
+        k->lo_at = t;
+        if (t + 8 < k->sure_from)
+            k->sure_from = t + 8;
+    }
+}
+
+/* The bit shows in the registers between 4 and 10 cycles after the grant of
+ * the 16th stray lead entry (a read accepted in R shows cycle R + 2), and a
+ * W1C write accepted in a and answered in b clears the bit and the count in
+ * one cycle between the two. A set in the same cycle wins. Lead entries whose
+ * count may land after that cycle may count toward the new 16. */
+void zqma_out_of_step_clear(int mask, unsigned long long a, unsigned long long b)
+{
+    for (int f = 0; f < FL; f++) {
+        if (!((mask >> f) & 1))
+            continue;
+        stray_t *k = &m.stray[f];
+        int sure = k->lo_at != UINT64_MAX && k->lo_at + 4 >= b;
+        int maybe = k->hi_at != UINT64_MAX && k->hi_at + 10 >= a;
+        if (!sure)
+            k->sure_from = UINT64_MAX;
+        if (!maybe)
+            k->maybe_from = UINT64_MAX;
+        else if (!sure)
+            k->maybe_from = a;
+
+        int lo = 0, hi = 0;
+        uint64_t lo_at = UINT64_MAX, hi_at = UINT64_MAX;
+        for (int n = 0; n < k->lead_n && hi < OUT_OF_STEP_LEADS; n++) {
+            int at = (k->lead_next - 1 - n + 2 * STRAY_HIST) % STRAY_HIST;
+            if (!k->lead_stray[at] || k->lead_cycle[at] + 10 < a)
+                break;
+            hi++;
+            if (hi == 1)
+                hi_at = k->lead_cycle[at];
+            if (k->lead_cycle[at] + 3 > b) {
+                lo++;
+                if (lo == 1)
+                    lo_at = k->lead_cycle[at];
+            }
+        }
+        k->lo = lo;
+        k->hi = hi;
+        k->lo_at = lo == OUT_OF_STEP_LEADS ? lo_at : UINT64_MAX;
+        k->hi_at = hi == OUT_OF_STEP_LEADS ? hi_at : UINT64_MAX;
+        if (hi == OUT_OF_STEP_LEADS && a < k->maybe_from)
+            k->maybe_from = a;
+        if (lo == OUT_OF_STEP_LEADS && lo_at + 8 < k->sure_from)
+            k->sure_from = lo_at + 8;
+    }
+}
+
+int zqma_out_of_step_read(unsigned long long r, unsigned int value)
+{
+    int before = m.errors;
+    if (value >> FL)
+        error("OUT_OF_STEP reads 0x%08x, reserved bits set", value);
+    for (int f = 0; f < FL; f++) {
+        stray_t *k = &m.stray[f];
+        int bit = (value >> f) & 1;
+        if (!bit && r >= k->sure_from)
+            error("OUT_OF_STEP bit %d clear in a read accepted in cycle %llu, set from a read "
+                  "accepted in cycle %llu",
+                  f, r, (unsigned long long)k->sure_from);
+        if (bit && r < k->maybe_from)
+            error("OUT_OF_STEP bit %d set in a read accepted in cycle %llu; %s", f, r,
+                  k->maybe_from == UINT64_MAX ? "no feedline count reached 16"
+                                              : "too early for the 16th stray lead entry");
+    }
+    return m.errors - before;
+}
+
+/* bits a read accepted in cycle r may show (maybe) and must show (sure) */
+void zqma_out_of_step_bounds(unsigned long long r, int *maybe, int *sure)
+{
+    *maybe = *sure = 0;
+    for (int f = 0; f < FL; f++) {
+        if (r >= m.stray[f].maybe_from)
+            *maybe |= 1 << f;
+        if (r >= m.stray[f].sure_from)
+            *sure |= 1 << f;
+    }
+}
+
 /* MAP */
 static int map_enabled(int ch)
 {
@@ -332,6 +467,7 @@ void zqma_reset(void)
         m.ovr_head[f] = 0;
         for (int k = 0; k < BUSY_RING; k++)
             m.busy_tag[f][k] = UINT64_MAX;
+        stray_reset(f);
     }
     memset(m.freq, 0, sizeof(m.freq));
     memset(m.phase, 0, sizeof(m.phase));
@@ -577,6 +713,8 @@ unsigned int zqma_read_reg(int addr, int *known)
         return (unsigned int)m.check_count | ((unsigned int)m.data_count << 16);
     case 0x002C:
         return ZQMA_FB_LATENCY;
+    case 0x0030:
+        return ZQM_VERSION;
     default:
         break;
     }
@@ -594,6 +732,8 @@ static void erase_prev(void)
 
 void zqma_restart(void)
 {
+    for (int f = 0; f < FL; f++)
+        stray_counts_clear(f);
     m.h = m.round_start;
     m.h_base = m.round_start;
     m.next_open = m.round_start;
@@ -1329,6 +1469,8 @@ static void tag_entry(uint64_t t, trig_t *tr, int tone)
                 }
             }
         }
+        if (lead_entry(tr, tone))
+            stray_lead(tr->f, t, status == ZQM_ST_LATE || status == ZQM_ST_OUT_OF_RANGE);
         if (tr->overrun && !tr->swap_late)
             status = ZQM_ST_OVERRUN;
     }

@@ -62,6 +62,13 @@ int zqma_write_out_shift(int channel, unsigned int value);
 void zqma_write_tap(int f, int tap, int tone, unsigned int wdata);
 void zqma_write_param(int channel, int state, int word, unsigned int value);
 unsigned int zqma_read_reg(int addr, int *known);
+
+/* OUT_OF_STEP. A W1C write of mask accepted in cycle a and answered in b,
+ * after an OKAY response; the check of a read whose address was accepted in
+ * cycle r (returns new errors); and the bits such a read may and must show. */
+void zqma_out_of_step_clear(int mask, unsigned long long a, unsigned long long b);
+int zqma_out_of_step_read(unsigned long long r, unsigned int value);
+void zqma_out_of_step_bounds(unsigned long long r, int *maybe, int *sure);
 int zqma_param_words(int bank, int channel, unsigned int words[12]);
 void zqma_restart(void);
 void zqma_enable(int on);

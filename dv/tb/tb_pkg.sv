@@ -1,6 +1,10 @@
 // Reference model imports and shared types of the top-level testbench.
 package tb_pkg;
 
+  // REGISTERS THE PACKAGE DOES NOT NAME
+  localparam logic [15:0] RegVersion = 16'h0030;
+  localparam logic [31:0] VersionValue = 32'h0000_0100;
+
   // UNIT FUNCTIONS
   import "DPI-C" function int zqm_classify(input int unsigned words[12], input int i, input int q,
                                            output int leak);

@@ -279,10 +279,10 @@
     logic [31:0] data;
     logic [31:0] original;
     logic [1:0] resp;
-    logic [15:0] unlisted[$] = '{16'h0030, 16'h003c, 16'h0088, 16'h00fc, 16'h011c, 16'h013c,
+    logic [15:0] unlisted[$] = '{16'h0034, 16'h003c, 16'h0088, 16'h00fc, 16'h011c, 16'h013c,
                                  16'h0170, 16'h03fc, 16'h0800, 16'h0ffc, 16'h3ffc};
     logic [15:0] read_only[$] = '{ZqRegId, ZqRegBuild, ZqRegStatus, ZqRegRSwap, ZqRegMapCounts,
-                                  ZqRegWindow, ZqRegFbLatency, ZqRegCounterBase,
+                                  ZqRegWindow, ZqRegFbLatency, RegVersion, ZqRegCounterBase,
                                   ZqRegCounterBase + 16'h3c};
     int unsigned words[12];
     int channel_a, channel_b, unmapped;
@@ -292,6 +292,7 @@
     reset_block();
     reg_expect(ZqRegId, ZqIdValue);
     reg_expect(ZqRegBuild, {16'(Channels), 8'(ZqCfgIq.lanes), 8'(ZqBuildIq)});
+    reg_expect(RegVersion, VersionValue);
     reg_expect(ZqRegCtrl, 32'h0);
     reg_expect(ZqRegStatus, 32'h2, 32'hf);
     reg_expect(ZqRegSwap, 32'h0, 32'h1);

@@ -8,6 +8,12 @@ package tb_adc_pkg;
   localparam int Banks = 2;
   localparam int Words = 12;
 
+  // REGISTERS THE PACKAGE DOES NOT NAME
+  localparam logic [15:0] RegVersion = 16'h0030;
+  localparam logic [31:0] VersionValue = 32'h0000_0100;
+  localparam logic [15:0] RegOutOfStep = 16'h0228;
+  localparam int OutOfStepLeads = 16;
+
   // FIRMWARE SET-UP
   typedef struct {
     longint unsigned seed;
@@ -144,6 +150,20 @@ package tb_adc_pkg;
   import "DPI-C" function int unsigned zqma_read_reg(
     input int addr,
     output int known
+  );
+  import "DPI-C" function void zqma_out_of_step_clear(
+    input int mask,
+    input longint unsigned a,
+    input longint unsigned b
+  );
+  import "DPI-C" function int zqma_out_of_step_read(
+    input longint unsigned r,
+    input int unsigned value
+  );
+  import "DPI-C" function void zqma_out_of_step_bounds(
+    input longint unsigned r,
+    output int maybe,
+    output int sure
   );
   import "DPI-C" function int zqma_param_words(
     input int bank,

@@ -333,6 +333,7 @@
       "adc_far_trigger": test_adc_far_trigger();
       "adc_swap_late": test_adc_swap_late();
       "adc_resync": test_adc_resync();
+      "adc_out_of_step": test_adc_out_of_step();
       "adc_registers": test_adc_registers();
       "adc_reset_traffic": test_adc_reset_traffic();
       "adc_random": test_adc_random();

@@ -44,6 +44,8 @@
     // identity and reset values
     reg_expect(ZqRegId, ZqIdValue);
     reg_expect(ZqRegBuild, 32'h0020_0401);
+    reg_expect(RegVersion, VersionValue);
+    reg_expect(RegOutOfStep, 32'h0);
     reg_expect(ZqRegFbLatency, 32'(ZqAdcFbLatency));
     reg_expect(ZqRegStatus, 32'h2);
     reg_expect(ZqRegCtrl, 32'h0);
@@ -68,10 +70,10 @@
     for (int i = 0; i < ZqCounters; i++) reg_expect(ZqRegCounterBase + 16'(4 * i), 32'd0);
 
     // addresses that are not listed, read-only registers and bad strobes
-    expect_unlisted(16'h0030);
+    expect_unlisted(16'h0034);
     expect_unlisted(16'h0088);
     expect_unlisted(16'h0202);
-    expect_unlisted(16'h0228);
+    expect_unlisted(16'h022A);
     expect_unlisted(16'h022C);
     expect_unlisted(16'h0240);
     expect_unlisted(16'h027C);
@@ -80,6 +82,8 @@
     expect_unlisted(param_addr(Channels, 0, 0));
     expect_unlisted(param_addr(255, 2, 3));
     reg_write(ZqRegBuild, 32'h0, ZqRespSlverr);
+    reg_write(RegVersion, 32'h0, ZqRespSlverr);
+    reg_expect(RegVersion, VersionValue);
     reg_write(ZqRegFbLatency, 32'h0, ZqRespSlverr);
     reg_write(ZqRegStatus, 32'h0, ZqRespSlverr);
     reg_write(ZqRegRSwap, 32'h0, ZqRespSlverr);
@@ -245,6 +249,8 @@
     reg_write(ZqRegSwap, 32'h1, ZqRespSlverr);
     reg_write(ZqRegFreqBase, 32'h0, ZqRespSlverr);
     refused += 10;
+    reg_write(RegOutOfStep, 32'hf);
+    reg_expect(RegOutOfStep, 32'h0);
     reg_write(ZqRegKernelLenBase + 16'd4, 32'd0, ZqRespSlverr);
     reg_write(ZqRegOutShiftBase + 16'd40, 32'd48, ZqRespSlverr);
     reg_write(param_addr(0, 3, 3), 32'h0, ZqRespSlverr);

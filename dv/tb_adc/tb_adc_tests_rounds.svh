@@ -316,3 +316,154 @@
     expect_equal("feedback records", longint'(all_records()), longint'(planned_records));
     expect_round_order(16'(first), 16'(round));
   endtask
+
+  // FEEDLINES OUT OF STEP
+  // After an outage three feedlines resume and resynchronise, then the test
+  // feedline joins them offset rounds away: 40 behind gives LATE lead
+  // entries, 40 ahead OUT_OF_RANGE ones that the others' in-range entries
+  // keep from pairing. Every OUT_OF_STEP read is held by the model to the
+  // specification's timing, so the bit must show from 8 cycles after the
+  // 16th stray lead entry's grant and not before it. A W1C write clears the
+  // bit and the count, and a firmware restart brings the feedline back.
+  task automatic out_of_step_read(output logic [31:0] value);
+    reg_read(RegOutOfStep, value);
+    model_errors(zqma_out_of_step_read(u_axil.read_accept_cycle, value), "OUT_OF_STEP");
+  endtask
+
+  task automatic out_of_step_clear(input int mask);
+    reg_write(RegOutOfStep, 32'(mask));
+    zqma_out_of_step_clear(mask, u_axil.accept_cycle, u_axil.response_cycle);
+  endtask
+
+  // One window on every feedline, the test feedline's offset rounds away,
+  // then an OUT_OF_STEP read.
+  task automatic out_of_step_windows(input int test_f, input int offset, input int count,
+                                     inout int round, output logic [31:0] value);
+    for (int k = 0; k < count; k++) begin
+      for (int f = 0; f < Feedlines; f++)
+        window_after(f, $urandom_range(12, 0), tone_mask(f, 1'b0),
+                     (f == test_f) ? round + offset : round, 1'b0, $urandom_range(3, 0));
+      round++;
+      pace();
+      out_of_step_read(value);
+      if ((value & ~(32'h1 << test_f)) != 0)
+        env_fail($sformatf("test: OUT_OF_STEP 0x%08h names a feedline in step", value));
+    end
+    env_wait_accepted(-1);
+    wait_cycles(200);
+    out_of_step_read(value);
+  endtask
+
+  task automatic out_of_step_phase(input string name, input int test_f, input int offset,
+                                   inout int round);
+    logic [31:0] value, resyncs, timeouts_before, timeouts_after;
+    logic [1:0] resp;
+    int from, stray, normal;
+    repeat (4) begin
+      send_round(round++, 1'b0, $urandom_range(16, 0));
+      pace();
+    end
+    env_wait_accepted(-1);
+    wait_cycles(int'(cur.timeout) + 400);
+    out_of_step_read(value);
+    expect_equal({name, ": OUT_OF_STEP before the outage"}, longint'(value), 0);
+
+    // the other three resume 500 rounds on and resynchronise
+    round += 500;
+    counter_value(ZqCntResync, resyncs);
+    for (int k = 0; k < 3; k++) begin
+      for (int f = 0; f < Feedlines; f++)
+        if (f != test_f)
+          window_after(f, $urandom_range(12, 0), tone_mask(f, 1'b0), round, 1'b0,
+                       $urandom_range(3, 0));
+      round++;
+      pace();
+    end
+    env_wait_accepted(-1);
+    wait_cycles(120);
+    counter_value(ZqCntResync, value);
+    expect_equal({name, ": resynchronisations of the others"}, longint'(value - resyncs), 1);
+
+    // the test feedline joins them offset rounds away
+    from = env_fb_log.size();
+    out_of_step_windows(test_f, offset, 20, round, value);
+    expect_equal({name, ": OUT_OF_STEP after 20 stray triggers"}, longint'(value),
+                 longint'(1 << test_f));
+    stray = 0;
+    for (int k = from; k < env_fb_log.size(); k++)
+      if (env_fb_log[k].f == test_f && int'(env_fb_log[k].rec.channel) == Tones * test_f &&
+          env_fb_log[k].rec.status == (offset < 0 ? ZqStLate : ZqStOutOfRange))
+        stray++;
+    expect_equal({name, ": stray lead records of the test feedline"}, stray, 20);
+
+    // a write of 0 changes nothing, a write of 1 clears the bit and the count
+    reg_write(RegOutOfStep, 32'h0);
+    out_of_step_read(value);
+    expect_equal({name, ": OUT_OF_STEP after a write of 0"}, longint'(value),
+                 longint'(1 << test_f));
+    out_of_step_clear(1 << test_f);
+    out_of_step_read(value);
+    expect_equal({name, ": OUT_OF_STEP after the clear"}, longint'(value), 0);
+    out_of_step_windows(test_f, offset, OutOfStepLeads - 1, round, value);
+    expect_equal({name, ": OUT_OF_STEP after 15 more stray triggers"}, longint'(value), 0);
+    out_of_step_windows(test_f, offset, 2, round, value);
+    expect_equal({name, ": OUT_OF_STEP after 17 more stray triggers"}, longint'(value),
+                 longint'(1 << test_f));
+
+    // firmware restart: disable, drained, ROUND_START, RESTART, clear, enable
+    drain_all();
+    cur.round_start = 16'($urandom);
+    env_set_static(cur.timeout, cur.depth, cur.round_start, resp);
+    if (resp != ZqRespOkay) env_fail({"test: ", name, ": ROUND_START refused when drained"});
+    env_restart();
+    out_of_step_read(value);
+    expect_equal({name, ": OUT_OF_STEP after the restart"}, longint'(value),
+                 longint'(1 << test_f));
+    out_of_step_clear(1 << test_f);
+    out_of_step_read(value);
+    expect_equal({name, ": OUT_OF_STEP cleared after the restart"}, longint'(value), 0);
+    env_enable(1);
+
+    // every feedline back in the frames
+    round = int'(cur.round_start);
+    from = env_fb_log.size();
+    counter_value(ZqCntTimeout, timeouts_before);
+    repeat (6) begin
+      send_round(round++, 1'b0, $urandom_range(16, 0));
+      pace();
+    end
+    env_wait_accepted(-1);
+    wait_cycles(300);
+    normal = 0;
+    for (int k = from; k < env_fb_log.size(); k++)
+      if (env_fb_log[k].f == test_f && env_fb_log[k].rec.status == ZqStNormal &&
+          !env_fb_log[k].rec.erasure)
+        normal++;
+    expect_equal({name, ": classified NORMAL records of the test feedline after the restart"},
+                 normal, 6 * Tones);
+    counter_value(ZqCntTimeout, timeouts_after);
+    expect_equal({name, ": timeout erasures after the restart"},
+                 longint'(timeouts_after - timeouts_before), 0);
+    out_of_step_read(value);
+    expect_equal({name, ": OUT_OF_STEP after the restart's rounds"}, longint'(value), 0);
+  endtask
+
+  task automatic test_adc_out_of_step();
+    zq_adc_setup_t setup;
+    int round, first, behind, ahead;
+    setup = env_default_setup();
+    all_checks(setup);
+    for (int f = 0; f < Feedlines; f++) set_window(setup, f, 4, 60 + 8 * f, $urandom_range(31, 0));
+    setup.timeout = 600;
+    begin_run(setup);
+    env_set_tready(SinkAlways);
+    first = int'(cur.round_start);
+    round = first;
+    behind = $urandom_range(Feedlines - 1, 0);
+    ahead = (behind + $urandom_range(Feedlines - 1, 1)) % Feedlines;
+    out_of_step_phase("40 behind", behind, -40, round);
+    out_of_step_phase("40 ahead", ahead, 40, round);
+    drain_all();
+    expect_placed();
+    expect_equal("feedback records", longint'(all_records()), longint'(planned_records));
+  endtask
