@@ -332,6 +332,7 @@
       "adc_stuck_trigger": test_adc_stuck_trigger();
       "adc_far_trigger": test_adc_far_trigger();
       "adc_swap_late": test_adc_swap_late();
+      "adc_swap_late_far": test_adc_swap_late_far();
       "adc_resync": test_adc_resync();
       "adc_out_of_step": test_adc_out_of_step();
       "adc_registers": test_adc_registers();

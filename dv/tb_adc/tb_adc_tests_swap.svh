@@ -425,3 +425,102 @@
     expect_at_least("OVERRUN records", longint'(env_status_count[ZqStOverrun]), 8);
     env_stats_compare();
   endtask
+
+  // SWAP-LATE OUT_OF_RANGE TRIGGERS
+  // A long old-bank window of a LATE round holds a swap pending whose round
+  // condition holds from the request on (R_swap is the next round r). A far
+  // pair on feedline 1 for round r + 32767 then moves the window base to
+  // r + 32768, which is behind R_swap by serial arithmetic, and the condition
+  // must be kept. Two triggers of feedline 2 for round r + 32868, below R_swap
+  // and far past the new base, are then swap-late and OUT_OF_RANGE: no
+  // window, not classified, old bank. Their lead entries complete a second
+  // resynchronisation, after which complete rounds resume behind it.
+  task automatic test_adc_swap_late_far();
+    zq_adc_setup_t setup;
+    logic [31:0] status;
+    int round, first, old_bank, from, far_round, late_round, swap_late, pair;
+    bit ok;
+    setup = env_default_setup();
+    all_checks(setup);
+    set_window(setup, 0, 4, 1200, $urandom_range(31, 0));
+    for (int f = 1; f < Feedlines; f++) set_window(setup, f, 4, 60, $urandom_range(31, 0));
+    distinct_banks(setup);
+    setup.timeout = timeout_for(setup, 400);
+    begin_run(setup);
+    env_set_tready(SinkAlways);
+    first = int'(cur.round_start);
+    round = first;
+
+    repeat (4) begin
+      send_round(round++, 1'b0, $urandom_range(16, 0));
+      pace();
+    end
+    env_wait_accepted(-1);
+    while (round_diff(16'(env_frame_log.size() == 0 ? first : env_frame_log[$].round + 1),
+                      16'(round)) < 0)
+      @(posedge clk);
+    env_load_shadow(64'($urandom));
+    active_bank(old_bank);
+
+    // the old-bank window, then the request
+    window_after(0, 0, 8'hff, round - 2, 1'b0, $urandom_range(2, 0));
+    env_wait_accepted(-1);
+    from = env_fb_log.size();
+    env_swap(ok);
+    if (!ok) env_fail("test: swap refused with none pending");
+    expect_equal("R_SWAP", longint'(env_last_r_swap()), longint'(16'(round)));
+
+    // the far pair, on the new bank
+    far_round = round + 32767;
+    late_round = round + 32868;
+    window_after(1, 0, 8'hff, far_round, 1'b0, $urandom_range(2, 0));
+    window_after(1, 0, 8'hff, far_round, 1'b0, $urandom_range(2, 0));
+    env_wait_accepted(1);
+    wait_cycles(40);
+    env_read_status(status);
+    if (!status[2])
+      env_fail("test: the swap completed before the swap-late triggers; the test needs a longer window");
+
+    // two swap-late triggers far past the new base
+    window_after(2, 0, 8'hff, late_round, 1'b0, $urandom_range(2, 0));
+    window_after(2, 0, 8'hff, late_round, 1'b0, $urandom_range(2, 0));
+    env_wait_accepted(2);
+    env_read_status(status);
+    if (!status[2])
+      env_fail("test: the swap completed before the swap-late triggers were accepted");
+    env_wait_swap_done(3000);
+    wait_cycles(400);
+
+    // records of the pair and of the swap-late triggers
+    swap_late = 0;
+    pair = 0;
+    for (int k = from; k < env_fb_log.size(); k++) begin
+      if (env_fb_log[k].rec.status != ZqStOutOfRange) continue;
+      if (env_fb_log[k].f == 1 && env_fb_log[k].rec.round == 16'(far_round) &&
+          !env_fb_log[k].rec.erasure && int'(env_fb_log[k].rec.bank) != old_bank)
+        pair++;
+      else if (env_fb_log[k].f == 2 && env_fb_log[k].rec.round == 16'(late_round) &&
+               env_fb_log[k].rec.erasure && int'(env_fb_log[k].rec.bank) == old_bank &&
+               env_fb_log[k].rec.llr == 0)
+        swap_late++;
+      else
+        env_fail($sformatf("test: OUT_OF_RANGE record of feedline %0d round %0d, erasure %0d, bank %0d",
+                           env_fb_log[k].f, env_fb_log[k].rec.round, env_fb_log[k].rec.erasure,
+                           env_fb_log[k].rec.bank));
+    end
+    expect_equal("classified OUT_OF_RANGE records of the far pair", pair, 2 * Tones);
+    expect_equal("swap-late OUT_OF_RANGE records", swap_late, 2 * Tones);
+    expect_equal("OVERRUN records", longint'(env_status_count[ZqStOverrun]), 0);
+
+    // complete rounds behind the second resynchronisation
+    round = late_round + 1;
+    repeat (4) begin
+      send_round(round++, 1'b0, $urandom_range(16, 0));
+      pace();
+    end
+    drain_all();
+    expect_placed();
+    expect_equal("feedback records", longint'(all_records()), longint'(planned_records));
+    expect_round_order(16'(first), 16'(round));
+    env_stats_compare();
+  endtask
