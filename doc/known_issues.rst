@@ -97,22 +97,6 @@ are smaller than the run-to-run spread of the ideal-clock figure.
 Failing tests
 -------------
 
-* ``top_swap_late_flood`` failed on the testbench and the reference model, not
-  on the design. The reference model completed a swap requested with no round
-  opened in the cycle of its effect even when LATE records took the old bank
-  in that cycle, where the specification completes it by ``X + 1`` and makes
-  the records in between swap-late. The test also required UNMAPPED records
-  after the swap from streams that contain none. It passes now.
-
-* ``top_random_6`` failed because the reference model, on taking a swap as
-  complete from a LATE record on the new bank (accepted in cycle 46350),
-  judged that record against the bank it had just made active and so required
-  it to be swap-late. The design had completed the swap in cycle 46329, the
-  first cycle of the round condition, and classified the record on the new
-  bank as the specification requires, so the model now makes that judgement
-  against the bank that was active before, and the test passes.
-
-
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
 found these:
@@ -235,12 +219,6 @@ Weaknesses
   up to 1,240 cycles in the ADC build, where a swap-late trigger also opens
   no window. The specification tells the feedback consumer to treat such a
   record as a missing measurement.
-* ``top_random_6`` failed because the reference model took the cycle of a
-  force-close as the closing cycle of every round it closed. A round whose
-  timer had already expired closed earlier, and its frame left one or two
-  cycles before the model allowed. The design and the specification's
-  handover figures were right. The model now takes a force-close as an upper
-  bound only, and the test passes.
 * The reference model bounds ``X``, the first cycle after a swap request's
   effect with the round condition, by the write's acceptance and response and
   by the handover interval of the last round below ``R_swap``. A record that
@@ -411,11 +389,6 @@ ADC build
   then allows ``STATUS`` that much later but still judges swap-late triggers
   by its own window base, so a trigger accepted in those cycles could be
   judged wrongly. No test places one there.
-* The statistics model takes a record as labelled by its status, so it counts
-  swap-late records (LATE, not classified) in the moments. ``adc_swap_late``
-  compares the moments and fails on that until the statistics model takes the
-  erasure flag into account, and so would ``adc_model_random_N`` on a run
-  whose resent rounds meet a swap's last cycles.
 * The one-bank check of every test groups records by reset and by the
   generation in which the model tagged them, which the ports do not show.
 * A kernel access through ``KERNEL_DATA`` waits for the front end's answer
