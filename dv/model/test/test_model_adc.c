@@ -145,6 +145,53 @@ int main(void)
     CHECK_EQ(zqma_counter(ZQM_CNT_FRAMES, &hi), 1);
     CHECK_EQ(zqma_outstanding(), 0);
 
+    /* OUT_OF_STEP: far triggers of feedline 1 whose rounds step by 2 never pair */
+    int maybe, sure;
+    unsigned long long sixteenth = 0;
+    for (int k = 0; k < 16; k++) {
+        if (k == 15)
+            sixteenth = now;
+        cycle(1, 0, 0x01, 100 + 2 * k, 0);
+        for (int c = 0; c < 70; c++)
+            cycle(-1, 0, 0, 0, 0);
+        zqma_out_of_step_bounds(now, &maybe, &sure);
+        CHECK_EQ(maybe, k == 15 ? 2 : 0);
+    }
+    unsigned long long first_maybe = 0, first_sure = 0;
+    for (unsigned long long r = sixteenth; r < now; r++) {
+        zqma_out_of_step_bounds(r, &maybe, &sure);
+        if (maybe && !first_maybe)
+            first_maybe = r;
+        if (sure && !first_sure)
+            first_sure = r;
+    }
+    CHECK_EQ(first_sure - first_maybe, 6);
+    CHECK_EQ(first_maybe > sixteenth, 1);
+    CHECK_EQ(zqma_out_of_step_read(first_maybe - 1, 0x2), 1);
+    CHECK_EQ(zqma_out_of_step_read(first_maybe, 0x2), 0);
+    CHECK_EQ(zqma_out_of_step_read(first_maybe, 0x0), 0);
+    CHECK_EQ(zqma_out_of_step_read(first_sure, 0x0), 1);
+    CHECK_EQ(zqma_out_of_step_read(now, 0x3), 1);
+
+    /* a W1C write clears the bit and the count; 15 more stray leads leave it clear */
+    zqma_out_of_step_clear(0x2, now, now + 6);
+    for (int c = 0; c < 10; c++)
+        cycle(-1, 0, 0, 0, 0);
+    zqma_out_of_step_bounds(now, &maybe, &sure);
+    CHECK_EQ(maybe, 0);
+    for (int k = 0; k < 16; k++) {
+        cycle(1, 0, 0x01, 200 + 2 * k, 0);
+        for (int c = 0; c < 70; c++)
+            cycle(-1, 0, 0, 0, 0);
+        zqma_out_of_step_bounds(now, &maybe, &sure);
+        CHECK_EQ(sure, k == 15 ? 2 : 0);
+    }
+
+    /* a restart keeps the bit and clears the count */
+    zqma_restart();
+    zqma_out_of_step_bounds(now, &maybe, &sure);
+    CHECK_EQ(sure, 2);
+
     printf("model adc: %d passed, %d failed\n", passed, failed);
     return failed != 0;
 }
