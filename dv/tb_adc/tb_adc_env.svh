@@ -756,10 +756,16 @@
   // End of a run: counters when drained, and every record and round the model awaits.
   task automatic env_check_run();
     logic [31:0] status;
+    logic [31:0] value;
     if (rst_n) begin
       env_read_status(status);
-      if (status[1] && zqma_outstanding() == 0) env_check_counters();
-      else $display("env_check_run: block not drained, counters not compared");
+      if (status[1] && zqma_outstanding() == 0) begin
+        env_check_counters();
+        env_read_ok(RegOutOfStep, value);
+        model_errors(zqma_out_of_step_read(u_axil.read_accept_cycle, value), "OUT_OF_STEP");
+      end else begin
+        $display("env_check_run: block not drained, counters not compared");
+      end
     end
     model_errors(zqma_check_run(), "end of run");
   endtask
