@@ -270,11 +270,17 @@ Weaknesses
   waits only once every record the tagger counted for it has reached its
   slot. No IQ test drives a queue-full drop to its exact cycle, so the IQ
   build's share of that rule rests on the model's allowance above.
-* ``make sweep`` has run the IQ build's three random settings over 40 seeds
-  each in the simulator only (120 runs, one failure, now ``top_random_11``).
-  Its Verilator half and the ADC build's settings have not been run, so the
-  random tests' streams in Verilator are covered only by the test list's own
-  seeds in ``make coverage``.
+* ``make sweep`` has run six of the eight random settings (the IQ build's
+  three, and the ADC build's random, model-random and jump settings) over
+  seeds 1 to 40 in the simulator only: 240 runs, one failure (the jump
+  setting with seed 30, caused by the reference model, now
+  ``adc_model_random_30``, which passes).
+  The ADC settings with OVERRUN triggers and swaps (``adc_model_random_4``)
+  and the stress setting (``adc_random_stress_4``) were not swept, and
+  neither was the Verilator half, which ``make sweep`` cannot start at
+  present because it passes no Verilator build. The random tests' streams in
+  Verilator are covered only by the test list's own seeds in ``make
+  coverage``.
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
 * Counter reads are held to the exact counter timing, but where no port
@@ -376,8 +382,9 @@ ADC build
 * Where the specification leaves a choice the ADC tests check invariants:
   the cycle of a DEPTH drop only through round order and once-only, the
   capture as a set within 160 records of the feedback order (the merge order
-  is free), swap completion within 32 cycles of the rule allowing it (the
-  model's bound, not the specification's), and ``CNT_DISCARDED`` and
+  is free), swap completion in the first cycle the rule allows as the model
+  counts it, within a read's sampling of 8 cycles (25 more where the window
+  base came from a round its timer closed), and ``CNT_DISCARDED`` and
   ``CNT_REFUSED`` as ranges near a queue-full drop and raw accesses.
 * In the random ADC tests only about one classified record in eight has an
   LLR short of saturation, so the double-precision check covers little of
@@ -409,6 +416,19 @@ ADC build
   judged wrongly. No test places one there.
 * The one-bank check of every test groups records by reset and by the
   generation in which the model tagged them, which the ports do not show.
+* The model learns ``R_swap`` at a swap write's response only when the
+  highest round did not move between the write's acceptance and its
+  response. Otherwise it learns it from the ``R_SWAP`` read that follows, and
+  a trigger accepted before that read is not judged swap-late. Triggers
+  accepted between the request's effect and its response may take either
+  bank and are not judged swap-late either.
+* The model lets an ``OUT_OF_STEP`` read accepted 2 to 7 cycles after the
+  grant of a feedline's 16th stray lead entry show the bit or not, and takes
+  the lead entries granted from 10 cycles before a W1C write's acceptance to
+  3 cycles after its response as counting toward the next 16 or not.
+  ``adc_out_of_step`` clears the bit only while the feedline sends nothing,
+  so the count's edge at a clear, and a clear meeting a set, are not tested.
+  The other tests compare ``OUT_OF_STEP`` with the model only once drained.
 * A kernel access through ``KERNEL_DATA`` waits for the front end's answer
   with no timeout, so a lost answer would hang the register interface. Only a
   simulation assertion bounds it. The register file also reads the ADC range

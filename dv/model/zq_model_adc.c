@@ -123,6 +123,8 @@ static struct {
     int active, pending;
     uint16_t r_swap;
     int swap_window; /* a SWAP write accepted, its response not yet known */
+    int swap_early;    /* resolved at the response, the R_SWAP read still to come */
+    uint16_t swap_early_r;
     uint64_t swap_a;
     int swap_due;      /* the rule allows the completion from swap_due_at on */
     uint64_t swap_due_at;
@@ -834,6 +836,7 @@ static uint16_t r_swap_at(uint64_t t)
 
 void zqma_swap_write(unsigned long long cycle)
 {
+    m.swap_early = 0;
     if (m.pending || m.swap_window)
         return;
     m.swap_window = 1;
@@ -847,11 +850,33 @@ static void set_trig_mask(trig_t *t, int mask)
     t->bank = mask == 3 ? -1 : (mask == 2);
 }
 
+/* R_swap is known at the write response when the highest round did not move
+ * between the write's acceptance and its response. The swap then takes effect
+ * for the model at once, so that the triggers accepted before the R_SWAP read
+ * are judged swap-late by the rule; the read is checked against it. */
+int zqma_swap_response(unsigned long long response_cycle)
+{
+    if (!m.swap_window)
+        return 0;
+    uint16_t lo = r_swap_at(m.swap_a), hi = r_swap_at(response_cycle);
+    if (lo != hi)
+        return 0;
+    int errors = zqma_swap_resolve(lo, response_cycle);
+    m.swap_early = 1;
+    m.swap_early_r = lo;
+    return errors;
+}
+
 int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle)
 {
     int before = m.errors;
-    if (!m.swap_window)
-        return 0;
+    if (!m.swap_window) {
+        if (m.swap_early && (uint16_t)r_swap != m.swap_early_r)
+            error("R_SWAP %u, the highest round gave %u at the write response", r_swap,
+                  m.swap_early_r);
+        m.swap_early = 0;
+        return m.errors - before;
+    }
     uint16_t lo = r_swap_at(m.swap_a), hi = r_swap_at(response_cycle);
     uint16_t r = (uint16_t)r_swap;
     if (diff16(r, lo) < 0 || diff16(hi, r) < 0)

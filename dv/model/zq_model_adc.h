@@ -81,6 +81,7 @@ void zqma_clear_counters(void);
  * either bank until then. zqma_swap_seen tells the model a STATUS read's
  * SWAP_PENDING (completes the swap when 0). */
 void zqma_swap_write(unsigned long long cycle);
+int zqma_swap_response(unsigned long long response_cycle);
 int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle);
 void zqma_swap_refused(void);
 int zqma_swap_pending(void);

@@ -443,6 +443,7 @@
       end
     join
     ok = resp == ZqRespOkay;
+    if (ok) model_errors(zqma_swap_response(u_axil.response_cycle), "SWAP response");
     if (!ok) begin
       zqma_swap_refused();
       env_refused++;

@@ -174,6 +174,7 @@ package tb_adc_pkg;
   import "DPI-C" function void zqma_enable(input int on);
   import "DPI-C" function void zqma_clear_counters();
   import "DPI-C" function void zqma_swap_write(input longint unsigned cycle);
+  import "DPI-C" function int zqma_swap_response(input longint unsigned response_cycle);
   import "DPI-C" function int zqma_swap_resolve(
     input int unsigned r_swap,
     input longint unsigned response_cycle
