@@ -33,7 +33,7 @@ PNR_F = $(if $(filter $(PNR_UNIT),$(PNR_REDUCED_UNITS)),syn/$(PNR_UNIT).f,$(if $
 # coverage: every testbench of dv/tests/tests.list in Verilator
 COV_DIR := $(B)/coverage
 COV_TESTS ?=
-COV_OPT ?= -O0
+COV_OPT ?= -O1
 
 MACRO_NAMES = $(shell cut -d' ' -f1 $(B)/macros.txt)
 MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
@@ -188,10 +188,8 @@ accuracy-adc:
 	dv/tests/accuracy_report.sh $(ACCURACY_ADC_LIST) 100000
 
 # coverage
-# Each testbench is built once and runs all its test lines. The top-level tests end up in one C++
-# function that takes over ten minutes to compile with -Os, so the models are built with
-# COV_OPT (-O0). Their runs take several times as long; which costs less in total over the whole
-# list has not been measured.
+# Each testbench is built once and runs all its test lines. COV_OPT is the level of the C++;
+# the verification notes give the measurements behind it.
 coverage:
 	COV_OPT=$(COV_OPT) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_DIR) $(COV_TESTS)

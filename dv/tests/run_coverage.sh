@@ -10,25 +10,56 @@ minimum=${COV_MIN:-90}
 # BUILD ONE TESTBENCH
 # A bench is a file list and top. Its C sources are those of all its test lines, and the files
 # of LIST_coverage.f beside its file list (cover points, waivers) are compiled in. Verilator
-# skips its own step when no source changed, and its make rebuilds only what did.
+# skips its own step when no source changed, and its make rebuilds only what did. The C++ is
+# split into many files and functions so that the compile runs in parallel and no single
+# function dominates it. Each step's wall and CPU time go to TIMES in the bench folder.
 build() {
-  local bench=$1 flist=$2 top=$3 dir cover
+  local bench=$1 flist=$2 top=$3 dir cover runtime copy
+  local TIMEFORMAT
   shift 3
-  dir=$out/bench/$bench
+  dir=${COV_BENCH_DIR:-$out/bench}/$bench
   mkdir -p "$dir"
   cover=${flist%.f}_coverage.f
   {
     scripts/flist.sh "$flist"
     [[ ! -f $cover ]] || scripts/flist.sh "$cover"
   } >"$dir/files.f"
-  if verilator --binary --timing --assert --coverage-line --coverage-user -Wno-lint -Wno-style \
-    -j "${COV_BUILD_JOBS:-$jobs}" --top-module "$top" -Mdir "$dir/obj" -o sim \
-    -MAKEFLAGS "OPT_FAST=${COV_OPT:--O0}" "$root/dv/coverage.vlt" -f "$dir/files.f" \
-    "${@/#/$root/}" >"$dir/build.log" 2>&1; then
-    echo PASS >"$dir/result"
-  else
-    echo FAIL >"$dir/result"
+  echo FAIL >"$dir/result"
+  TIMEFORMAT="verilate %R s wall, %U s user, %S s sys, load $(cut -d' ' -f1 /proc/loadavg)"
+  { time verilator --main --exe --timing --assert --coverage-line --coverage-user -Wno-lint -Wno-style \
+    --verilate-jobs 1 --output-split "${COV_SPLIT:-20000}" \
+    --output-split-cfuncs "${COV_SPLIT_CFUNCS:-2000}" --top-module "$top" -Mdir "$dir/obj" -o sim \
+    "$root/dv/coverage.vlt" -f "$dir/files.f" "${@/#/$root/}" >"$dir/build.log" 2>&1; } 2>"$dir/times" ||
+    return 0
+  # make does not see a change of level, so the objects of another level are removed
+  if [[ $(cat "$dir/opt" 2>/dev/null) != "${COV_OPT:--O1}" ]]; then
+    rm -f "$dir"/obj/*.o "$dir"/obj/*.gch "$dir/obj/sim"
+    echo "${COV_OPT:--O1}" >"$dir/opt"
   fi
+  # Verilator's runtime is compiled with the same options for every bench, so its objects are
+  # compiled once and copied into the other benches. The copies are newer than the bench's
+  # makefile, on which make makes them depend.
+  runtime=${COV_BENCH_DIR:-$out/bench}/.runtime
+  if [[ -d $runtime ]]; then cp "$runtime"/verilated* "$dir/obj/"; fi
+  # The test sequence of a top-level bench ends up in one coroutine of several megabytes, which
+  # no split can cut. gcc's optimizer time grows steeply with function size and the sequence
+  # runs seldom, so a C++ file over COV_BIG_FILE bytes is compiled as the slow files are, with
+  # no optimization and their precompiled header.
+  find "$dir/obj" -name "V$top*.cpp" -size +"${COV_BIG_FILE:-4000000}"c -printf '%f\n' |
+    sed 's/\.cpp$/.o/' | while read -r object; do
+      echo "$object: override OPT_FAST = \$(OPT_SLOW)"
+      echo "$object: override VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)"
+      echo "$object: \$(VK_PCH_H).slow.gch"
+    done >"$dir/obj/big_files.mk"
+  TIMEFORMAT="compile %R s wall, %U s user, %S s sys, load $(cut -d' ' -f1 /proc/loadavg), OPT_FAST ${COV_OPT:--O1}"
+  { time make -C "$dir/obj" -f "V$top.mk" -f big_files.mk -j "${COV_BUILD_JOBS:-$jobs}" \
+    OPT_FAST="${COV_OPT:--O1}" >>"$dir/build.log" 2>&1; } 2>>"$dir/times" || return 0
+  if [[ ! -d $runtime ]]; then
+    copy=$(mktemp -d "$runtime.XXXXXX")
+    cp -p "$dir"/obj/verilated*.o "$dir"/obj/verilated*.d "$copy/"
+    mv -T "$copy" "$runtime" 2>/dev/null || rm -rf "$copy"
+  fi
+  echo PASS >"$dir/result"
 }
 
 # RUN ONE TEST
@@ -37,12 +68,13 @@ build() {
 # in another form.
 one() {
   local name=$1 flist=$2 top=$3 seed=$4 dir=$out/tests/$1 word words args=() start rc file
-  local sim=$out/bench/$3/obj/sim
+  local benches=${COV_BENCH_DIR:-$out/bench} sim
   shift 4
+  sim=$benches/$top/obj/sim
   rm -rf "$dir" && mkdir -p "$dir"
   echo FAIL >"$dir/result"
-  if [[ $(cat "$out/bench/$top/result" 2>/dev/null) != PASS ]]; then
-    echo "coverage: $name: $flist with top $top did not build ($out/bench/$top/build.log)" >"$dir/sim.log"
+  if [[ $(cat "$benches/$top/result" 2>/dev/null) != PASS ]]; then
+    echo "coverage: $name: $flist with top $top did not build ($benches/$top/build.log)" >"$dir/sim.log"
     return
   fi
   read -r -a words <<<"$(sed -E "${COV_SIM_OPTIONS:-}" <<<"$*")"
@@ -57,10 +89,11 @@ one() {
     esac
   done
   start=$(date +%s)
-  (
+  TIMEFORMAT='%U %S'
+  { time (
     echo "test $name: seed $seed ${args[*]}"
     cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "$sim" +verilator+seed+"$seed" "${args[@]}"
-  ) >"$dir/sim.log" 2>&1 && rc=0 || rc=$?
+  ) >"$dir/sim.log" 2>&1; } 2>"$dir/cpu" && rc=0 || rc=$?
   [[ $rc -ne 124 ]] || echo "timeout after ${TEST_TIMEOUT:-900} s" >>"$dir/sim.log"
   echo $(($(date +%s) - start)) >"$dir/seconds"
 
@@ -95,14 +128,18 @@ case ${1:-} in
     exit 0
     ;;
 esac
-# With --report, the runs already in OUT_DIR are summed up again without a build or run.
-report=0
+# With --report, the runs already in OUT_DIR are summed up again without a build or run. With
+# --build-tops, only the benches of the named tops are built, as the full run builds them.
+report=0 build_tops=0
 [[ ${1:-} != --report ]] || { report=1 && shift; }
-[[ $# -ge 1 ]] || { echo "usage: $0 [--report] OUT_DIR [TEST...]  (run it by make coverage)" >&2; exit 2; }
+[[ ${1:-} != --build-tops ]] || { build_tops=1 && shift; }
+[[ $# -ge 1 ]] || { echo "usage: $0 [--report | --build-tops] OUT_DIR [TEST... | TOP...]  (run it by make coverage)" >&2; exit 2; }
 out=$1
 shift
 mkdir -p "$out"
 out=$(realpath "$out")
+bench_dir=$(realpath -m "${COV_BENCH_DIR:-$out/bench}")
+export COV_BENCH_DIR=$bench_dir
 for f in "$list" "$known" "$skipped"; do
   [[ -f $f ]] || { echo "coverage: missing $f" >&2; exit 1; }
 done
@@ -110,6 +147,10 @@ done
 # TEST LINES
 strip() { sed -e 's/#.*//' -e 's/[[:space:]]\+$//' -e '/^[[:space:]]*$/d' "$1"; }
 tests=$(strip "$list")
+if [[ $build_tops -eq 1 ]]; then
+  tops=("$@")
+  set --
+fi
 if [[ $# -gt 0 ]]; then
   tests=$(awk 'BEGIN { for (i = 1; i < ARGC; i++) want[ARGV[i]] = i; ARGC = 1 } $1 in want { print want[$1], $0 }' \
     "$@" <<<"$tests" | sort -n | cut -d' ' -f2-)
@@ -135,15 +176,27 @@ twice=$(awk '{ print $2 }' <<<"$benches" | sort | uniq -d)
 twice=$(awk '{ print $3, $2 }' <<<"$tests" | sort -u | awk '{ print $1 }' | uniq -d)
 [[ -z $twice ]] || { echo "coverage: top with two file lists: $twice" >&2; exit 1; }
 
+if [[ $build_tops -eq 1 ]]; then
+  benches=$(awk 'BEGIN { for (i = 1; i < ARGC; i++) want[ARGV[i]]; ARGC = 1 } $1 in want' "${tops[@]}" <<<"$benches")
+  [[ $(wc -l <<<"$benches") -eq ${#tops[@]} ]] || { echo "coverage: not every top of ${tops[*]} is in $list" >&2; exit 1; }
+  mkdir -p "$bench_dir"
+  xargs -d '\n' -n 1 -P "$jobs" bash -c '"$0" --build "$1" $2' "$0" "$out" <<<"$benches"
+  status=0
+  while read -r bench _; do
+    [[ $(cat "$bench_dir/$bench/result") == PASS ]] || { echo "BUILD FAILED $bench ($bench_dir/$bench/build.log)"; status=1; }
+  done <<<"$benches"
+  exit $status
+fi
+
 # BUILD AND RUN
 built=0 ran=0
 if [[ $report -eq 0 ]]; then
-  rm -rf "$out/tests" "$out/coverage.dat" "$out/annotated" && mkdir -p "$out/tests" "$out/bench"
+  rm -rf "$out/tests" "$out/merged" "$out/coverage.dat" "$out/annotated" && mkdir -p "$out/tests" "$bench_dir"
   start=$(date +%s)
   xargs -d '\n' -n 1 -P "$jobs" bash -c '"$0" --build "$1" $2' "$0" "$out" <<<"$benches"
   built=$(($(date +%s) - start))
   while read -r bench _; do
-    [[ $(cat "$out/bench/$bench/result") == PASS ]] || echo "BUILD FAILED $bench ($out/bench/$bench/build.log)"
+    [[ $(cat "$bench_dir/$bench/result") == PASS ]] || echo "BUILD FAILED $bench ($bench_dir/$bench/build.log)"
   done <<<"$benches"
   xargs -d '\n' -n 1 -P "$jobs" "$0" --one "$out" <<<"$tests"
   ran=$(($(date +%s) - start - built))
@@ -168,12 +221,18 @@ while read -r name _ top _; do
     echo "FAIL $name ($dir/sim.log)"
   fi
 done <<<"$tests"
-echo "coverage: $pass passed, $fail failed ($kfail known), builds $built s and runs $ran s on $jobs jobs"
+run_cpu=$(awk '{ s += $1 + $2 } END { printf "%.0f", s }' "$out"/tests/*/cpu 2>/dev/null)
+echo "coverage: $pass passed, $fail failed ($kfail known), builds $built s and runs $ran s on $jobs jobs," \
+  "runs ${run_cpu:-0} CPU s"
+while read -r bench _; do
+  if [[ -f $bench_dir/$bench/times ]]; then sed "s/^/coverage: $bench /" "$bench_dir/$bench/times"; fi
+done <<<"$benches"
 status=0
 [[ $hard -eq 0 ]] || status=1
 
 # MERGE
 # Each bench is merged on its own for its cover points, then all of them for lines and branches.
+mkdir -p "$out/merged"
 benches_data=()
 while read -r bench _; do
   if [[ -z ${data[$bench]:-} ]]; then
@@ -182,8 +241,8 @@ while read -r bench _; do
     continue
   fi
   # shellcheck disable=SC2086
-  verilator_coverage --write "$out/bench/$bench/coverage.dat" ${data[$bench]}
-  benches_data+=("$out/bench/$bench/coverage.dat")
+  verilator_coverage --write "$out/merged/$bench.dat" ${data[$bench]}
+  benches_data+=("$out/merged/$bench.dat")
 done <<<"$benches"
 [[ ${#benches_data[@]} -gt 0 ]] || exit 1
 verilator_coverage --write "$out/coverage.dat" "${benches_data[@]}"
@@ -264,7 +323,7 @@ echo "annotated sources in $out/annotated (lines marked %00 are not covered)"
 : >"$out/cover.txt"
 while read -r bench flist _; do
   grep -qs '\.sv$' "${flist%.f}_coverage.f" || continue
-  [[ -f $out/bench/$bench/coverage.dat ]] || { echo "coverage: no data for the cover points of $bench"; status=1; continue; }
+  [[ -f $out/merged/$bench.dat ]] || { echo "coverage: no data for the cover points of $bench"; status=1; continue; }
   awk -v bench="$bench" -v report="$out/cover.txt" '
     /^C / && (/\001t\002covergroup\001/ || /\001t\002user\001/) {
       text = $0; sub(/^C \047/, "", text); sub(/\047 [0-9]+$/, "", text)
@@ -278,7 +337,7 @@ while read -r bench flist _; do
       if (!points) { print "coverage: no cover point in the data of " bench; exit 1 }
       printf "%s: %d cover points, %d reached\n", bench, points, points - missed
       exit missed > 0
-    }' "$out/bench/$bench/coverage.dat" || status=1
+    }' "$out/merged/$bench.dat" || status=1
 done <<<"$benches"
 echo "cover points and their counts in $out/cover.txt"
 exit $status
