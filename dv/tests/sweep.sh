@@ -5,13 +5,14 @@ out=build/sweep
 
 # ONE RUN
 # A run line is "SIMULATOR NAME LIST TOP SEED WORDS...". The simulator runs it
-# through SIM_TEST, Verilator through the coverage build's own runner.
+# through SIM_TEST, Verilator through the coverage run's own runner on the
+# coverage benches in COV_DIR.
 one() {
   local simulator=$1 name=$2 list=$3 top=$4 seed=$5 dir
   shift 5
   if [[ $simulator == verilator ]]; then
     dir=$out/verilator/tests/$name
-    dv/tests/run_coverage.sh --one "$COV_SIM" "$out/verilator" "$name $seed $*"
+    COV_BENCH_DIR=$COV_DIR/bench dv/tests/run_coverage.sh --one "$out/verilator" "$name $list $top $seed $*"
   else
     dir=build/test/$name
     "$SIM_TEST" "$name $list $top $seed $*"
@@ -31,11 +32,11 @@ fi
 seeds=${SWEEP_SEEDS:-40}
 first=${SWEEP_FIRST:-1}
 simulators=${SWEEP_SIMULATORS:-sim verilator}
-[[ -n ${SIM_TEST:-} && -n ${COV_SIM:-} && -n ${COV_F:-} ]] ||
-  { echo "sweep: SIM_TEST, COV_SIM and COV_F are not set (run it by make sweep)" >&2; exit 1; }
-[[ $simulators != *verilator* || -x $COV_SIM ]] || { echo "sweep: no Verilator build $COV_SIM" >&2; exit 1; }
-COV_SIM=$(realpath "$COV_SIM")
-export SIM_TEST COV_SIM
+[[ -n ${SIM_TEST:-} && -n ${COV_DIR:-} ]] ||
+  { echo "sweep: SIM_TEST and COV_DIR are not set (run it by make sweep)" >&2; exit 1; }
+mkdir -p "$COV_DIR"
+COV_DIR=$(realpath "$COV_DIR")
+export SIM_TEST COV_DIR
 
 # RANDOM TESTS
 # Each random test setting once, named by its first line; the seed of a random
@@ -53,23 +54,24 @@ fi
 [[ -n $configs ]] || { echo "sweep: no random test in $list${*:+ named $*}" >&2; exit 1; }
 
 runs=()
-skipped=()
 while read -r name flist top words; do
   for ((seed = first; seed < first + seeds; seed++)); do
     line="$flist $top $seed ${words//random:SEED/random:$seed}"
     [[ $simulators != *sim* ]] || runs+=("sim ${name}_s$seed $line")
-    if [[ $flist == "$COV_F" && $simulators == *verilator* ]]; then
-      runs+=("verilator ${name}_s$seed $line")
-    fi
+    [[ $simulators != *verilator* ]] || runs+=("verilator ${name}_s$seed $line")
   done
-  [[ $flist == "$COV_F" || $simulators != *verilator* ]] || skipped+=("$name")
 done <<<"$configs"
 
 rm -rf "$out" && mkdir -p "$out/verilator/tests"
-for name in "${skipped[@]}"; do
-  echo "sweep: $name runs in the simulator only, its testbench has no Verilator build"
-done
 start=$(date +%s)
+
+# VERILATOR BENCHES
+# The benches are those of the coverage run, so a sweep reuses its build.
+if [[ $simulators == *verilator* ]]; then
+  # shellcheck disable=SC2046
+  dv/tests/run_coverage.sh --build-tops "$COV_DIR" $(awk '{ print $3 }' <<<"$configs" | sort -u) ||
+    { echo "sweep: a Verilator bench did not build" >&2; exit 1; }
+fi
 printf '%s\n' "${runs[@]}" | xargs -d '\n' -n 1 -P "${JOBS:-2}" "$0" --one
 
 # RESULTS
