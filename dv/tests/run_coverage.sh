@@ -90,10 +90,11 @@ one() {
   done
   start=$(date +%s)
   TIMEFORMAT='%U %S'
-  { time (
+  # the inner group keeps the time report out of the log
+  { time { (
     echo "test $name: seed $seed ${args[*]}"
     cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "$sim" +verilator+seed+"$seed" "${args[@]}"
-  ) >"$dir/sim.log" 2>&1; } 2>"$dir/cpu" && rc=0 || rc=$?
+  ) >"$dir/sim.log" 2>&1; }; } 2>"$dir/cpu" && rc=0 || rc=$?
   [[ $rc -ne 124 ]] || echo "timeout after ${TEST_TIMEOUT:-900} s" >>"$dir/sim.log"
   echo $(($(date +%s) - start)) >"$dir/seconds"
 
@@ -306,9 +307,15 @@ awk -v root="$root/rtl/" -v minimum="$minimum" -v summary="$out/summary.txt" '
     row("IQ build (rtl/zq_iq.f)", bl["iq"], tl["iq"], bb["iq"], tb["iq"])
     row("ADC build (rtl/zq_adc.f)", bl["adc"], tl["adc"], bb["adc"], tb["adc"])
     row("rtl/ total", al, at, ab, abt)
-    # a build whose top has no point was not run, whatever its shared files show
-    if (!("zq_iq_top.sv" in files)) fail("IQ build: its top has no point")
-    if (!("zq_adc_top.sv" in files)) fail("ADC build: its top has no point")
+    # A build none of whose own files has a point was not run, whatever its shared files show.
+    # The IQ top holds no procedural code, so the files of one build only are taken.
+    for (b in builds) {
+      split(b, part, SUBSEP)
+      other = part[1] == "iq" ? "adc" : "iq"
+      if (!((other, part[2]) in builds) && part[2] in files) own[part[1]] = 1
+    }
+    if (!own["iq"]) fail("IQ build: none of its own files has a point")
+    if (!own["adc"]) fail("ADC build: none of its own files has a point")
     check("IQ build", bl["iq"], tl["iq"], bb["iq"], tb["iq"])
     check("ADC build", bl["adc"], tl["adc"], bb["adc"], tb["adc"])
     check("rtl/", al, at, ab, abt)
