@@ -32,6 +32,8 @@ PNR_F = $(if $(filter $(PNR_UNIT),$(PNR_REDUCED_UNITS)),syn/$(PNR_UNIT).f,$(if $
 
 # coverage: every testbench of dv/tests/tests.list in Verilator
 COV_DIR := $(B)/coverage
+COV_CI_DIR := $(B)/coverage_ci
+COV_CI_LIST := dv/tests/coverage_ci.list
 COV_TESTS ?=
 COV_OPT ?= -O1
 
@@ -40,7 +42,7 @@ MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv gate gate-iq gate-adc test accuracy-adc coverage formal sweep clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv pnr pnr-unit pnr-flow pnr-equiv gate gate-iq gate-adc test accuracy-adc coverage coverage-ci formal sweep clean
 
 all: lint elab test
 
@@ -189,10 +191,16 @@ accuracy-adc:
 
 # coverage
 # Each testbench is built once and runs all its test lines. COV_OPT is the level of the C++;
-# the verification notes give the measurements behind it.
+# the verification notes give the measurements behind it. coverage-ci runs the CI list with
+# the same thresholds, and shares its benches with coverage.
 coverage:
 	COV_OPT=$(COV_OPT) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_DIR) $(COV_TESTS)
+
+coverage-ci: $(COV_CI_LIST)
+	COV_OPT=$(COV_OPT) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
+	  PYTHON=$(PYTHON) COV_BENCH_DIR=$(COV_DIR)/bench dv/tests/run_coverage.sh $(COV_CI_DIR) \
+	  $$(sed -e 's/#.*//' $(COV_CI_LIST))
 
 # proofs of the round queue and frame emitter, and of the swap in both builds
 FORMAL_PROOFS = dv/formal/zq_queue.sby:order dv/formal/zq_queue.sby:frame dv/formal/zq_swap.sby:iq \
