@@ -8,10 +8,10 @@ open; a release closes them.
 Features not built
 ------------------
 
-* ``make coverage`` now runs every testbench of both builds and counts the
-  test plan's cover points, but it has not completed over the whole test list
-  (see the coverage items below), so no line, branch or cover-point figure of
-  the full run exists yet.
+* ``make coverage`` has run over the whole test list. Lines and branches
+  are above 90% in both builds and in the whole of ``rtl/``, but 12 of the
+  test plan's cover points are not reached (see the coverage items below),
+  so the run fails.
 * ``make equiv`` of the whole block has not been run, and CI does not run
   ``make pnr``.
 * ``make pnr`` takes the IQ build whole with 32 channels in place of 256, and
@@ -41,9 +41,9 @@ Features not built
   ready, the detector stream's valid and the feedback valid known within the
   64 cycles checked. ``make gate-adc`` has not been run, and neither has
   ``make equiv`` of either build.
-* CI runs lint, elab, the tests, the mutants, the mutant proofs and ``make
-  formal``, but not ``make coverage``, which has not yet completed a run over
-  the whole test list (below).
+* CI runs lint, elab, the tests, the mutants, the mutant proofs, ``make
+  formal`` and ``make coverage-ci``, which fails until the cover points below
+  are reached. ``.ci/run`` has not been run as a whole with the coverage step.
 * The proofs of ``make formal`` (listed in the verification notes, Formal proofs) are
   partial. In ``make formal`` the round queue and frame emitter are proved
   only to bounded depths (27 cycles for round order and drops, 43 for the
@@ -131,13 +131,14 @@ found these:
   mixed parameter sets. The model now follows the specification's swap-late
   rule and completes the swap by ``X + 1``, and ``top_random_11`` passes.
   ``top_random_4`` and ``top_random_32`` pass in Verilator with the present
-  model, in a build of the testbench before the per-round bank check.
-  Every record that joins a round is also held to one bank per round by the
+  model and testbench, the per-round bank check included, in the full
+  ``make coverage`` run, and are no longer listed as failing there. Every
+  record that joins a round is also held to one bank per round by the
   testbench, in both simulators.
 * ``top_random_init`` failed in Verilator on a RAM wrapper's address check in
   the first cycle of reset, where the requester still showed its random start
-  state. The wrapper checks now apply out of reset only. The IQ build's tests
-  have not been run in Verilator since.
+  state. The wrapper checks now apply out of reset only, and every IQ
+  top-level test passes in Verilator in the full ``make coverage`` run.
 * The unit test ``lane`` fails in Verilator at cycle 30474: a firmware read
   returns a stored word where the testbench's mirror expects 0. It passes in
   the simulator, whose random stream for the same seed differs. Not yet
@@ -145,32 +146,41 @@ found these:
 * The unit tests ``regfile_adc`` and ``regfile_adc_2`` fail in Verilator: a
   read of ``CHANNEL_MAP[31]`` returns the 0x00001234 just written where the
   testbench's model expects 0. Both pass in the simulator. Not yet diagnosed.
-* These three and the two random tests above are listed in
-  ``dv/tests/known_failing_verilator.list``.
+* ``adc_model_random_6`` (the ADC model test with 10% overrun triggers and
+  four swaps, seed 6) fails in Verilator: feedback port 3 gives an UNMAPPED
+  record for channel 29, round 33024, shot 2749 in cycle 31873, where the
+  reference model expects no record, and no record of the model goes
+  missing. It passes in the simulator, whose random stream differs. Whether
+  the design or the model is wrong has not been found yet.
+* These four are listed in ``dv/tests/known_failing_verilator.list``.
 
 Coverage
 ~~~~~~~~
 
-* ``make coverage`` has not completed over the whole test list, so the 90%
-  line and branch figures and the cover points are not yet shown for either
-  build. On a machine with a load near 60, building the two top-level
-  testbenches took about an hour each (Verilator's own step 611 and 818 CPU
-  seconds, then 154 MB of C++ at ``-O0``), and an ADC test ran about 18 times
-  longer than in the simulator. All unit tests and 10 of the 24 ADC top-level
-  tests were run, and no IQ top-level test. The partial figures are in the
-  coverage and test plan: 99.4% of the ADC build's lines and 98.7% of its
-  branches, and 58 of its 75 cover points.
-* The IQ coverage model built before the last change to the cover points
-  stopped every IQ test on a covergroup that was declared but not
-  constructed. The fix (the ADC register value point moved into the ADC
-  build's own cover file) has passed Verilator's lint with each build and a
-  short run of the IQ build with its cover points under a small harness, but
-  the IQ testbench's model has not been rebuilt and run with it.
-* From the runs so far, the full coverage run will take far longer than CI's
-  half-hour aim. At the rates seen, the whole list costs roughly 12,000 CPU
-  seconds of runs at ``-O0`` (about five times the simulator's), or about 25
-  minutes on 8 cores, plus 15 to 20 minutes of builds. A build at ``-Os`` or
-  ``-O2`` may be faster in total but was not measured.
+* ``make coverage`` over the whole list gives 99.2% of lines and 98.4% of
+  branches in the IQ build, 99.4% and 98.8% in the ADC build, and 99.4% and
+  98.8% in the whole of ``rtl/``. Of the cover points, 39 of 40 in the IQ
+  build and 64 of 75 in the ADC build are reached. No IQ test makes a
+  queue-full drop. No ADC test sets a kernel of 256 taps, makes a DEPTH drop
+  with ``DEPTH`` 16 or a swap request while the tagger holds a round, or
+  makes the register accesses of eight SLVERR causes (``TIMEOUT`` of 0,
+  ``MOMENT_SELECT`` value, clear while that clear runs, histogram setting
+  and ``MOMENT_SELECT`` while not frozen, histogram read while not frozen,
+  capture read while running, channel-map collision). The IQ build reaches
+  those eight in the shared register file. Each needs a test, so ``make
+  coverage`` and ``make coverage-ci`` fail on their cover points.
+* The Verilator step of the top-level benches (643 and 800 CPU s) goes to the
+  test sequence, which Verilator inlines with every task of the testbench
+  module into one coroutine of 25 to 28 MB of C++. Putting the sequence's
+  tasks out of line (Verilator's ``no_inline_task``) should shorten both the step
+  and the compile, but Verilator refuses it in a configuration file and warns
+  (``IMPURE``) for tasks that read module variables, so it was not done.
+* ``make coverage-ci`` costs about 6,400 CPU s from a clean tree (5,700 of
+  builds and 680 of runs, measured in parts on 8 shared cores). With the
+  rest of CI at a few thousand CPU s, ``.ci/run`` is close to its 10,000 CPU
+  s budget, and its total was not measured. The choice of ``-O1`` over
+  ``-O0`` rests on the test sequence's compile and an earlier estimate of
+  unoptimized runs, not on both levels built and run side by side.
 * The likelihood-tie point reads the LLR unit's clamp register five cycles
   after the unit's input. If the stages of ``zq_llr`` change, the bind must
   follow.
@@ -282,9 +292,9 @@ Weaknesses
   testbench. No test makes one.
 * ``make sweep`` has run the IQ build's three random settings over 40 seeds
   each in the simulator only (120 runs, one failure, now ``top_random_11``).
-  Its Verilator half and the ADC build's settings have not been run, so the
-  random tests' streams in Verilator are covered only by the test list's own
-  seeds in ``make coverage``.
+  Its Verilator half (``make sweep SWEEP_SIMULATORS=verilator``) has run
+  all eight random settings of both builds over seeds 5 to 9 only, not 1 to
+  40, for lack of time (40 runs, one failure, now ``adc_model_random_6``).
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
 * Counter reads are held to the exact counter timing, but where no port

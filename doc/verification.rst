@@ -18,13 +18,17 @@ own seed (``+verilator+seed+N``) and plusargs. Its C sources are those named
 on its lines. A run passes on its exit code, and on the SciPy checks of the
 LLR and spur dumps it leaves, as in the simulator.
 
-The models are built with ``-O0`` (``COV_OPT``), because the top-level tests
-end up in one C++ function that takes over ten minutes to compile with
-``-Os``. That choice was made when the run held the IQ top-level tests only.
-Unoptimized runs of the whole list take about five times as long as in the
-simulator, so an optimized build may now cost less in total. This has not
-been measured. Verilator skips its own step, and its make the compiles, when
-no source has changed.
+Verilator writes each model in files of at most 20,000 statements and
+functions of at most 2,000 (``--output-split``, ``--output-split-cfuncs``),
+and its make compiles them with ``COV_BUILD_JOBS`` jobs at ``COV_OPT``
+(``-O1``). The test sequence of each top-level testbench stays one coroutine,
+because Verilator inlines every task of the testbench module into the initial
+block that calls it, so that file (28 MB in the IQ build, 25 MB in the ADC
+build) is compiled without optimization, as the slow files are. The objects
+of Verilator's own runtime are the same for every testbench and are compiled
+once. Verilator skips its own step, and its make the compiles, when no source
+has changed. Each testbench records the wall and CPU time of both steps in
+``times`` beside its model, and each test its CPU time.
 
 The data of the passing runs are merged per testbench and then over all of
 them into ``build/coverage/coverage.dat``. A point is counted once per source
@@ -73,11 +77,12 @@ their data are not merged, but they do not fail the run.
 Cover points
 ------------
 
-The cover points are covergroups in ``dv/tb/tb_cover_units.sv``,
-``dv/tb/tb_cover.sv`` and ``dv/tb_adc/tb_adc_cover.sv``. They are bound into
-the design by ``bind``, and compiled only into the coverage models of the two
-top-level testbenches (``tb_coverage.f`` and ``tb_adc_coverage.f`` beside their file
-lists). Verilator's ``get_coverage()`` returns 0, so the run counts every bin
+The cover points are covergroups bound into the design by ``bind``. The
+points that both builds have, with their binds, are in
+``dv/tb/tb_cover_units.sv``, and each build's own points are in
+``dv/tb/tb_cover.sv`` (IQ) and ``dv/tb_adc/tb_adc_cover.sv`` (ADC). They are
+compiled only into the coverage models of the two top-level testbenches
+(``tb_coverage.f`` and ``tb_adc_coverage.f`` beside their file lists). Verilator's ``get_coverage()`` returns 0, so the run counts every bin
 from the coverage data and lists them in ``build/coverage/cover.txt``. Each
 bin must be reached in each build that has it.
 
@@ -135,31 +140,100 @@ signals of one instance. The units with several instances in the ADC build
 Results
 -------
 
-A complete ``make coverage`` over the whole test list has not been run yet.
-The figures below are from partial runs on a heavily loaded machine, summed
-up by ``--report``, and show only where the run stands. They hold 10 of the 24
-ADC top-level tests (``adc_smoke``, ``adc_model_smoke``, ``adc_same_end``,
-``adc_silent_feedline``, ``adc_stuck_trigger``, ``adc_registers``,
-``adc_zero_gap``, ``adc_stalled_head``, ``adc_far_trigger``,
-``adc_reset_traffic``) and all 36 unit
-test lines, of which 33 pass. No IQ top-level test ran, because the IQ model of that
-time stopped on a fault of the cover points, so the files of the IQ build
-alone (``zq_iq_top``, ``zq_iq_ingress``, ``zq_core``, ``zq_param_bank``) have
-no point, and the IQ row covers the shared files only.
+``make coverage`` ran over the whole test list on the branch's present RTL,
+testbenches and model (118 test lines, 40 unit and 78 top-level). All pass
+but the three listed in ``dv/tests/known_failing_verilator.list`` (``lane``,
+``regfile_adc``, ``regfile_adc_2``). The run's own summary stopped, because
+its script was edited while it ran, so the figures were summed up by
+``--report`` from its runs. ``adc_model_random_6`` was added to the list
+later, from the seed sweep, and fails in Verilator (see the known issues).
 
 ========================  ===================  ===================  ==================
 scope                     lines                branches             make target
 ========================  ===================  ===================  ==================
-ADC build                 99.4% (1,766/1,776)  98.7% (888/900)      ``make coverage``
-whole ``rtl/``            99.4% (1,766/1,776)  98.7% (888/900)      ``make coverage``
-IQ build (shared files)   99.3% (1,336/1,346)  98.2% (640/652)      ``make coverage``
+IQ build                  99.2% (1,377/1,388)  98.4% (659/670)      ``make coverage``
+ADC build                 99.4% (1,814/1,825)  98.8% (887/898)      ``make coverage``
+whole ``rtl/``            99.4% (1,818/1,829)  98.8% (895/906)      ``make coverage``
+IQ build                  99.1% (1,375/1,388)  97.9% (656/670)      ``make coverage-ci``
+ADC build                 99.3% (1,812/1,825)  98.4% (884/898)      ``make coverage-ci``
+whole ``rtl/``            99.3% (1,816/1,829)  98.5% (892/906)      ``make coverage-ci``
 ========================  ===================  ===================  ==================
 
-Of the 75 cover points of the ADC build, 58 were reached. That model still
-had the covergroups that read one instance's signals in every lane and
-feedline, so the points of those units were counted for one instance only.
-Three unit tests fail in Verilator only (``lane``, ``regfile_adc`` and
-``regfile_adc_2``), and are listed with their reasons.
+The ``make coverage-ci`` rows were summed up by ``--report`` from the same
+runs, for the tests of its list only.
+
+Of the IQ build's 40 cover points 39 were reached, and of the ADC build's 75
+were 64, so the run fails on its cover points. These were not reached:
+
+* IQ build: the queue-full drop.
+* ADC build: a kernel of 256 taps, the DEPTH drop with ``DEPTH`` 16, a swap
+  request accepted while the tagger holds a round, and the SLVERR causes
+  ``TIMEOUT`` of 0, ``MOMENT_SELECT`` value, clear while that clear runs,
+  histogram setting and ``MOMENT_SELECT`` while not frozen, histogram read
+  while not frozen, capture read while running, and channel-map collision.
+
+Each of them can be reached, so none is excluded. The IQ build reaches the
+ten SLVERR causes in the shared register file (``top_registers``,
+``top_stats_access``), but no ADC test makes those accesses, and no ADC test
+sets a kernel of 256 taps. These need tests of their own.
+
+Build and run times
+~~~~~~~~~~~~~~~~~~~
+
+All times are from one machine of 8 cores that other jobs shared, with three
+jobs of ours at a time (``make coverage JOBS=3 COV_BUILD_JOBS=1
+TEST_TIMEOUT=3600``, the top-level benches built beforehand with 1 and 2
+compile jobs). The load average is given with each step, because
+the wall times depend on it far more than the CPU times do.
+
+============================  ===========  ==========  ============  ========
+step                          C++          CPU s       wall s        load
+============================  ===========  ==========  ============  ========
+IQ bench, Verilator's step    58 MB, 117   643         1,235         40
+IQ bench, compile, 1 job      files        about 515   about 1,070   17
+ADC bench, Verilator's step   172 MB, 290  800         1,614         40
+ADC bench, compile, 2 jobs    files        about 880   860           17
+19 unit benches, both steps                about 2,890 about 1,750   17 to 22
+118 test runs, 3 jobs                      3,888       1,620         5 to 20
+============================  ===========  ==========  ============  ========
+
+The runs took 2,497 CPU s for the 51 IQ top-level tests, 1,228 for the 27
+ADC ones and 163 for the 40 unit tests. The tests of the CI list took 682 CPU
+s, so ``make coverage-ci`` costs about 6,400 CPU s from a clean tree, most of
+it in the builds.
+
+We measured where the build time goes:
+
+* Verilator's own step hardly depends on the RTL. A lint of the IQ RTL alone
+  takes 5 CPU s and of the ADC RTL 56 CPU s, against 643 and 800 CPU s for
+  the benches. The time is spent on the test sequence: Verilator inlines
+  every task of the testbench module, the AXI4-Lite master's forks included,
+  into one coroutine of 370,000 lines (28 MB of C++ in the IQ bench, 25 MB
+  in the ADC bench). For the same reason a hierarchical Verilator step for
+  the feedline, lane and tone was not tried, because it would shorten only
+  the smaller part.
+* Split output does not shorten Verilator's step, but the compile then runs
+  on every job given, and no file but the test sequence takes more than
+  about a minute.
+* The test sequence file compiled without optimization in about 5 minutes
+  at a load of 16. With ``-Os`` it was earlier seen to take over ten, and it
+  was not timed at ``-O1``.
+* At ``-O1`` the whole list ran in 3,888 CPU s. The former estimate for the
+  same kind of list at ``-O0`` was about 12,000 CPU s. A build of the same
+  benches at both levels, run on the same tests, was not made, so the gain
+  of ``-O1`` over ``-O0`` is an estimate.
+
+``make coverage-ci``
+~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` runs the whole of ``dv/tests/tests.list`` and is not part
+of CI. CI runs ``make coverage-ci`` instead, on the tests of
+``dv/tests/coverage_ci.list``, with the thresholds of the full run, and
+``.ci/run`` prints its own CPU time, children included, at its end. The
+list holds every unit test and 18 top-level tests (8 of the IQ build, 10 of
+the ADC build), chosen from the full run so that together they reach both
+90% figures of each build and every cover point that the whole list
+reaches. It shares its benches with ``make coverage`` (``COV_BENCH_DIR``).
 
 Formal proofs
 -------------
