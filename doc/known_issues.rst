@@ -178,9 +178,8 @@ Coverage
 * ``make coverage-ci`` costs about 6,400 CPU s from a clean tree (5,700 of
   builds and 680 of runs, measured in parts on 8 shared cores). With the
   rest of CI at a few thousand CPU s, ``.ci/run`` is close to its 10,000 CPU
-  s budget, and its total was not measured. The choice of ``-O1`` over
-  ``-O0`` rests on the test sequence's compile and an earlier estimate of
-  unoptimized runs, not on both levels built and run side by side.
+  s budget, and its total was not measured. ``-O1`` was chosen over ``-O0``
+  from the IQ bench alone (two tests); ``-O2`` was not measured.
 * The likelihood-tie point reads the LLR unit's clamp register five cycles
   after the unit's input. If the stages of ``zq_llr`` change, the bind must
   follow.

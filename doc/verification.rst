@@ -218,10 +218,14 @@ We measured where the build time goes:
 * The test sequence file compiled without optimization in about 5 minutes
   at a load of 16. With ``-Os`` it was earlier seen to take over ten, and it
   was not timed at ``-O1``.
-* At ``-O1`` the whole list ran in 3,888 CPU s. The former estimate for the
-  same kind of list at ``-O0`` was about 12,000 CPU s. A build of the same
-  benches at both levels, run on the same tests, was not made, so the gain
-  of ``-O1`` over ``-O0`` is an estimate.
+* We built the IQ bench from the same C++ at both levels, with one job and
+  the test sequence unoptimized in both. Its compile took 349 CPU s at
+  ``-O0`` (load 14) and about 470 at ``-O1`` (load 17, about 40 of them for
+  Verilator's runtime, which the ``-O0`` build took ready-made). ``top_smoke``
+  then ran in 58.7 CPU s at ``-O0`` and 24.4 at ``-O1``, and ``top_registers``
+  in 58.5 and 21.5. At ``-O0`` the IQ tests of the whole list would cost about
+  3,500 CPU s more, against about 120 saved in the compile, so ``-O1`` is the
+  default. ``-O2`` and the ADC bench at ``-O0`` were not measured.
 
 ``make coverage-ci``
 ~~~~~~~~~~~~~~~~~~~~
