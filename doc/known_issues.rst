@@ -292,8 +292,8 @@ Weaknesses
 * ``make sweep`` has run the IQ build's three random settings over 40 seeds
   each in the simulator only (120 runs, one failure, now ``top_random_11``).
   Its Verilator half (``make sweep SWEEP_SIMULATORS=verilator``) has run
-  all eight random settings of both builds over seeds 5 to 9 only, not 1 to
-  40, for lack of time (40 runs, one failure, now ``adc_model_random_6``).
+  all eight random settings of both builds over seeds 5 to 11 only, not 1 to
+  40, for lack of time (56 runs, one failure, now ``adc_model_random_6``).
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
 * Counter reads are held to the exact counter timing, but where no port
