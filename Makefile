@@ -33,15 +33,17 @@ PNR_F = $(if $(filter $(PNR_UNIT),$(PNR_REDUCED_UNITS)),syn/$(PNR_UNIT).f,$(if $
 
 # coverage: every testbench of dv/tests/tests.list in Verilator
 COV_DIR := $(B)/coverage
+COV_CI_DIR := $(B)/coverage_ci
+COV_CI_LIST := dv/tests/coverage_ci.list
 COV_TESTS ?=
-COV_OPT ?= -O0
+COV_OPT ?= -O1
 
 MACRO_NAMES = $(shell cut -d' ' -f1 $(B)/macros.txt)
 MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
 
 
 .PHONY: test-model
-.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv equiv-iq equiv-adc equiv-unit pnr pnr-unit pnr-flow pnr-equiv gate gate-iq gate-adc test accuracy-adc coverage formal formal-long sweep clean
+.PHONY: all lint lint-verilator lint-slang format-check elab synth synth-fe synth-adc equiv equiv-iq equiv-adc equiv-unit pnr pnr-unit pnr-flow pnr-equiv gate gate-iq gate-adc test accuracy-adc coverage coverage-ci formal formal-long sweep clean
 
 all: lint elab test
 
@@ -230,13 +232,17 @@ accuracy-adc:
 	dv/tests/accuracy_report.sh $(ACCURACY_ADC_LIST) 100000
 
 # coverage
-# Each testbench is built once and runs all its test lines. The top-level tests end up in one C++
-# function that takes over ten minutes to compile with -Os, so the models are built with
-# COV_OPT (-O0). Their runs take several times as long; which costs less in total over the whole
-# list has not been measured.
+# Each testbench is built once and runs all its test lines. COV_OPT is the level of the C++;
+# the verification notes give the measurements behind it. coverage-ci runs the CI list with
+# the same thresholds, and shares its benches with coverage.
 coverage:
 	COV_OPT=$(COV_OPT) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_DIR) $(COV_TESTS)
+
+coverage-ci: $(COV_CI_LIST)
+	COV_OPT=$(COV_OPT) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
+	  PYTHON=$(PYTHON) COV_BENCH_DIR=$(COV_DIR)/bench dv/tests/run_coverage.sh $(COV_CI_DIR) \
+	  $$(sed -e 's/#.*//' $(COV_CI_LIST))
 
 # proofs and their cover tasks, in CI; a task fails unless sby ends in PASS with every cover reached
 FORMAL_PROOFS = \
@@ -282,8 +288,8 @@ SWEEP_SEEDS ?= 40
 SWEEP_FIRST ?= 1
 SWEEP_SIMULATORS ?= sim verilator
 SWEEP_TESTS ?=
-sweep: $(if $(findstring verilator,$(SWEEP_SIMULATORS)),$(COV_SIM))
-	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_TEST=$(SIM_TEST) COV_SIM=$(COV_SIM) COV_F=$(COV_F) \
+sweep:
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_TEST=$(SIM_TEST) COV_DIR=$(COV_DIR) COV_OPT=$(COV_OPT) \
 	  COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' SWEEP_SEEDS=$(SWEEP_SEEDS) SWEEP_FIRST=$(SWEEP_FIRST) \
 	  SWEEP_SIMULATORS="$(SWEEP_SIMULATORS)" \
 	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) dv/tests/sweep.sh $(SWEEP_TESTS)
