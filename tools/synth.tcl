@@ -41,6 +41,12 @@ if {[info exists opt(blackboxes)] && [llength $opt(blackboxes)] > 0} {
 }
 read_rtl -top $opt(top) {*}$read_options $srcs
 
+# Kept modules stay whole with the ports of the text, so that the equivalence
+# check can take each as a box and prove it as a unit of its own.
+if {[info exists opt(keep)] && [llength $opt(keep)] > 0} {
+  set_keep_hierarchy -ports {*}$opt(keep)
+}
+
 set_design_rules -same_polarity
 set_reset_inputs $opt(reset)
 read_sdc $opt(sdc)

@@ -29,18 +29,20 @@ SYNTH_LEFS = $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_R
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_CMD = $(SYNTH) tools/synth.tcl top $(TOP) reset $(RESET) sdc $(SDC) files $(SYN_DIR)/files.f out $(SYN_DIR) \
   libs "$(SYNTH_LIBS)" lefs "$(SYNTH_LEFS)" dont_use "$(SYNTH_DONT_USE)" rc $(ASAP7)/setRC.tcl threads $(NPROC) \
-  params "$(TOP_PARAMS)" blackboxes "$(BLACKBOXES)"
+  params "$(TOP_PARAMS)" blackboxes "$(BLACKBOXES)" keep "$(KEEP_MODULES)"
 
 SYNTH_SUMMARY := grep -e FLOW-040 -e '^worst slack'
 
 # equivalence
 # $(call equiv_rtl,OUT,TOP,NETLIST_DIR,FILE_LIST): synthesized netlist against the RTL
 # $(call equiv_netlist,OUT,TOP,GOLDEN,CANDIDATE): one netlist against another
+# $(call equiv_module,OUT,MODULE,NETLIST,FILE_LIST): a module kept whole in a netlist against its RTL
 EQCHECK := eqcheck
 EQ_ENV = EQ_CHECK=$(EQCHECK) EQ_THREADS=$(NPROC)
-equiv_rtl = EQ_REF="$(SYNTH) ref" $(EQ_ENV) EQ_PARAMS="$(TOP_PARAMS)" EQ_BOXES="$(BLACKBOXES)" \
+equiv_rtl = EQ_REF="$(SYNTH) ref" $(EQ_ENV) EQ_PARAMS="$(TOP_PARAMS)" EQ_BOXES="$(BLACKBOXES)" EQ_KEEP="$(KEEP_MODULES)" \
   tools/equiv.sh rtl $(1) $(2) $(CLOCK) $(3) $(4) $(SYNTH_LIBS)
 equiv_netlist = $(EQ_ENV) tools/equiv.sh netlist $(1) $(2) $(CLOCK) $(3) $(4) $(SYNTH_LIBS)
+equiv_module = EQ_REF="$(SYNTH) ref" $(EQ_ENV) tools/equiv.sh module $(1) $(2) $(CLOCK) $(3) $(4) $(SYNTH_LIBS)
 
 # place and route: the ORFS flow on laypnr, one unit at a time from its own netlist
 PNR := laypnr
