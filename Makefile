@@ -29,6 +29,11 @@ PNR_UNITS ?= $(PNR_REDUCED_UNITS) $(PNR_ADC_UNITS) $(PNR_IQ_UNITS)
 PNR_ROOT := $(B)/pnr
 PNR_WORK = $(PNR_ROOT)/$(PNR_UNIT)
 PNR_ROUTED = $(PNR_WORK)/results/asap7/$(PNR_UNIT)/base/6_final.v
+# The reset synchronizer's cell is kept whole in the units that hold it, so
+# that the equivalence check can take it as a box and prove it apart.
+SYNC_CELL := zq_sync_cell
+PNR_SYNC_UNITS := zq_iq_top_reduced
+PNR_KEEP = $(if $(filter $(PNR_UNIT),$(PNR_SYNC_UNITS)),$(SYNC_CELL))
 PNR_F = $(if $(filter $(PNR_UNIT),$(PNR_REDUCED_UNITS)),syn/$(PNR_UNIT).f,$(if $(filter $(PNR_UNIT),$(PNR_ADC_UNITS)),$(ADC_F),$(IQ_F)))
 
 # coverage: every testbench of dv/tests/tests.list in Verilator
@@ -96,13 +101,16 @@ synth-adc:
 # million cells and is cut at its feedlines, its trigger units and the units
 # of its lane group. The core and the lane group stay in the top's part,
 # because a black box can't take their type parameters.
-EQUIV_IQ_UNITS ?= zq_iq_top
+# The synchronizer cell is a unit of its own in both lists. Inside a top its
+# output is then a free input, where the check could not pair its register
+# with one of the reference to rule out pulses on the resets.
+EQUIV_IQ_UNITS ?= zq_iq_top $(SYNC_CELL)
 EQUIV_ADC_UNITS ?= zq_adc_top zq_adc_feedline zq_trig_select zq_trig_expander zq_record_join \
-  zq_param_flops zq_lane zq_lane_merge
+  zq_param_flops zq_lane zq_lane_merge $(SYNC_CELL)
 EQUIV_ROOT := $(B)/equiv
 EQUIV_WORK = $(EQUIV_ROOT)/$(EQUIV_BUILD)/$(EQUIV_UNIT)
 EQUIV_F = $(if $(filter adc,$(EQUIV_BUILD)),$(ADC_F),$(IQ_F))
-EQUIV_CFG = Cfg=zq_pkg::$(if $(filter adc,$(EQUIV_BUILD)),ZqCfgAdc,ZqCfgIq)
+EQUIV_CFG = $(if $(filter $(SYNC_CELL),$(EQUIV_UNIT)),,Cfg=zq_pkg::$(if $(filter adc,$(EQUIV_BUILD)),ZqCfgAdc,ZqCfgIq))
 EQUIV_BOXES = $(filter-out $(EQUIV_UNIT),$(if $(filter adc,$(EQUIV_BUILD)),$(EQUIV_ADC_UNITS),$(EQUIV_IQ_UNITS)))
 
 equiv: equiv-iq equiv-adc
@@ -143,7 +151,7 @@ pnr: $(B)/macros.txt
 pnr-unit: $(B)/macros.txt
 	[[ -n "$(PNR_UNIT)" ]] || { echo "pnr-unit: set PNR_UNIT" >&2; exit 1; }
 	rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
-	$(MAKE) --no-print-directory synth TOP=$(PNR_UNIT) IQ_F=$(PNR_F) SYN_DIR=$(PNR_WORK)/synth
+	$(MAKE) --no-print-directory synth TOP=$(PNR_UNIT) IQ_F=$(PNR_F) SYN_DIR=$(PNR_WORK)/synth KEEP_MODULES="$(PNR_KEEP)"
 	$(MAKE) --no-print-directory pnr-flow PNR_UNIT=$(PNR_UNIT)
 	$(MAKE) --no-print-directory pnr-equiv PNR_UNIT=$(PNR_UNIT) IQ_F=$(PNR_WORK)/synth/files.f
 
@@ -171,8 +179,14 @@ pnr-flow:
 # stages lead to the synthesized netlist only, so a direct check of the routed
 # netlist against the RTL finds nothing to follow where layout removed logic
 # (the dead register copies of the reduced feedline) or rebuilt it.
+# A module kept whole is a box in the first step and is proved against its
+# own RTL from the same synthesized netlist.
+pnr-equiv: KEEP_MODULES = $(PNR_KEEP)
 pnr-equiv:
 	status=0; { $(call equiv_rtl,$(PNR_WORK)/equiv_synth,$(PNR_UNIT),$(PNR_WORK)/synth,$(IQ_F)) || status=$$?; \
+	  for module in $(KEEP_MODULES); do \
+	    $(call equiv_module,$(PNR_WORK)/equiv_$$module,$$module,$(PNR_WORK)/synth/$(PNR_UNIT).v,$(IQ_F)) || status=$$?; \
+	  done; \
 	  $(call equiv_netlist,$(PNR_WORK)/equiv_routed,$(PNR_UNIT),$(PNR_WORK)/synth/$(PNR_UNIT).v,$(PNR_ROUTED)) || status=$$?; \
 	} > $(PNR_WORK)/equiv.log 2>&1; \
 	grep '^equiv:' $(PNR_WORK)/equiv.log || true; \
