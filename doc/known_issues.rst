@@ -128,25 +128,25 @@ Features not built
 Missed targets
 --------------
 
-The ADC build misses 600 MHz with an ideal clock by 4.5 ps, on stage 2 of
-one kernel tone, where bit 14 of the tap copy ``wq_qq_q`` selects rows of
-three part products. It meets the clock by the layout estimate, and the other
-two runs meet it by both figures. With the per-tone window control, the
-written-out partial products and their operand copies, the moments' select
-copies, and synthesis aiming at 92% of the period, the three runs give:
+The three runs meet 600 MHz by both figures. The ADC build's margin with an
+ideal clock is small, on the accumulator of one feedline's integrator. With
+the per-tone window control, the written-out partial products and their
+operand copies, the moments' select copies, a tap copy for every box part of
+each kernel tone, and synthesis aiming at 92% of the period, the three runs
+give:
 
 =====================  ===================  ===============  ===========
 run                    ideal clock          layout estimate  area (um2)
 =====================  ===================  ===============  ===========
 ``make synth``         +38.8 ps             +146 ps          74,008.4
-``make synth-adc``     -4.5 ps              +137 ps          263,530.5
-``make synth-fe``      +73.0 ps             +152 ps          39,075.1
+``make synth-adc``     +6.9 ps              +155 ps          264,878.6
+``make synth-fe``      +43.4 ps             +138 ps          39,402.0
 =====================  ===================  ===============  ===========
 
-The three runs were made on the RTL with every written-out product taken
-from the package's row product function. The IQ build gave the same figures
-as before that change. The feedline's first run with the function, where the
-kernel tone cut each part product to the piece width before adding the two,
+The IQ build has no kernel tone, so its figures are from the run before the
+tap copies, on the RTL with every written-out product taken from the
+package's row product function. It gave the same figures as before that
+change. The feedline's first run with the function, where the kernel tone cut each part product to the piece width before adding the two,
 had +26.8 ps with an ideal clock against +45.5 ps before the change, so the
 tone now adds at the function's width and cuts after the sum. The ADC build
 had +42.8 ps on the merged RTL just before the moments' select copies, and
@@ -155,37 +155,20 @@ copies the IQ build missed by 7.4 ps and, in another run, by 16.2 ps with an
 ideal clock on the moments' add and product stages. The margins are smaller
 than the run-to-run spread of the ideal-clock figure.
 
-A trial ``make synth-adc`` run on a copy of the RTL in which every box part
-of a kernel tone reads a tap copy of its own (128 more registers a tone) met
-the clock by +50.1 ps with an ideal clock and +181 ps by the layout estimate,
-in 264,813.2 um2. That change is not in the RTL, because its tests and the
-feedline run have not been made on it.
+Before the tap copies, ``make synth-adc`` gave -4.5 ps with an ideal clock
+and +137 ps by the layout estimate, in 263,530.5 um2. The path was in stage 2
+of one kernel tone, where bit 14 of the tap copy ``wq_qq_q`` drove about 23
+loads toward the real-part pieces. Every box part of a tone now reads a tap copy of its own, which adds
+128 registers a tone. A trial ``make synth-adc`` run with these copies on a
+copy of the RTL gave +50.1 ps and +181 ps in 264,813.2 um2. The run on the
+RTL gave the figures in the table, 1,474,024 cells and 238,548 registers,
+and the kernel tone's worst path there has +37.8 ps. The worst paths of this
+run and of ``make synth-fe`` (+43.4 ps against +73.0 ps before) are in the
+integrator, which the change does not touch. These differences are within
+the run-to-run spread of the ideal-clock figure.
 
 Failing tests
 -------------
-
-* ``top_registers`` and ``adc_registers`` fail since ``VERSION`` (0x0030,
-  both builds) and ``OUT_OF_STEP`` (0x0228, ADC build) were added. Both tests
-  still probe these addresses as unlisted and expect SLVERR, where the design
-  now answers with OKAY as the specification requires (``VERSION`` reads
-  0x00000100). The top-level tests are brought up to date in a change of
-  their own.
-
-* ``top_swap_late_flood`` failed on the testbench and the reference model, not
-  on the design. The reference model completed a swap requested with no round
-  opened in the cycle of its effect even when LATE records took the old bank
-  in that cycle, where the specification completes it by ``X + 1`` and makes
-  the records in between swap-late. The test also required UNMAPPED records
-  after the swap from streams that contain none. It passes now.
-
-* ``top_random_6`` failed because the reference model, on taking a swap as
-  complete from a LATE record on the new bank (accepted in cycle 46350),
-  judged that record against the bank it had just made active and so required
-  it to be swap-late. The design had completed the swap in cycle 46329, the
-  first cycle of the round condition, and classified the record on the new
-  bank as the specification requires, so the model now makes that judgement
-  against the bank that was active before, and the test passes.
-
 
 The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
@@ -339,12 +322,6 @@ Weaknesses
   up to 1,240 cycles in the ADC build, where a swap-late trigger also opens
   no window. The specification tells the feedback consumer to treat such a
   record as a missing measurement.
-* ``top_random_6`` failed because the reference model took the cycle of a
-  force-close as the closing cycle of every round it closed. A round whose
-  timer had already expired closed earlier, and its frame left one or two
-  cycles before the model allowed. The design and the specification's
-  handover figures were right. The model now takes a force-close as an upper
-  bound only, and the test passes.
 * The reference model bounds ``X``, the first cycle after a swap request's
   effect with the round condition, by the write's acceptance and response and
   by the handover interval of the last round below ``R_swap``. A record that
@@ -378,17 +355,17 @@ Weaknesses
   waits only once every record the tagger counted for it has reached its
   slot. No IQ test drives a queue-full drop to its exact cycle, so the IQ
   build's share of that rule rests on the model's allowance above.
-* The reference model keeps the round condition of a pending swap once it
-  holds, as the specification now requires, but it lets only LATE and
-  UNMAPPED records be swap-late. A swap-late record that is OUT_OF_RANGE,
-  possible after a resynchronisation of 2^15 rounds or more in the cycle or
-  two before the swap completes, would be refused by the model and the
-  testbench. No test makes one.
-* ``make sweep`` has run the IQ build's three random settings over 40 seeds
-  each in the simulator only (120 runs, one failure, now ``top_random_11``).
-  Its Verilator half and the ADC build's settings have not been run, so the
-  random tests' streams in Verilator are covered only by the test list's own
-  seeds in ``make coverage``.
+* ``make sweep`` has run six of the eight random settings (the IQ build's
+  three, and the ADC build's random, model-random and jump settings) over
+  seeds 1 to 40 in the simulator only: 240 runs, one failure (the jump
+  setting with seed 30, caused by the reference model, now
+  ``adc_model_random_30``, which passes).
+  The ADC settings with OVERRUN triggers and swaps (``adc_model_random_4``)
+  and the stress setting (``adc_random_stress_4``) were not swept, and
+  neither was the Verilator half, which ``make sweep`` cannot start at
+  present because it passes no Verilator build. The random tests' streams in
+  Verilator are covered only by the test list's own seeds in ``make
+  coverage``.
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
 * Counter reads are held to the exact counter timing, but where no port
@@ -411,10 +388,11 @@ Weaknesses
   firmware reaches.
 * A firmware access to a kernel bank in use is caught only by an assertion in
   the feedline. No test drives it, because a test cannot expect a failure.
-* The ADC build's margin with an ideal clock is small (see Missed targets).
-  Its worst path is in stage 2 of a kernel tone, where each bit of a tap copy
-  selects rows of three pieces. A copy of each tap part for every box part
-  would lower that load, at 128 more flops per tone.
+* The ADC build's margin with an ideal clock is small, 6.9 ps by
+  ``make synth-adc`` (see Missed targets). Its worst path is the accumulator
+  of one feedline's integrator. Stage 2 of a kernel tone, the worst path
+  before, now has a tap copy for every box part, 128 more flops per tone,
+  and 37.8 ps to spare.
 * The integrator decodes the window control a cycle ahead and takes it from
   32 registered copies (one for each half of every tone's I and Q sums). Like
   the other register copies in the mixer, the oscillator, the kernel tone and
@@ -487,8 +465,9 @@ ADC build
 * Where the specification leaves a choice the ADC tests check invariants:
   the cycle of a DEPTH drop only through round order and once-only, the
   capture as a set within 160 records of the feedback order (the merge order
-  is free), swap completion within 32 cycles of the rule allowing it (the
-  model's bound, not the specification's), and ``CNT_DISCARDED`` and
+  is free), swap completion in the first cycle the rule allows as the model
+  counts it, within a read's sampling of 8 cycles (25 more where the window
+  base came from a round its timer closed), and ``CNT_DISCARDED`` and
   ``CNT_REFUSED`` as ranges near a queue-full drop and raw accesses.
 * In the random ADC tests only about one classified record in eight has an
   LLR short of saturation, so the double-precision check covers little of
@@ -518,13 +497,21 @@ ADC build
   then allows ``STATUS`` that much later but still judges swap-late triggers
   by its own window base, so a trigger accepted in those cycles could be
   judged wrongly. No test places one there.
-* The statistics model takes a record as labelled by its status, so it counts
-  swap-late records (LATE, not classified) in the moments. ``adc_swap_late``
-  compares the moments and fails on that until the statistics model takes the
-  erasure flag into account, and so would ``adc_model_random_N`` on a run
-  whose resent rounds meet a swap's last cycles.
 * The one-bank check of every test groups records by reset and by the
   generation in which the model tagged them, which the ports do not show.
+* The model learns ``R_swap`` at a swap write's response only when the
+  highest round did not move between the write's acceptance and its
+  response. Otherwise it learns it from the ``R_SWAP`` read that follows, and
+  a trigger accepted before that read is not judged swap-late. Triggers
+  accepted between the request's effect and its response may take either
+  bank and are not judged swap-late either.
+* The model lets an ``OUT_OF_STEP`` read accepted 2 to 7 cycles after the
+  grant of a feedline's 16th stray lead entry show the bit or not, and takes
+  the lead entries granted from 10 cycles before a W1C write's acceptance to
+  3 cycles after its response as counting toward the next 16 or not.
+  ``adc_out_of_step`` clears the bit only while the feedline sends nothing,
+  so the count's edge at a clear, and a clear meeting a set, are not tested.
+  The other tests compare ``OUT_OF_STEP`` with the model only once drained.
 * A kernel access through ``KERNEL_DATA`` waits for the front end's answer
   with no timeout, so a lost answer would hang the register interface. Only a
   simulation assertion bounds it. The register file also reads the ADC range
@@ -543,10 +530,6 @@ ADC build
   the same bank is dropped, as in the IQ build's banks. It cannot happen while
   the register file refuses parameter accesses during a swap, and it is
   asserted against.
-* Both builds' testbenches use one frame sink, whose ready patterns are
-  declared in ``dv/tb/tb_sink_pkg.sv``. The ADC testbench package still
-  declares its own copy of that enum, in the same order, and the sink takes
-  the pattern as a number so that both enums can be passed. The register
-  file and assembler testbenches of the two builds share their AXI4-Lite
-  manager and their DUT harness, and keep their own register models,
-  stimulus and monitors.
+* The register file and assembler testbenches of the two builds share their
+  AXI4-Lite manager and their DUT harness, and keep their own register
+  models, stimulus and monitors.

@@ -87,6 +87,21 @@ typedef struct {
     int positions;
 } item_t;
 
+/* Stray lead entries of one feedline. The count is known as a range, lo to hi,
+ * because a W1C write clears it in a cycle the ports do not show. A read of
+ * OUT_OF_STEP accepted from maybe_from on may show the bit, and one accepted
+ * from sure_from on must. */
+#define OUT_OF_STEP_LEADS 16
+#define STRAY_HIST 32
+typedef struct {
+    int lo, hi;
+    uint64_t lo_at, hi_at; /* grant cycles of the entries that took lo and hi to 16 */
+    uint64_t maybe_from, sure_from;
+    uint64_t lead_cycle[STRAY_HIST];
+    uint8_t lead_stray[STRAY_HIST];
+    int lead_n, lead_next;
+} stray_t;
+
 static struct {
     /* firmware view */
     uint32_t map[CH];
@@ -108,6 +123,8 @@ static struct {
     int active, pending;
     uint16_t r_swap;
     int swap_window; /* a SWAP write accepted, its response not yet known */
+    int swap_early;    /* resolved at the response, the R_SWAP read still to come */
+    uint16_t swap_early_r;
     uint64_t swap_a;
     int swap_due;      /* the rule allows the completion from swap_due_at on */
     uint64_t swap_due_at;
@@ -166,6 +183,7 @@ static struct {
     uint16_t oor_y1;
     int group_pending[FL]; /* pending out-of-range lead entry of each feedline */
     uint16_t group_y1[FL];
+    stray_t stray[FL];
     int timer_delay;
     round_t *rounds;
 
@@ -268,6 +286,125 @@ static void pending_clear(void)
         m.group_pending[f] = 0;
 }
 
+/* FEEDLINES OUT OF STEP */
+static void stray_counts_clear(int f)
+{
+    stray_t *k = &m.stray[f];
+    k->lo = k->hi = 0;
+    k->lo_at = k->hi_at = UINT64_MAX;
+    k->lead_n = k->lead_next = 0;
+}
+
+static void stray_reset(int f)
+{
+    stray_counts_clear(f);
+    m.stray[f].maybe_from = m.stray[f].sure_from = UINT64_MAX;
+}
+
+/* a lead entry of feedline f granted in cycle t, stray when LATE or OUT_OF_RANGE */
+static void stray_lead(int f, uint64_t t, int stray)
+{
+    stray_t *k = &m.stray[f];
+    k->lead_cycle[k->lead_next] = t;
+    k->lead_stray[k->lead_next] = (uint8_t)stray;
+    k->lead_next = (k->lead_next + 1) % STRAY_HIST;
+    if (k->lead_n < STRAY_HIST)
+        k->lead_n++;
+    if (!stray) {
+        k->lo = k->hi = 0;
+        k->lo_at = k->hi_at = UINT64_MAX;
+        return;
+    }
+    if (k->hi < OUT_OF_STEP_LEADS && ++k->hi == OUT_OF_STEP_LEADS) {
+        k->hi_at = t;
+        if (t + 2 < k->maybe_from)
+            k->maybe_from = t + 2;
+    }
+    if (k->lo < OUT_OF_STEP_LEADS && ++k->lo == OUT_OF_STEP_LEADS) {
+        k->lo_at = t;
+        if (t + 8 < k->sure_from)
+            k->sure_from = t + 8;
+    }
+}
+
+/* The bit shows in the registers between 4 and 10 cycles after the grant of
+ * the 16th stray lead entry (a read accepted in R shows cycle R + 2), and a
+ * W1C write accepted in a and answered in b clears the bit and the count in
+ * one cycle between the two. A set in the same cycle wins. Lead entries whose
+ * count may land after that cycle may count toward the new 16. */
+void zqma_out_of_step_clear(int mask, unsigned long long a, unsigned long long b)
+{
+    for (int f = 0; f < FL; f++) {
+        if (!((mask >> f) & 1))
+            continue;
+        stray_t *k = &m.stray[f];
+        int sure = k->lo_at != UINT64_MAX && k->lo_at + 4 >= b;
+        int maybe = k->hi_at != UINT64_MAX && k->hi_at + 10 >= a;
+        if (!sure)
+            k->sure_from = UINT64_MAX;
+        if (!maybe)
+            k->maybe_from = UINT64_MAX;
+        else if (!sure)
+            k->maybe_from = a;
+
+        int lo = 0, hi = 0;
+        uint64_t lo_at = UINT64_MAX, hi_at = UINT64_MAX;
+        for (int n = 0; n < k->lead_n && hi < OUT_OF_STEP_LEADS; n++) {
+            int at = (k->lead_next - 1 - n + 2 * STRAY_HIST) % STRAY_HIST;
+            if (!k->lead_stray[at] || k->lead_cycle[at] + 10 < a)
+                break;
+            hi++;
+            if (hi == 1)
+                hi_at = k->lead_cycle[at];
+            if (k->lead_cycle[at] + 3 > b) {
+                lo++;
+                if (lo == 1)
+                    lo_at = k->lead_cycle[at];
+            }
+        }
+        k->lo = lo;
+        k->hi = hi;
+        k->lo_at = lo == OUT_OF_STEP_LEADS ? lo_at : UINT64_MAX;
+        k->hi_at = hi == OUT_OF_STEP_LEADS ? hi_at : UINT64_MAX;
+        if (hi == OUT_OF_STEP_LEADS && a < k->maybe_from)
+            k->maybe_from = a;
+        if (lo == OUT_OF_STEP_LEADS && lo_at + 8 < k->sure_from)
+            k->sure_from = lo_at + 8;
+    }
+}
+
+int zqma_out_of_step_read(unsigned long long r, unsigned int value)
+{
+    int before = m.errors;
+    if (value >> FL)
+        error("OUT_OF_STEP reads 0x%08x, reserved bits set", value);
+    for (int f = 0; f < FL; f++) {
+        stray_t *k = &m.stray[f];
+        int bit = (value >> f) & 1;
+        if (!bit && r >= k->sure_from)
+            error("OUT_OF_STEP bit %d clear in a read accepted in cycle %llu, set from a read "
+                  "accepted in cycle %llu",
+                  f, r, (unsigned long long)k->sure_from);
+        if (bit && r < k->maybe_from)
+            error("OUT_OF_STEP bit %d set in a read accepted in cycle %llu; %s", f, r,
+                  k->maybe_from == UINT64_MAX ? "no feedline count reached 16"
+                                              : "too early for the 16th stray lead entry");
+    }
+    return m.errors - before;
+}
+
+/* bits a read accepted in cycle r may show (maybe) and must show (sure) */
+void zqma_out_of_step_bounds(unsigned long long r, int *maybe, int *sure)
+{
+    *maybe = *sure = 0;
+    for (int f = 0; f < FL; f++) {
+        if (r >= m.stray[f].maybe_from)
+            *maybe |= 1 << f;
+        if (r >= m.stray[f].sure_from)
+            *sure |= 1 << f;
+    }
+}
+
 /* MAP */
 static int map_enabled(int ch)
 {
@@ -309,6 +446,7 @@ static int expected_size(int final_bit)
 
 static void highest_note(uint64_t c);
 static void swap_check_due(uint64_t t);
+static int round_condition(uint64_t c);
 static int bank_rule(uint64_t c, uint16_t round);
 
 /* RESET */
@@ -331,6 +469,7 @@ void zqma_reset(void)
         m.ovr_head[f] = 0;
         for (int k = 0; k < BUSY_RING; k++)
             m.busy_tag[f][k] = UINT64_MAX;
+        stray_reset(f);
     }
     memset(m.freq, 0, sizeof(m.freq));
     memset(m.phase, 0, sizeof(m.phase));
@@ -576,6 +715,8 @@ unsigned int zqma_read_reg(int addr, int *known)
         return (unsigned int)m.check_count | ((unsigned int)m.data_count << 16);
     case 0x002C:
         return ZQMA_FB_LATENCY;
+    case 0x0030:
+        return ZQM_VERSION;
     default:
         break;
     }
@@ -593,6 +734,8 @@ static void erase_prev(void)
 
 void zqma_restart(void)
 {
+    for (int f = 0; f < FL; f++)
+        stray_counts_clear(f);
     m.h = m.round_start;
     m.h_base = m.round_start;
     m.next_open = m.round_start;
@@ -693,6 +836,7 @@ static uint16_t r_swap_at(uint64_t t)
 
 void zqma_swap_write(unsigned long long cycle)
 {
+    m.swap_early = 0;
     if (m.pending || m.swap_window)
         return;
     m.swap_window = 1;
@@ -706,11 +850,33 @@ static void set_trig_mask(trig_t *t, int mask)
     t->bank = mask == 3 ? -1 : (mask == 2);
 }
 
+/* R_swap is known at the write response when the highest round did not move
+ * between the write's acceptance and its response. The swap then takes effect
+ * for the model at once, so that the triggers accepted before the R_SWAP read
+ * are judged swap-late by the rule; the read is checked against it. */
+int zqma_swap_response(unsigned long long response_cycle)
+{
+    if (!m.swap_window)
+        return 0;
+    uint16_t lo = r_swap_at(m.swap_a), hi = r_swap_at(response_cycle);
+    if (lo != hi)
+        return 0;
+    int errors = zqma_swap_resolve(lo, response_cycle);
+    m.swap_early = 1;
+    m.swap_early_r = lo;
+    return errors;
+}
+
 int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle)
 {
     int before = m.errors;
-    if (!m.swap_window)
-        return 0;
+    if (!m.swap_window) {
+        if (m.swap_early && (uint16_t)r_swap != m.swap_early_r)
+            error("R_SWAP %u, the highest round gave %u at the write response", r_swap,
+                  m.swap_early_r);
+        m.swap_early = 0;
+        return m.errors - before;
+    }
     uint16_t lo = r_swap_at(m.swap_a), hi = r_swap_at(response_cycle);
     uint16_t r = (uint16_t)r_swap;
     if (diff16(r, lo) < 0 || diff16(hi, r) < 0)
@@ -824,7 +990,7 @@ int zqma_swap_seen(unsigned long long cycle, int pending)
 static void swap_check_due(uint64_t t)
 {
     int old = m.active;
-    if (m.pending && !m.swap_due && diff16(h_at(t), m.r_swap) >= 0 && m.bank_until[old] < t &&
+    if (m.pending && !m.swap_due && round_condition(t) && m.bank_until[old] < t &&
         m.bank_ovr[old] == 0 && !(m.bank_acc_valid[old] && m.bank_acc[old] >= t)) {
         m.swap_due = 1;
         m.swap_due_at = t;
@@ -942,12 +1108,18 @@ static int bank_rule(uint64_t c, uint16_t round)
     return old;
 }
 
+/* The round condition is kept once it holds, also when a resynchronisation
+ * then moves the window base more than half the round range. */
+static int round_condition(uint64_t c)
+{
+    return m.pending && ((m.swap_x_known && c >= m.swap_x) || diff16(h_at(c), m.r_swap) >= 0);
+}
+
 /* A trigger below R_swap accepted once the round condition holds, up to the
  * completion cycle, opens no window and gives records that are not classified */
 static int swap_late_at(uint64_t c, uint16_t round)
 {
-    return !m.old_rules && m.pending && !m.swap_window && diff16(h_at(c), m.r_swap) >= 0 &&
-           diff16(round, m.r_swap) < 0;
+    return !m.old_rules && !m.swap_window && round_condition(c) && diff16(round, m.r_swap) < 0;
 }
 
 static int bank_of(uint64_t c, uint16_t round)
@@ -1322,6 +1494,8 @@ static void tag_entry(uint64_t t, trig_t *tr, int tone)
                 }
             }
         }
+        if (lead_entry(tr, tone))
+            stray_lead(tr->f, t, status == ZQM_ST_LATE || status == ZQM_ST_OUT_OF_RANGE);
         if (tr->overrun && !tr->swap_late)
             status = ZQM_ST_OVERRUN;
     }

@@ -8,6 +8,12 @@ package tb_adc_pkg;
   localparam int Banks = 2;
   localparam int Words = 12;
 
+  // REGISTERS THE PACKAGE DOES NOT NAME
+  localparam logic [15:0] RegVersion = 16'h0030;
+  localparam logic [31:0] VersionValue = 32'h0000_0100;
+  localparam logic [15:0] RegOutOfStep = 16'h0228;
+  localparam int OutOfStepLeads = 16;
+
   // FIRMWARE SET-UP
   typedef struct {
     longint unsigned seed;
@@ -30,15 +36,6 @@ package tb_adc_pkg;
     logic [15:0] round_start;
     bit enable;
   } zq_adc_setup_t;
-
-  // SINK READY PATTERNS
-  typedef enum int {
-    SinkAlways,
-    SinkRandom,
-    SinkBursts,
-    SinkStall,
-    SinkNever
-  } sink_mode_e;
 
   // LOGS
   typedef struct {
@@ -154,6 +151,20 @@ package tb_adc_pkg;
     input int addr,
     output int known
   );
+  import "DPI-C" function void zqma_out_of_step_clear(
+    input int mask,
+    input longint unsigned a,
+    input longint unsigned b
+  );
+  import "DPI-C" function int zqma_out_of_step_read(
+    input longint unsigned r,
+    input int unsigned value
+  );
+  import "DPI-C" function void zqma_out_of_step_bounds(
+    input longint unsigned r,
+    output int maybe,
+    output int sure
+  );
   import "DPI-C" function int zqma_param_words(
     input int bank,
     input int channel,
@@ -163,6 +174,7 @@ package tb_adc_pkg;
   import "DPI-C" function void zqma_enable(input int on);
   import "DPI-C" function void zqma_clear_counters();
   import "DPI-C" function void zqma_swap_write(input longint unsigned cycle);
+  import "DPI-C" function int zqma_swap_response(input longint unsigned response_cycle);
   import "DPI-C" function int zqma_swap_resolve(
     input int unsigned r_swap,
     input longint unsigned response_cycle
