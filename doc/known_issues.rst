@@ -25,65 +25,103 @@ Features not built
   record join, the parameter flops, the lane merge and the register file's
   ADC part are laid out as units of their own, so the wires between them,
   the lanes and the feedlines are timed only by the port delays.
-* A routed netlist is now proved against its RTL in two steps (``make
+* A routed netlist is proved against its RTL in two steps (``make
   pnr-unit``): the synthesized netlist against the RTL, guided by the
   intermediate netlists that synthesis writes, and then the routed netlist
-  against the synthesized one. The former single check from the RTL straight to the routed netlist
-  left all 72,092 compare points of the reduced feedline undecided, because
-  its guidance leads only to the synthesized netlist. Synthesis keeps the
-  register copies marked to be kept in all eight tones, and the layout flow's
-  dead-logic removal in the floorplan step took out 63,091 instances, 12,382
-  of them registers, which the wrapper leaves unread. Repair also resizes,
-  buffers and rebuilds cells. The single check was not run again in its old
-  form.
-* On the RTL of this branch, ``make pnr-unit
-  PNR_UNIT=zq_adc_feedline_reduced`` proved the reduced feedline's routed
-  netlist (40,553 cells) equal to its RTL. The synthesized netlist (99,739
-  cells) took 386 s against the RTL, and the routed netlist 12 s against it.
-  The first pass lets an unknown value of the RTL take any value, because
-  the reference holds one from an index, which was not traced to its line.
-  The feedline's swap-late trigger input had been left open by the wrapper
-  since that input was added, so the earlier layout had it undriven. The
-  wrapper now brings it out.
-* The reduced IQ build's layout is not proved equal to its RTL. On this
-  branch's RTL its synthesized netlist (195,504 cells) ended against the RTL
-  after 1,116 s with no answer (exit 2), because the checker could not pair
-  the output register of the reset synchronizer with a register of the
-  reference of its own, which it needs to rule out pulses on the resets. The routed netlist
-  (217,798 cells, 111 macros) was proved equal to the synthesized one in
-  49 s. A second run that held clocks and resets to plain trees and
-  synchronizers ended the same way after 924 s. The ADC top ends the same
-  way (below), so any top with the reset synchronizer is affected, and the
-  cause has not been found. Turning off the checker's guard against pulses
-  on the resets was not tried, as a pass under it would say less. The flow of
-  this run, on one core, also reached the 2,400 s limit in the final GDS
-  merge, after the routed netlist and the sign-off report were written
-  (setup +227.2 ps WC and +772.8 ps BC, hold +33.3 ps and +9.4 ps, no router
-  violation, no unrouted net).
-* ``make gate-iq`` passes on the IQ build's synthesized netlist of the final
-  RTL: ``top_smoke`` runs on it with the cell models, and its reset from
-  unknown values leaves every AXI4-Lite ready and valid, the point stream's
-  ready, the detector stream's valid and the feedback valid known within the
-  64 cycles checked. The reset harness shared by both builds has not been
-  run on the IQ netlist since the two harnesses were merged.
-* ``make gate-adc`` passes on the ADC build's synthesized netlist (``make
-  synth-adc``, 1,466,923 cells) of this branch's RTL: ``adc_smoke`` runs on
-  it with the cell models (512 records, 10,645 cycles, no error), and its
-  reset from unknown values leaves the AXI4-Lite ready and valid signals,
-  the detector stream's valid, the four trigger readies and the four
-  feedback valids known within the 64 cycles checked. Both runs took 3.4
-  minutes together.
-* ``make equiv`` now proves each build unit by unit, each unit synthesized
-  as its own top with the others as black boxes. Only the ADC top's part
-  has been run (``make equiv-unit EQUIV_BUILD=adc EQUIV_UNIT=zq_adc_top``,
-  107,567 cells with the core and the lane group): synthesis took 112 s on
-  one core, and the check ended after 929 s with no answer (exit 2) on the
-  reset synchronizer's register, as for the reduced IQ build. A second run
-  that also required the synchronizer's registers to be kept ended the same
-  way after 714 s. The IQ build
-  and the other ADC units have not been run, so neither build is proved
-  equal to its RTL and the cost of the whole target is not known. The
-  units' netlists are not the flat netlist of ``make synth-adc``.
+  against the synthesized one. A single check from the RTL straight to the
+  routed netlist left all 72,092 compare points of the reduced feedline
+  undecided, because the flow's dead-logic removal and repair take the
+  netlist away from what the guidance describes.
+* The reset synchronizer's cell (``zq_sync_cell``) is proved as a unit of its
+  own. With the cell inside a top, the checker could not pair the cell's
+  output register with a register of the reference, which it needs to rule
+  out pulses on the resets, and the reduced IQ build and the ADC top ended
+  with no answer (exit 2) in every earlier run. The cell is now a black box
+  in both the netlist and the reference of each part that holds it, so its
+  output is a free input there, and the checker's pulse guard stays on. In
+  ``make equiv`` the cell is a unit of both lists and is synthesized alone.
+  In ``make pnr-unit`` synthesis keeps the cell whole in the reduced IQ
+  build, and the module kept in that netlist is the one proved against its
+  RTL, so the chain from the RTL to the routed netlist is closed. What the
+  split leaves out is any fault that needs the cell and the registers it
+  resets together: the top's check takes any waveform on the synchronized
+  reset, and the cell's check compares its output alone. The cell is
+  proved at its default ``ResetValue`` of 0, the only value the design
+  uses.
+* The layout runs below were made on the final RTL with ``NPROC=2
+  NUM_CORES=2`` (the lane and the assembler with one core each), by ``make
+  pnr-unit PNR_UNIT=UNIT``. Every unit routed every net with no router
+  violation, met setup and hold at both corners, and was proved equal to its
+  RTL in both steps (exit 0). The reduced feedline ran after the kernel
+  tone's tap copies were merged, and the other units, which hold no kernel
+  tone, before. Slacks are in ps and check times in seconds.
+
+  ============================  ========  ======  ======  ======  =====  =====  =====  =====  =====
+  unit                          routed    macros  setup   setup   hold   hold   check  check  flow
+                                cells             WC      BC      WC     BC     1 (s)  2 (s)  (min)
+  ============================  ========  ======  ======  ======  =====  =====  =====  =====  =====
+  ``zq_iq_top_reduced``         218,606   111     +214.6  +756.1  +47.5  +12.4  504    31     21.6
+  ``zq_adc_feedline_reduced``   40,396    2       +317.9  +624.8  +48.0  +18.5  219    6      3.0
+  ``zq_trig_select``            1,718     0       +139.9  +415.5  +61.9  +44.6  8      2      1.4
+  ``zq_trig_expander``          17,104    0       +190.7  +439.7  +31.8  +33.3  9      2      1.9
+  ``zq_record_join``            23,700    0       +533.8  +603.8  +34.4  +33.9  24     6      2.3
+  ``zq_param_flops``            30,692    0       +714.5  +965.8  +37.2  +35.0  39     12     4.4
+  ``zq_lane_merge``             26,002    20      +483.0  +597.5  +46.8  +26.2  9      3      3.2
+  ``zq_regfile_adc``            14,703    0       +239.9  +464.7  +50.7  +29.7  8      3      1.9
+  ``zq_lane``                   44,976    0       +179.0  +540.2  +43.8  +18.2  103    8      4.6
+  ``zq_detector_assembler``     36,546    70      +315.8  +535.6  +48.8  +13.6  28     6      9.9
+  ============================  ========  ======  ======  ======  =====  =====  =====  =====  =====
+
+  The synthesized netlists of the reduced IQ build and the reduced feedline
+  have 194,572 and 101,803 cells, and the IQ build's synchronizer cell took
+  1 s against its RTL. The IQ flow on two cores reached the GDS, whose merge
+  took 74 s, where the earlier run on one core was stopped in the merge at
+  the 2,400 s limit. The first step of the reduced IQ build, the reduced
+  feedline and the assembler lets an unknown value of the RTL take any
+  value, because the reference holds unknown values, which were not traced
+  to their lines.
+* ``make equiv-iq NPROC=1`` proved the IQ build (``zq_iq_top``, 157,123
+  cells, 143 boxes with the synchronizer cell) in 338 s after 112 s of
+  synthesis, and the synchronizer cell in 3 s, both exit 0. The top's check
+  also takes unknown values of the RTL as any value.
+* Of ``make equiv-adc``, ``make equiv-unit EQUIV_BUILD=adc NPROC=1`` proved
+  these units (exit 0). The netlists proved are those of the units, not the
+  flat netlist of ``make synth-adc``.
+
+  ====================  =======  ===============  ===========
+  unit                  cells    synthesis (s)    check (s)
+  ====================  =======  ===============  ===========
+  ``zq_trig_select``    1,444    1                13
+  ``zq_trig_expander``  14,831   7                27
+  ``zq_record_join``    20,489   9                36
+  ``zq_param_flops``    26,978   9                32
+  ``zq_lane_merge``     9,975    5                9
+  ``zq_lane``           40,723   12               99
+  ``zq_sync_cell``      5        0                2
+  ====================  =======  ===============  ===========
+
+* After the kernel tone's tap copies were merged, ``make equiv-unit
+  EQUIV_BUILD=adc`` proved the ADC top's part (``zq_adc_top``, 107,234 cells
+  with the core and the lane group, 131 boxes with the synchronizer cell) in
+  147 s after 60 s of synthesis with ``NPROC=1``, and the feedline
+  (``zq_adc_feedline``, 254,260 cells, 2 boxes) in 432 s after 118 s with
+  ``NPROC=2``, both exit 0. Both take unknown values of the RTL as any
+  value. The units of the table above hold no kernel tone and were run
+  before that merge. Every unit of both lists is therefore proved, each with
+  the others as boxes compared at their pins only, but ``make equiv`` has not
+  been run as one target.
+* ``make gate-iq`` passes on the netlist of ``make synth NPROC=2`` (156,799
+  cells, +51.8 ps with an ideal clock): ``top_smoke`` runs on it with the
+  cell models (328 records, 40 frames, 113,271 cycles, no error), and the
+  shared reset harness leaves all 8 control outputs known within the 64
+  cycles checked after a reset from unknown values.
+* ``make gate-adc`` passes on the netlist of ``make synth-adc NPROC=1`` with
+  the kernel tone's tap copies (1,474,024 cells): ``adc_smoke`` runs on it
+  with the cell models (512 records, 20 frames, 10,689 cycles, no error),
+  and the shared reset harness leaves all 14 control outputs known within
+  the 64 cycles checked after a reset from unknown values. Both runs took
+  2.6 minutes. Both gate-level targets run with the cell models' timing
+  paths off, so they check function and reset, not timing.
 * ``make synth-adc`` on this branch's RTL meets 600 MHz by its layout
   estimate (+176 ps) but misses by 13.7 ps with an ideal clock, on two
   endpoints of stage 2 of a kernel tone (``re_q`` from the tap copy
