@@ -1,6 +1,6 @@
 # Zapateado-QRD
 
-Zapateado-QRD is a multiplexed qubit readout discriminator for ASAP7 at
+Release 1.0. Zapateado-QRD is a multiplexed qubit readout discriminator for ASAP7 at
 600 MHz. It turns integrated IQ points, or raw ADC samples, into 8-bit
 log-likelihood ratios (LSB 1/8 nat), hard decisions on fixed-latency feedback
 ports, and soft detector frames for a belief-propagation decoder, and it
@@ -71,44 +71,55 @@ of the configuration struct picks its lane section.
   round, final-round frames with data LLRs, head drop with gap frames under
   decoder backpressure, and resynchronisation after a link outage, paired per
   feedline in the ADC build so that feedlines resuming at different rounds
-  recover within two triggers.
+  recover within two triggers. A feedline whose triggers keep missing the
+  window (16 consecutive late or out-of-range lead entries) is named in
+  `OUT_OF_STEP`, so firmware can restart the run.
 - Calibration statistics on the classified records (the merged stream in the
   ADC build): 48-bit saturating moments per channel and prepared state, a
   64 x 64 histogram of one channel, and a 1,024-record capture buffer, all at
   one record per clock, with freeze, clears and counted overflows.
-- AXI4-Lite register file with a C header (`sw/zq_regs.h`).
+- AXI4-Lite register file with a C header (`sw/zq_regs.h`). `VERSION`
+  (0x0030) reads 0x0000_0100, release 1.0.
 
 The ports, registers and rules are specified in `doc/interface.rst`. The
-review of the plan is in `doc/design_review.rst` and the open items in
+review of the plan is in `doc/design_review.rst`, the verification notes and
+proof list in `doc/verification.rst`, and the open items in
 `doc/known_issues.rst`.
 
 ## Use
 
 ```
-make lint      # Verilator -Wall and slang on the IQ build, the ADC build and the feedline
-make elab      # elaboration check of all three: no latch, loop, undriven or multiply driven net
-make test      # model self-tests, unit and top-level tests; ends with "N passed, N failed"
-make mutants   # planted one-line faults against the unit tests
+make lint        # Verilator -Wall and slang on the IQ build, the ADC build and the feedline
+make elab        # elaboration check of all three: no latch, loop, undriven or multiply driven net
+make test        # model self-tests, unit and top-level tests; ends with "N passed, N failed"
+make mutants     # planted one-line faults against the unit tests
 make mutants-equiv  # SymbiYosys proofs of the mutants recorded as equivalent
-make formal    # SymbiYosys proofs of the round queue, the frame emitter and the swap
-make coverage  # every test in Verilator: line and branch coverage of rtl/, and the cover points
-make sweep     # the random top-level tests over many seeds (outside CI)
+make formal      # SymbiYosys proofs and cover tasks of the round queue, frame emitter, round buffer and swap
+make formal-long # the unbounded frame proof (about ten minutes, outside CI)
+make coverage    # every test in Verilator: line and branch coverage of rtl/, and the cover points
+make coverage-ci # the same on the shorter list of dv/tests/coverage_ci.list
+make sweep       # the random top-level tests over many seeds, in the simulator and Verilator (outside CI)
 make accuracy-adc  # ADC build LLRs at the requirements' size, 100,000 records per seed (outside CI)
-make synth     # synthesis of the whole IQ build at 600 MHz, ASAP7 slow corner
-make synth-fe  # synthesis of one ADC feedline front end, the same corner
-make synth-adc # synthesis of the whole ADC build, the same corner
-make pnr       # place and route of the reduced IQ build, one reduced feedline and the ADC units
-make gate      # a top-level test and a reset from unknown values on each build's synthesized netlist
+make synth       # synthesis of the whole IQ build at 600 MHz, ASAP7 slow corner
+make synth-fe    # synthesis of one ADC feedline front end, the same corner
+make synth-adc   # synthesis of the whole ADC build, the same corner
+make equiv       # each build's synthesized netlist proved equal to its RTL, unit by unit (equiv-iq, equiv-adc)
+make pnr         # place and route of the reduced IQ build, one reduced feedline and the units below
+make gate        # a top-level test and a reset from unknown values on each build's synthesized netlist
 ```
 
-`bash .ci/run` installs what the checks need and runs lint, elab, test,
-mutants, the proofs of the equivalent mutants and the formal proofs, which are
-listed with their sizes and depths in `doc/verification.rst`. Coverage is not
-yet part of CI, because `make coverage` has not completed a run over the whole
-test list (see `doc/known_issues.rst`). The tools behind each step, and their
-versions, are listed in `tools/README.rst`.
+The test command is `make test`. `bash .ci/run` installs what the checks
+need and runs lint, elab, test, the mutants, the proofs of the equivalent
+mutants and `make formal`, and prints its own CPU time at the end. It does
+not run coverage: `make coverage-ci` fails on 12 cover points that no test
+reaches yet, and it would take a two-core CI run over its budget (see
+`doc/known_issues.rst`). The tools behind each step, their versions and
+their options are listed in `tools/README.rst`.
 
 ## Measured results
+
+Every figure below was measured on the release RTL unless its row says
+otherwise.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -119,55 +130,72 @@ versions, are listed in `tools/README.rst`.
 | LLR error against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB | worst 0.56 LSB, no miss, in 4 runs of 100,032 shots (2 and 3 states, condition numbers 1 to 100) | `make test` |
 | the same LLRs checked independently with SciPy | at most 1 LSB | worst 0.56 LSB, no miss | `make test` |
 | hard decision against LLR sign | always agrees | agrees on every record | `make test` |
-| ADC build LLRs against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB, 100,000 shots per seed | worst 0.551 LSB, no miss, in four runs of 102,400 classified records (2 and 3 states, two seeds each), of which 34% to 43% are under 15 nat; also no miss in the CI-sized `adc_accuracy_2` and `adc_accuracy_3` (19,200 records each) | `make accuracy-adc`, `make test` |
-| calibration statistics (moments, histogram bins, capture) against the model | exact | exact at the end of every IQ top-level test, and in `adc_stats` and `adc_model_random` of the ADC build (its capture compared as a set, as the merge order is free), whose calibration run with one OVERRUN trigger in about a hundred windows gives exactly the moments of the real points | `make test` |
-| unit and top-level tests | all pass | 118 passed, 0 failed: the unit, feedline and top-level tests of both builds, with the model self-tests | `make test` |
+| ADC build LLRs against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB, 100,000 shots per seed | worst 0.551 LSB, no miss, in four runs of 102,400 classified records (2 and 3 states, two seeds each), on the RTL before the package row product; on the release RTL no miss in the CI-sized `adc_accuracy_2` and `adc_accuracy_3` (19,200 records each) | `make accuracy-adc`, `make test` |
+| calibration statistics (moments, histogram bins, capture) against the model | exact | exact at the end of every IQ top-level test and of the ADC statistics and model tests | `make test` |
+| unit and top-level tests | all pass | 124 passed, 0 failed, with the model self-tests | `make test` |
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
-| mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 58 rows, 3 removed as their lines are gone: 50 killed, 3 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
-| formal proofs of round order, frame checks and the swap | proved at small sizes, a bounded proof states its depth | 4 of 4 pass in 34 s: round order and drops to 27 cycles, frame checks and output FIFO to 43, the swap in both builds' forms unbounded; the round buffer and the progress bound are not proved (see known issues) | `make formal` |
-| line and branch coverage of rtl/ by every test in Verilator, per build and whole, and the test plan's cover points | 90% of lines and 90% of branches in each; every cover point | not measured over the whole list (see known issues); a partial run of 10 ADC top-level tests and all unit tests gave 99.4% of the ADC build's lines (1,766 of 1,776) and 98.7% of its branches (888 of 900), and 58 of its 75 cover points; no IQ top-level test ran | `make coverage` |
-| IQ build setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +146 ps | `make synth` |
-| IQ build setup slack at 600 MHz, slow corner, ideal clock and fan-out wires | no negative slack | +38.8 ps | `make synth` |
-| IQ build cells, registers, area | none set | 157,197 cells, 38,320 registers, 74,008.4 um2 | `make synth` |
-| ADC build setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +144 ps | `make synth-adc` |
-| ADC build setup slack, ideal clock and fan-out wires | no negative slack | +42.8 ps | `make synth-adc` |
-| ADC build cells, registers, area | none set | 1,468,786 cells, 234,104 registers, 263,639.5 um2 | `make synth-adc` |
-| feedline setup slack at 600 MHz, slow corner, layout estimate | no negative slack | +136 ps | `make synth-fe` |
-| feedline setup slack, ideal clock and fan-out wires | no negative slack | +45.5 ps | `make synth-fe` |
-| feedline cells, registers, area | none set | 252,189 cells, 28,863 registers, 39,072.9 um2 | `make synth-fe` |
-| IQ build at 32 channels (`zq_iq_top_reduced`, 219,014 cells, 111 macros) after detailed route: setup and hold at the slow (WC) and fast (BC) corners | no negative slack, no router violation, routed netlist equal to RTL | setup +183.5 ps WC, +754.8 ps BC; hold +42.6 ps WC, +15.4 ps BC; 0 violations, 0 unrouted nets; equivalence not proved (check stopped, see known issues) | `make pnr` |
-| one feedline with its first tone (`zq_adc_feedline_reduced`, 40,037 cells, both kernel macros), the same checks | the same | setup +336.1 ps WC, +624.7 ps BC; hold +56.5 ps WC, +20.3 ps BC; 0 violations, 0 unrouted nets; equivalence not proved (budget ran out, see known issues) | `make pnr` |
-| trigger selection (1,700 cells), the same checks | the same | setup +151.9 / +415.8 ps, hold +64.0 / +44.7 ps (WC / BC); 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| trigger expander (16,810 cells), the same checks | the same | setup +199.0 / +442.4 ps, hold +32.7 / +33.3 ps; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| record join (23,483 cells), the same checks | the same | setup +565.4 / +617.9 ps, hold +35.9 / +33.7 ps; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| parameter flops of one ADC lane (30,692 cells), the same checks | the same | setup +714.5 / +965.8 ps, hold +37.2 / +35.0 ps; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| lane merge (27,253 cells, 20 macros), the same checks | the same | setup +329.9 / +515.1 ps, hold +38.9 / +22.9 ps; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| ADC register file (14,823 cells), the same checks | the same | setup +248.8 / +470.6 ps, hold +52.5 / +23.1 ps; 0 violations, 0 unrouted nets; proved equal | `make pnr` |
-| synthesized IQ netlist: one top-level test, and a reset from unknown values | the test passes; every control output known after reset | `top_smoke` passes on the netlist with the cell models; control outputs known 64 cycles after reset; the ADC netlist was not run | `make gate-iq` |
+| random top-level settings over 40 seeds, simulator | all pass | 240 runs of six of the eight settings, one failure (a reference-model fault, fixed, now `adc_model_random_30`) | `make sweep` |
+| random top-level settings, Verilator | all pass | seeds 5 to 11 of all eight settings (56 runs), one failure, now `adc_model_random_6` (see known issues) | `make sweep` |
+| mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 59 rows, 3 removed as their lines are gone: 51 killed, 3 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
+| formal proofs, bounded depths stated | proved at small sizes | 12 tasks pass: round order and drops unbounded, frame checks and head bound to 43 cycles, no round named before its handover to 27, the round buffer at 4 slots of 2 words to 12 cycles, the swap unbounded in both builds; every cover of the four cover tasks reached (queue full and wrapped twice) | `make formal` |
+| frame checks and head bound, unbounded | proved | pass in 561 s | `make formal-long` |
+| line and branch coverage, IQ build | 90% each | 99.2% of lines, 98.4% of branches, on the RTL before the version register, `OUT_OF_STEP`, the round buffer's sizing and the row product | `make coverage` |
+| line and branch coverage, ADC build | 90% each | 99.4% of lines, 98.8% of branches, the same RTL | `make coverage` |
+| line and branch coverage, whole of rtl/ | 90% each | 99.4% of lines, 98.8% of branches, the same RTL | `make coverage` |
+| cover points of the test plan | every one reached | missed: IQ 39 of 40, ADC 64 of 75 (see known issues) | `make coverage` |
+| IQ build setup slack at 600 MHz, slow corner | no negative slack | +51.8 ps with an ideal clock, +155 ps by the layout estimate | `make synth` |
+| IQ build cells, area | none set | 156,799 cells, 73,975.0 um2 | `make synth` |
+| ADC build setup slack, the same corner | no negative slack | +6.9 ps with an ideal clock, +155 ps by the layout estimate | `make synth-adc` |
+| ADC build cells, registers, area | none set | 1,474,024 cells, 238,548 registers, 264,878.6 um2 | `make synth-adc` |
+| feedline setup slack, the same corner | no negative slack | +43.4 ps with an ideal clock, +138 ps by the layout estimate | `make synth-fe` |
+| feedline cells, registers, area | none set | 254,260 cells, 29,887 registers, 39,402.0 um2 | `make synth-fe` |
+| synthesized netlists equal to the RTL | proved | every unit of both builds proved (exit 0), the ADC build cut into 9 units and the IQ build into its top and the reset synchronizer's cell; `make equiv` was not run as one target | `make equiv-iq`, `make equiv-unit` |
+| synthesized IQ netlist | one top-level test passes; every control output known after reset | `top_smoke` passes (328 records, 40 frames); all 8 control outputs known 64 cycles after reset from unknown values | `make gate-iq` |
+| synthesized ADC netlist | the same | `adc_smoke` passes (512 records, 20 frames); all 14 control outputs known | `make gate-adc` |
+
+## Layout
 
 The block is over 40,000 cells, so `make pnr` takes it at reduced sizes and
 unit by unit, from one configuration (`syn/pnr_config.mk`) and one
 constraints file (`syn/zq_iq.sdc`), with separate minimum and maximum delays
 on every port. The IQ build is laid out whole with 32 channels instead of 256
-(a wrapper top in `syn/` that changes only the channel count), so the
-classifier lane, the detector assembler, the tagger, the epoch, the register
-file and the statistics are placed and timed together. The feedline front end
-is laid out whole with only its first tone brought out (the other seven get
-zero settings and are removed by synthesis), with the real sample ingress,
-integrator control and both kernel SRAM macros. The ADC build's own units
-(trigger selection, expander, record join, one lane's parameter flops, lane
-merge and the ADC register file) are laid out one by one. The ADC top, the
-ADC lane section and the ADC configuration of the core are in no layout,
-because the tone and feedline counts are package constants that a wrapper
-cannot reduce, so the wires between those units are timed only by the port
-delays.
+(a wrapper top in `syn/` that changes only the channel count). The feedline
+front end is laid out whole with only its first tone brought out (the other
+seven get zero settings and are removed), with the real sample ingress,
+integrator control and both kernel SRAM macros. The ADC build's own units,
+the lane and the assembler are laid out one by one. Each routed netlist is
+proved equal to its RTL in two steps, the synthesized netlist against the RTL
+and the routed netlist against the synthesized one.
 
-The layouts ran on the RTL of the day's earlier merges, before the swap-late
-records and the statistics' select copies reached main, and the classifier
-lane and the assembler were not rerun as units of their own. The synthesis
-figures come from one run each at two or three threads, on the final RTL for
-the IQ build and the feedline, and for the ADC build on the merged RTL just
-before the statistics' select copies. The ideal-clock figure of a run has
-been seen to move by 100 ps or more between runs of nearly the same RTL (see
-`doc/known_issues.rst`).
+| unit (`make pnr-unit PNR_UNIT=...`) | cells | macros | setup WC / BC | hold WC / BC | router | equal to RTL |
+|---|---|---|---|---|---|---|
+| `zq_iq_top_reduced` (IQ build, 32 channels) | 218,606 | 111 | +214.6 / +756.1 ps | +47.5 / +12.4 ps | 0 violations, 0 unrouted | proved |
+| `zq_adc_feedline_reduced` (one feedline, first tone) | 40,396 | 2 | +317.9 / +624.8 ps | +48.0 / +18.5 ps | 0, 0 | proved |
+| `zq_trig_select` | 1,718 | 0 | +139.9 / +415.5 ps | +61.9 / +44.6 ps | 0, 0 | proved |
+| `zq_trig_expander` | 17,104 | 0 | +190.7 / +439.7 ps | +31.8 / +33.3 ps | 0, 0 | proved |
+| `zq_record_join` | 23,700 | 0 | +533.8 / +603.8 ps | +34.4 / +33.9 ps | 0, 0 | proved |
+| `zq_param_flops` | 30,692 | 0 | +714.5 / +965.8 ps | +37.2 / +35.0 ps | 0, 0 | proved |
+| `zq_lane_merge` | 26,002 | 20 | +483.0 / +597.5 ps | +46.8 / +26.2 ps | 0, 0 | proved |
+| `zq_regfile_adc` | 14,703 | 0 | +239.9 / +464.7 ps | +50.7 / +29.7 ps | 0, 0 | proved |
+| `zq_lane` | 44,976 | 0 | +179.0 / +540.2 ps | +43.8 / +18.2 ps | 0, 0 | proved |
+| `zq_detector_assembler` | 36,546 | 70 | +315.8 / +535.6 ps | +48.8 / +13.6 ps | 0, 0 | proved |
+
+The reset synchronizer's cell is kept whole by synthesis and proved as a unit
+of its own, and it is a black box in the check of every part that holds it.
+The lane and the assembler are taken in the IQ build's configuration.
+
+Every shipped module and the layout that holds it:
+
+| layout | modules |
+|---|---|
+| `zq_iq_top_reduced` | zq_iq_top, zq_iq_ingress, zq_iq_lanes, zq_param_bank, zq_param_read, zq_core, zq_regfile, zq_channel_map, zq_counters, zq_regfile_stats, zq_shot_tagger, zq_tagger_lookup, zq_tagger_window, zq_tagger_timer, zq_tagger_handover, zq_time_counter, zq_epoch, zq_lane, zq_likelihood, zq_llr, zq_maxstar_table, zq_feedback, zq_detector_assembler, zq_round_buffer, zq_round_queue, zq_frame_emitter, zq_boxplus, zq_boxplus_table, zq_prev_store, zq_axis_skid, zq_cal_stats, zq_stat_moments, zq_stat_hist, zq_stat_capture, zq_stat_store, zq_stat_read, zq_fifo, zq_ram_1p, zq_ram_1r1w, zq_reset_sync, zq_sync_cell, zq_split_add |
+| `zq_adc_feedline_reduced` | zq_adc_feedline, zq_sample_ingress, zq_nco_mixer, zq_mix_tone, zq_nco, zq_nco_table, zq_integrator, zq_kernel_filter, zq_kernel_taps, zq_kernel_tone |
+| ADC unit layouts | zq_trig_select, zq_trig_expander, zq_record_join, zq_param_flops (with zq_param_read), zq_lane_merge, zq_regfile_adc |
+| IQ-configured unit layouts | zq_lane, zq_detector_assembler |
+| in no layout | zq_adc_top, zq_adc_lanes and zq_tagger_out_of_step (ADC build only), because at full size they are far over 40,000 cells and the tone and feedline counts are package constants, so no reduced ADC build can be set from a wrapper. The ADC-configured forms of the shared modules (the core, the tagger with its out-of-step counts, the epoch, the lanes, the assembler and the statistics) are laid out only in their IQ configuration, so the wires between the ADC units are timed only by the port delays. |
+
+`zq_reset_seen` holds only simulation checks, and `zq_pkg` and
+`zq_macro_pkg` are packages. The runs took 1 to 22 minutes each with two
+cores. `make gate` runs with the
+cell models' timing paths off, so it checks function and reset, not timing.
