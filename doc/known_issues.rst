@@ -224,12 +224,41 @@ found these:
   values are caught only in the simulator and at gate level. The stimulus
   X of the kernel and NCO unit testbenches is never compared.
 * ``adc_model_random_6`` (the ADC model test with 10% overrun triggers and
-  four swaps, seed 6) fails in Verilator: feedback port 3 gives an UNMAPPED
-  record for channel 29, round 33024, shot 2749 in cycle 31873, where the
-  reference model expects no record, and no record of the model goes
-  missing. It passes in the simulator, whose random stream differs. Whether
-  the design or the model is wrong has not been found yet.
-* ``adc_model_random_6`` is listed in ``dv/tests/known_failing_verilator.list``.
+  four swaps, seed 6) failed in Verilator: feedback port 3 gave an UNMAPPED
+  record for channel 29, round 33024, shot 2749 in cycle 31873, a cycle in
+  which the reference model expected none. The cause was the reference
+  model, in the same way as for ``adc_model_random_30`` in the simulator.
+  The Verilator bench of that run had been built before the model learnt to
+  resolve a swap at its write response.
+* We reran the failing line from that bench with a trace of the model's
+  triggers, tags, feedback compares and swaps. The ``SWAP`` write was
+  accepted in cycle 31833 and answered in cycle 31839, with the window base
+  at 33244 and the highest round at 33243, so ``R_swap`` was 33244 and the
+  round condition held at once. The trigger of feedline 3 with mask 0x20
+  (tone 5 alone, whose channel is disabled) and round 33024 was accepted in
+  cycle 31846. It was neither far nor OVERRUN by its window end, and its one
+  entry was granted in cycle 31848.
+* The design made that trigger swap-late, as the sections "Triggers" and "The
+  swap in the ADC build" of the interface specification require: no window,
+  the OVERRUN queue, status UNMAPPED, erasure and the old bank (bank 1). Its
+  record left 25 cycles after the grant, by the OVERRUN lane-entry rule. The
+  former model learnt ``R_swap`` only from the ``R_SWAP`` read in cycle
+  31848, after the acceptance, so it took the trigger as a window of either
+  bank and expected the record in cycle 32243. Verilator stops at the first
+  error, so that missing record was never reported.
+* The design is right. The entry gave exactly one record, and no data was
+  corrupted. The present model resolves the swap at the write response when
+  the highest round did not move during the write, which covers this case.
+  ``adc_model_random_6`` stays in ``dv/tests/known_failing_verilator.list``
+  until it has passed on a Verilator bench built from the present tree.
+* The model still has one gap of the same kind. A request takes effect in
+  the cycle the block holds ``trig_ready_o`` low, and the write response
+  comes at least one cycle later (more when the testbench's bus master
+  delays ``b_ready``). A trigger accepted after that cycle and up to the
+  response cycle, with its round below ``R_swap`` and the round condition
+  already holding, is swap-late in the design, while the model, which has
+  not resolved the swap yet, expects a window. We have not seen a run meet
+  this, and no test aims at it.
 
 Coverage
 ~~~~~~~~
@@ -377,7 +406,9 @@ Weaknesses
 * The Verilator half of the sweep (``make sweep SWEEP_SIMULATORS=verilator``)
   has run all eight random settings of both builds over seeds 5 to 11 only,
   not 1 to 40, for lack of time (56 runs, one failure, now
-  ``adc_model_random_6``).
+  ``adc_model_random_6``). These runs used benches built before the model
+  resolved a swap at its write response, and the one failure was that
+  model's (see `Failing tests`_).
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
 * Counter reads are held to the exact counter timing, but where no port
