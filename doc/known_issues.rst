@@ -236,12 +236,16 @@ found these:
   at 33244 and the highest round at 33243, so ``R_swap`` was 33244 and the
   round condition held at once. The trigger of feedline 3 with mask 0x20
   (tone 5 alone, whose channel is disabled) and round 33024 was accepted in
-  cycle 31846. It was neither far nor OVERRUN by its window end, and its one
-  entry was granted in cycle 31848.
-* The design made that trigger swap-late, as the sections "Triggers" and "The
-  swap in the ADC build" of the interface specification require: no window,
-  the OVERRUN queue, status UNMAPPED, erasure and the old bank (bank 1). Its
-  record left 25 cycles after the grant, by the OVERRUN lane-entry rule. The
+  cycle 31846. It was not far, and its first sample (127409) lay past the
+  model's end of the previous window (127242), so it was not OVERRUN. Its
+  one entry was granted in cycle 31848.
+* By the sections "Triggers" and "The swap in the ADC build" of the
+  interface specification the trigger was swap-late: no window, the OVERRUN
+  queue, status UNMAPPED, erasure and the old bank (bank 1). The design's
+  record matches this in every field, and it left 25 cycles after the
+  grant, by the OVERRUN lane-entry rule. An OVERRUN trigger would give the
+  same record on a disabled channel. The bench was built without a trace,
+  so the design's own swap-late flag and window end were not looked at. The
   former model learnt ``R_swap`` only from the ``R_SWAP`` read in cycle
   31848, after the acceptance, so it took the trigger as a window of either
   bank and expected the record in cycle 32243. Verilator stops at the first
@@ -249,6 +253,14 @@ found these:
 * The design is right. The entry gave exactly one record, and no data was
   corrupted. The present model resolves the swap at the write response when
   the highest round did not move during the write, which covers this case.
+  We reran the same bench with the former model resolving this one swap at
+  its write response (cycle 31839) as the present model does, so that the
+  stimulus stayed the same up to that cycle. The model then took the trigger
+  as swap-late, expected the record in cycle 31873, and the run passed to
+  its end (3,082 records, 115 frames, no error). Resolving every swap early
+  changes the stimulus from the first swap on, because the testbench reads
+  ``STATUS`` only while the model has a swap pending, so a rerun on the
+  present tree does not meet this trigger again.
   ``adc_model_random_6`` stays in ``dv/tests/known_failing_verilator.list``
   until it has passed on a Verilator bench built from the present tree.
 * The model still has one gap of the same kind. A request takes effect in
