@@ -261,8 +261,13 @@ found these:
   changes the stimulus from the first swap on, because the testbench reads
   ``STATUS`` only while the model has a swap pending, so a rerun on the
   present tree does not meet this trigger again.
-  ``adc_model_random_6`` stays in ``dv/tests/known_failing_verilator.list``
-  until it has passed on a Verilator bench built from the present tree.
+  ``adc_model_random_6`` stays in ``dv/tests/known_failing_verilator.list``.
+* Rebuilt from the present tree (``make coverage
+  COV_TESTS=adc_model_random_6 JOBS=2 COV_BUILD_JOBS=2``), the line fails in
+  Verilator on another check: the round buffer's assertion ``a_owner_kept``
+  (slot 1 changed its owner before its round left) at simulation time
+  21505, well before the swap above. It has not been diagnosed, so whether
+  the design or the assertion is wrong is open.
 * The model still has one gap of the same kind. A request takes effect in
   the cycle the block holds ``trig_ready_o`` low, and the write response
   comes at least one cycle later (more when the testbench's bus master
