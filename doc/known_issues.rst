@@ -11,6 +11,11 @@ Features not built
 None. Every feature of the requirements is built and tested at the top
 level of its build.
 
+Release 1.0 is held by one open item: the failure of ``adc_model_random_6``
+in Verilator on the round buffer's slot-owner assertion (see Failing tests),
+which has not been diagnosed. The RTL carries the release number 1.0 in
+``VERSION``, and every other check of the release has been run on it.
+
 Sign-off
 --------
 
@@ -310,7 +315,11 @@ found these:
   Verilator on another check: the round buffer's assertion ``a_owner_kept``
   (slot 1 changed its owner before its round left) at simulation time
   21505, well before the swap above. It has not been diagnosed, so whether
-  the design or the assertion is wrong is open.
+  the design or the assertion is wrong is open. The assertion is new in this
+  release and passes in every test in the simulator, but this is its only
+  run in Verilator. Until it is diagnosed a fault in the ADC build's slot
+  ownership, which would corrupt frames, cannot be ruled out, so release 1.0
+  is held by it.
 * The model still has one gap of the same kind. A request takes effect in
   the cycle the block holds ``trig_ready_o`` low, and the write response
   comes at least one cycle later (more when the testbench's bus master
