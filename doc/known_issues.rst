@@ -536,12 +536,12 @@ Weaknesses
   while frozen), which read alike.
 * The duplicate scan of the whole tree still finds code written twice in
   places we left alone: the IQ and ADC register testbenches share long runs
-  of register checks beyond their common AXI4-Lite manager, the cover-point
-  files of the two builds (``dv/tb/tb_cover.sv`` and
-  ``dv/tb_adc/tb_adc_cover.sv``) repeat their record-status and frame
-  points, and the two RAM wrappers repeat their macro tiling. The two
-  tops share only their reset synchronizer and core hook-up, which each build
-  needs.
+  of register checks beyond their common AXI4-Lite manager, and the two RAM
+  wrappers repeat their macro tiling. The two tops share only their reset
+  synchronizer and core hook-up, which each build needs. Of what the release
+  added, the round buffer's formal harness restates the buffer's slot rules
+  as its model of the inputs, and the new assertion helpers of the round
+  buffer and the out-of-step counts read like counter code elsewhere.
 * The package's row product works at the widest parts in use (10 rows, 20
   bits), and each caller keeps the low bits it needs. Synthesis then merges
   the rows into the following sum only where the cut comes after that sum. A
