@@ -319,7 +319,13 @@ found these:
   release and passes in every test in the simulator, but this is its only
   run in Verilator. Until it is diagnosed a fault in the ADC build's slot
   ownership, which would corrupt frames, cannot be ruled out, so release 1.0
-  is held by it.
+  is held by it. A rerun of the same bench with Verilator's error limit
+  raised shows the assertion failing for slot 1 and for every later slot in
+  the same cycle. Only a restart or a reset clears every slot's owner at
+  once, and both are excluded from the check in the cycle they act, which
+  points to how the assertion is sampled around such an event in Verilator
+  rather than to a slot losing its round. This was not confirmed with a
+  trace.
 * The model still has one gap of the same kind. A request takes effect in
   the cycle the block holds ``trig_ready_o`` low, and the write response
   comes at least one cycle later (more when the testbench's bus master
