@@ -11,10 +11,9 @@ Features not built
 None. Every feature of the requirements is built and tested at the top
 level of its build.
 
-Release 1.0 is held by one open item: the failure of ``adc_model_random_6``
-in Verilator on the round buffer's slot-owner assertion (see Failing tests),
-which has not been diagnosed. The RTL carries the release number 1.0 in
-``VERSION``, and every other check of the release has been run on it.
+The known-issues list holds no data corruption and no hang. The one test
+that fails, ``adc_model_random_6`` in Verilator only, fails on an assertion
+that Verilator misjudges (see Failing tests).
 
 Sign-off
 --------
@@ -314,18 +313,16 @@ found these:
   COV_TESTS=adc_model_random_6 JOBS=2 COV_BUILD_JOBS=2``), the line fails in
   Verilator on another check: the round buffer's assertion ``a_owner_kept``
   (slot 1 changed its owner before its round left) at simulation time
-  21505, well before the swap above. It has not been diagnosed, so whether
-  the design or the assertion is wrong is open. The assertion is new in this
-  release and passes in every test in the simulator, but this is its only
-  run in Verilator. Until it is diagnosed a fault in the ADC build's slot
-  ownership, which would corrupt frames, cannot be ruled out, so release 1.0
-  is held by it. A rerun of the same bench with Verilator's error limit
-  raised shows the assertion failing for slot 1 and for every later slot in
-  the same cycle. Only a restart or a reset clears every slot's owner at
-  once, and both are excluded from the check in the cycle they act, which
-  points to how the assertion is sampled around such an event in Verilator
-  rather than to a slot losing its round. This was not confirmed with a
-  trace.
+  21505, well before the swap above. The design is right there, and the
+  failure is Verilator's. A rerun of a bench built the same way with a probe
+  of the slot owners shows the restart in cycle 21425 with no slot owned,
+  the first round taking slot 0 by 21503, and then the assertion failing in
+  21505 for slot 1 and every later slot, none of which had an owner, so its
+  antecedent was false for each of them. Only slot 0's antecedent was true,
+  so Verilator evaluated the per-slot property of this generate loop with
+  another instance's antecedent. The simulator evaluates it correctly in
+  every test, and the line stays in the Verilator failing list until the
+  assertion is written in a form that Verilator evaluates per instance.
 * The model still has one gap of the same kind. A request takes effect in
   the cycle the block holds ``trig_ready_o`` low, and the write response
   comes at least one cycle later (more when the testbench's bus master

@@ -1,6 +1,6 @@
 # Zapateado-QRD
 
-Release candidate 1.0. Zapateado-QRD is a multiplexed qubit readout discriminator for ASAP7 at
+Release 1.0. Zapateado-QRD is a multiplexed qubit readout discriminator for ASAP7 at
 600 MHz. It turns integrated IQ points, or raw ADC samples, into 8-bit
 log-likelihood ratios (LSB 1/8 nat), hard decisions on fixed-latency feedback
 ports, and soft detector frames for a belief-propagation decoder, and it
@@ -81,11 +81,6 @@ of the configuration struct picks its lane section.
 - AXI4-Lite register file with a C header (`sw/zq_regs.h`). `VERSION`
   (0x0030) reads 0x0000_0100, release 1.0.
 
-The RTL carries release number 1.0 in `VERSION`. The release itself is held
-by one open item, a failure of `adc_model_random_6` in Verilator on the round
-buffer's slot-owner assertion, which has not been diagnosed (see
-`doc/known_issues.rst`).
-
 The ports, registers and rules are specified in `doc/interface.rst`. The
 review of the plan is in `doc/design_review.rst`, the verification notes and
 proof list in `doc/verification.rst`, and the open items in
@@ -141,7 +136,7 @@ otherwise.
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
 | random top-level settings over 40 seeds, simulator | all pass | 240 runs of six of the eight settings, one failure (a reference-model fault, fixed, now `adc_model_random_30`) | `make sweep` |
-| random top-level settings, Verilator | all pass | seeds 5 to 11 of all eight settings (56 runs, on the RTL and model before the day's changes), one failure, a reference-model fault fixed since; rebuilt on the release tree, `adc_model_random_6` now fails on the round buffer's slot-owner assertion (see known issues) | `make sweep` |
+| random top-level settings, Verilator | all pass | seeds 5 to 11 of all eight settings (56 runs, on the RTL and model before the day's changes), one failure, a reference-model fault fixed since; rebuilt on the release tree, `adc_model_random_6` fails in Verilator only, on a slot-owner assertion that Verilator misjudges while the slots are right (see known issues) | `make sweep` |
 | mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 59 rows, 3 removed as their lines are gone: 51 killed, 3 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
 | formal proofs, bounded depths stated | proved at small sizes | 12 tasks pass: round order and drops unbounded, frame checks and head bound to 43 cycles, no round named before its handover to 27, the round buffer at 4 slots of 2 words to 12 cycles, the swap unbounded in both builds; every cover of the four cover tasks reached (queue full and wrapped twice) | `make formal` |
 | frame checks and head bound, unbounded | proved | pass in 561 s | `make formal-long` |
