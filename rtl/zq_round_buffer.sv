@@ -882,16 +882,28 @@ module zq_round_buffer #(
     // SLOT OWNERS
     for (genvar s = 0; s < Slots; s++) begin : g_owner_checks
       logic staying;
+      logic staying_q;
       logic owned;
       logic [$bits(zq_round_t)+$bits(zq_gen_t)+ZqCountW-1:0] owner;
+      logic [$bits(zq_round_t)+$bits(zq_gen_t)+ZqCountW-1:0] owner_q;
 
       assign staying = g_adc.owned_q[s] && !restart_i &&
           !(leave_valid_i && leave_slot_i == SlotW'(s));
       assign owned = g_adc.owned_q[s];
       assign owner = {g_adc.owner_round_q[s], g_adc.owner_gen_q[s], g_adc.expected_q[s]};
 
+      // The previous cycle's values are held in flops of this loop's own and the check is
+      // made within one cycle: an implication across cycles inside a generate loop was
+      // evaluated by Verilator with the antecedent of another instance.
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) staying_q <= 1'b0;
+        else staying_q <= staying;
+      end
+
+      always_ff @(posedge clk_i) owner_q <= owner;
+
       a_owner_kept :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) staying |=> owned && $stable(owner))
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !staying_q || (owned && owner == owner_q))
       else $error("zq_round_buffer: slot %0d changed its owner before its round left", s);
     end
 
