@@ -79,18 +79,32 @@ module zq_tagger_out_of_step
       restart_i |-> !lead_valid_i && (stray_q == '0) && (in_step_q == '0))
   else $error("zq_tagger_out_of_step: restart with a lead entry in flight");
 
+  // The last cycle's set and clear are held in flops and checked within one cycle, because an
+  // implication across cycles inside a generate loop was seen to take another instance's values.
+  logic [Feedlines-1:0] set_q;
+  logic [Feedlines-1:0] cleared_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_q <= '0;
+      cleared_q <= '0;
+    end else begin
+      set_q <= set;
+      cleared_q <= clear_i & ~set;
+    end
+  end
+
   for (genvar f = 0; f < Feedlines; f++) begin : g_checks
     a_count_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) count_q[f] <= CountSet)
     else $error("zq_tagger_out_of_step: feedline %0d count above %0d", f, ZqOutOfStepLeads);
 
     a_set_once :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) set[f] |=> count_q[f] == CountSet)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !set_q[f] || count_q[f] == CountSet)
     else $error("zq_tagger_out_of_step: feedline %0d count not held after its set", f);
 
     a_clear :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        clear_i[f] && !set[f] |=> count_q[f] == '0)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !cleared_q[f] || count_q[f] == '0)
     else $error("zq_tagger_out_of_step: feedline %0d count not cleared", f);
   end
   /* verilator lint_on SYNCASYNCNET */
