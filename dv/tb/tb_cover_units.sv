@@ -261,14 +261,16 @@ module tb_cover_slverr
       if (unlisted_i) cause = write_i ? CauseWriteUnlisted : CauseReadUnlisted;
       else if (write_i && !full_strobe_i) cause = CauseStrobe;
       else if (write_i && read_only_i) cause = CauseReadOnly;
-      else if (adc_bad_value_i) cause = CauseAdcValue;
+      // A TIMEOUT of 0 also fails the ADC build's TIMEOUT rule. It is decoded as a TIMEOUT of 0,
+      // because that check comes before the ADC range rules.
       else if (bad_value_i) begin
         if (addr_i == ZqRegTimeout) cause = CauseTimeoutZero;
         else if (addr_i == ZqRegDepth) cause = CauseDepthRange;
         else if (addr_i == ZqRegMomentSelect) cause = CauseMomentSelectValue;
         else if ((addr_i & WindowMask) == ZqRegParamBase) cause = CauseParamState;
         else cause = CauseOtherValue;
-      end else if (write_i && static_i && !drained_i) cause = CauseStaticBusy;
+      end else if (adc_bad_value_i) cause = CauseAdcValue;
+      else if (write_i && static_i && !drained_i) cause = CauseStaticBusy;
       else if (shadow_i && swap_pending_i) cause = CauseShadowPending;
       else if (write_i && swap_i && swap_pending_i) cause = CauseSwapPending;
       else if (stats_refused_i) begin

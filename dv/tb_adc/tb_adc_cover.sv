@@ -83,13 +83,14 @@ module tb_cover_slverr_adc (
     input logic unlisted_i,
     input logic full_strobe_i,
     input logic read_only_i,
+    input logic bad_value_i,
     input logic adc_bad_value_i
 );
 
   logic adc_value;
 
   assign adc_value = check_i && refused_i && !unlisted_i && !(write_i && !full_strobe_i) &&
-      !(write_i && read_only_i) && adc_bad_value_i;
+      !(write_i && read_only_i) && !bad_value_i && adc_bad_value_i;
 
   covergroup cg_slverr_adc @(posedge clk_i);
     cp_adc_value: coverpoint adc_value iff (rst_ni) {bins reached = {1'b1};}
@@ -228,5 +229,6 @@ bind zq_regfile tb_cover_slverr_adc u_cover_adc (
     .unlisted_i     (dec_q.sel == SelNone),
     .full_strobe_i  (full_strobe_q),
     .read_only_i    (dec_q.read_only),
+    .bad_value_i    (dec_q.bad_value),
     .adc_bad_value_i(adc_bad_value)
 );
