@@ -87,12 +87,16 @@
     end
   endtask
 
-  // THE SPECIFICATION'S REFUSALS, EACH BY ITS FIRST CHECK
-  // Value refusals (TIMEOUT of 0, MOMENT_SELECT state 3, a channel-map index
-  // collision) are not counted; statistics refusals (settings and reads while
-  // not frozen, a clear while it runs, capture reads while it runs) are. Each
-  // refused write is read back unchanged, and CNT_REFUSED is held to the
-  // test's own count after every group.
+  // REFUSALS OF THE SHARED REGISTER FILE
+  // Each access is refused by the first check that applies to it. Value
+  // refusals (TIMEOUT of 0, MOMENT_SELECT state 3, a map index collision while
+  // drained) are not counted, and come before the state checks: a TIMEOUT of 0
+  // while enabled and a MOMENT_SELECT state of 3 while not frozen or while the
+  // moments clear runs stay uncounted. Statistics refusals (settings and
+  // MOMENT_SELECT written and bins read while not frozen, capture reads while
+  // it runs, a clear while it runs) are counted. Refused writes read back
+  // unchanged, and CNT_REFUSED is held to the test's own count after every
+  // group.
   task automatic test_adc_refusals();
     zq_adc_setup_t setup;
     logic [31:0] snapshot[12];
@@ -195,7 +199,7 @@
                       map_word(ZqRoleCheck, (collide_check + 1) % 24, 200), 1'b1);
         expect_model_reg(ZqRegMapBase + 16'(4 * collide_check));
         read_status(data);
-        if (data[1]) env_fail("test: the block drained before the refusals while enabled ended");
+        if (data[1]) env_fail("test: STATUS shows the block drained while it is enabled");
         expect_refused("CNT_REFUSED after refusals while records flow", refusals);
       end
     join
@@ -222,9 +226,12 @@
     saved_delay = u_axil.max_delay;
     u_axil.max_delay = 0;
     env_stats_ctrl(1'b1, 1'b1, 1'b0);
-    refused_stats_write(ZqRegStatsCtrl, 32'h3, 1'b1);
-    u_axil.max_delay = saved_delay;
     refused_stats_write(ZqRegMomentSelect, 32'(other_channel) | (32'd3 << 8), 1'b0);
+    refused_stats_write(ZqRegStatsCtrl, 32'h3, 1'b1);
+    stats_read(ZqRegStatsStatus, data, resp);
+    if (!data[0]) env_fail("test: the moments clear ended before the refusals that need it running");
+    u_axil.max_delay = saved_delay;
+    expect_stats_reg(ZqRegMomentSelect, moment_select);
     expect_refused("CNT_REFUSED after refused clears", refusals);
     env_stats_wait_clears();
     env_stats_compare();
