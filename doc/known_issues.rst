@@ -340,13 +340,11 @@ Coverage
   98.8% in the whole of ``rtl/``. Of the cover points, 39 of 40 in the IQ
   build and 64 of 75 in the ADC build are reached. No IQ test makes a
   queue-full drop. No ADC test sets a kernel of 256 taps, makes a DEPTH drop
-  with ``DEPTH`` 16 or a swap request while the tagger holds a round, or
-  makes the register accesses of eight SLVERR causes (``TIMEOUT`` of 0,
-  ``MOMENT_SELECT`` value, clear while that clear runs, histogram setting
-  and ``MOMENT_SELECT`` while not frozen, histogram read while not frozen,
-  capture read while running, channel-map collision). The IQ build reaches
-  those eight in the shared register file. Each needs a test, so ``make
-  coverage`` and ``make coverage-ci`` fail on their cover points.
+  with ``DEPTH`` 16 or a swap request while the tagger holds a round. Each
+  needs a test, so ``make coverage`` and ``make coverage-ci`` fail on their
+  cover points. The other eight ADC points that the run missed are SLVERR
+  causes. ``adc_refusals`` now makes their accesses, but ``make coverage``
+  has not been run with it yet.
 * The Verilator step of the top-level benches (643 and 800 CPU s) goes to the
   test sequence, which Verilator inlines with every task of the testbench
   module into one coroutine of 25 to 28 MB of C++. Putting the sequence's

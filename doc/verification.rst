@@ -128,9 +128,11 @@ SLVERR cause               both    an access is refused for each cause: unlisted
 =========================  ======  ==================================================================
 
 The SLVERR cause is the first of the specification's checks that refuses the
-access, taken from the register file's check cycle. The tie is read at the
-LLR unit's clamp stage, five cycles after its input, which the point's bind
-assumes.
+access, taken from the register file's check cycle. A ``TIMEOUT`` of 0 also
+fails the ADC build's ``TIMEOUT`` rule, and is decoded as a ``TIMEOUT`` of 0,
+because the shared value checks come before the ADC range rules. The tie is
+read at the LLR unit's clamp stage, five cycles after its input, which the
+point's bind assumes.
 
 In the coverage models every instance of a bound covergroup reads the
 signals of one instance. The units with several instances in the ADC build
@@ -172,10 +174,12 @@ were 64, so the run fails on its cover points. These were not reached:
   histogram setting and ``MOMENT_SELECT`` while not frozen, histogram read
   while not frozen, capture read while running, and channel-map collision.
 
-Each of them can be reached, so none is excluded. The IQ build reaches the
-ten SLVERR causes in the shared register file (``top_registers``,
-``top_stats_access``), but no ADC test makes those accesses, and no ADC test
-sets a kernel of 256 taps. These need tests of their own.
+Each of them can be reached, so none is excluded. No ADC test sets a kernel
+of 256 taps, which needs a test of its own. ``adc_refusals``, added after the
+run, makes the accesses of the eight SLVERR causes in the ADC build, and the
+decode now takes a ``TIMEOUT`` of 0 (which ``adc_registers`` already wrote)
+as such rather than as an ADC register value. ``make coverage`` has not been
+run since, so the list and the figures above are those of the run.
 
 Build and run times
 ~~~~~~~~~~~~~~~~~~~
@@ -236,10 +240,11 @@ thresholds of the full run, and is meant for CI. CI does not run it yet,
 because it fails on the 12 cover points above and would take the CI run
 over its budget of about 10,000 CPU s. ``.ci/run`` prints its own CPU time,
 children included, at its end. The
-list holds every unit test and 18 top-level tests (8 of the IQ build, 10 of
-the ADC build), chosen from the full run so that together they reach both
-90% figures of each build and every cover point that the whole list
-reaches. It shares its benches with ``make coverage`` (``COV_BENCH_DIR``).
+list holds every unit test and 19 top-level tests (8 of the IQ build, 11 of
+the ADC build). Of these, 18 were chosen from the full run so that together
+they reach both 90% figures of each build and every cover point that the
+whole list reaches, and ``adc_refusals`` was added later for the SLVERR
+causes of the ADC build. It shares its benches with ``make coverage`` (``COV_BENCH_DIR``).
 
 The full run above was made before the fixes of three unit testbenches
 (``lane``, ``regfile_adc`` and ``regfile_adc_2``), which then failed in
