@@ -87,19 +87,54 @@ typedef struct {
     int positions;
 } item_t;
 
-/* Stray lead entries of one feedline. The count is known as a range, lo to hi,
- * because a W1C write clears it in a cycle the ports do not show. A read of
- * OUT_OF_STEP accepted from maybe_from on may show the bit, and one accepted
- * from sure_from on must. */
-#define OUT_OF_STEP_LEADS 16
-#define STRAY_HIST 32
+/* Stray lead entries of one feedline. The specification leaves the cycle of
+ * a set and the place of a W1C clear among the lead entries open, so the
+ * model keeps every state the ports still allow (a hypothesis) and drops
+ * those that a read contradicts. Lead entries, reads and clears are kept as
+ * events sorted by cycle and replayed from a base set of hypotheses, because
+ * a clear reaches the model only at its response, after lead entries that it
+ * may precede. */
+#define OUT_OF_STEP_LEADS  16
+#define OOS_CLEAR_WINDOW   8    /* lead entries this close to a clear's acceptance go either side */
+#define OOS_READ_EARLIEST  2    /* a read accepted this many cycles after the 16th grant may show it */
+#define OOS_READ_LATEST    8    /* and one accepted this many cycles after it must */
+#define OOS_EVENTS         1024
+#define OOS_HYPS           256
+#define OOS_KEEP           2048 /* cycles of events kept for a late clear */
+
 typedef struct {
-    int lo, hi;
-    uint64_t lo_at, hi_at; /* grant cycles of the entries that took lo and hi to 16 */
-    uint64_t maybe_from, sure_from;
-    uint64_t lead_cycle[STRAY_HIST];
-    uint8_t lead_stray[STRAY_HIST];
-    int lead_n, lead_next;
+    uint64_t may, must; /* reads accepted from may on can show the set, from must on do */
+} oos_set_t;
+
+/* compared with memcmp, so laid out without padding */
+typedef struct {
+    uint64_t last_grant, clear_a;
+    oos_set_t old;   /* sets the clear erases, or every set outside a clear */
+    oos_set_t fresh; /* sets counted after the clear, or kept by a set in its cycle */
+    int count;
+    int last_set; /* the last event was the lead entry that took the count to 16 */
+    int clearing, count_open, count_done, bit_open, bit_done;
+    int unused;
+} oos_hyp_t;
+
+enum { OOS_LEAD, OOS_READ, OOS_COUNT_OPEN, OOS_BIT_OPEN, OOS_BIT_CLOSE, OOS_COUNT_CLOSE, OOS_RESTART };
+
+typedef struct {
+    uint64_t key; /* 8 per cycle, so that kinds of one cycle keep their order */
+    uint64_t seq;
+    int kind;
+    uint64_t t;
+    int value;
+    int checked, failed;
+} oos_event_t;
+
+typedef struct {
+    oos_hyp_t base[OOS_HYPS];
+    int base_n;
+    oos_event_t ev[OOS_EVENTS];
+    int ev_n;
+    uint64_t seq;
+    uint64_t clear_until; /* last key of the latest clear */
 } stray_t;
 
 static struct {
@@ -287,120 +322,354 @@ static void pending_clear(void)
 }
 
 /* FEEDLINES OUT OF STEP */
-static void stray_counts_clear(int f)
+static const oos_set_t oos_none = {UINT64_MAX, UINT64_MAX};
+
+static void oos_merge(oos_set_t *x, oos_set_t s)
 {
-    stray_t *k = &m.stray[f];
-    k->lo = k->hi = 0;
-    k->lo_at = k->hi_at = UINT64_MAX;
-    k->lead_n = k->lead_next = 0;
+    if (s.may < x->may)
+        x->may = s.may;
+    if (s.must < x->must)
+        x->must = s.must;
 }
 
 static void stray_reset(int f)
 {
-    stray_counts_clear(f);
-    m.stray[f].maybe_from = m.stray[f].sure_from = UINT64_MAX;
+    stray_t *k = &m.stray[f];
+    memset(&k->base[0], 0, sizeof(oos_hyp_t));
+    k->base[0].old = oos_none;
+    k->base[0].fresh = oos_none;
+    k->base_n = 1;
+    k->ev_n = 0;
+    k->clear_until = 0;
+}
+
+static void oos_push(stray_t *k, int kind, uint64_t key, uint64_t t, int value)
+{
+    if (k->ev_n == OOS_EVENTS) {
+        error("OUT_OF_STEP: more than %d lead entries, reads and clears within %d cycles",
+              OOS_EVENTS, OOS_KEEP);
+        return;
+    }
+    int at = k->ev_n++;
+    while (at > 0 && k->ev[at - 1].key > key) {
+        k->ev[at] = k->ev[at - 1];
+        at--;
+    }
+    oos_event_t *e = &k->ev[at];
+    memset(e, 0, sizeof(*e));
+    e->key = key;
+    e->seq = k->seq++;
+    e->kind = kind;
+    e->t = t;
+    e->value = value;
+}
+
+/* adds h to the set unless it is there already */
+static void oos_add(oos_hyp_t *set, int *n, const oos_hyp_t *h)
+{
+    for (int i = 0; i < *n; i++)
+        if (!memcmp(&set[i], h, sizeof(*h)))
+            return;
+    if (*n == OOS_HYPS) {
+        error("OUT_OF_STEP: more than %d states of one feedline open", OOS_HYPS);
+        return;
+    }
+    set[(*n)++] = *h;
+}
+
+/* the count's clear, and the set of the same cycle that wins over it */
+static int oos_count_clear(const oos_hyp_t *h, oos_hyp_t out[2])
+{
+    int n = 0;
+    out[n] = *h;
+    out[n].count = 0;
+    out[n].count_done = 1;
+    out[n].last_set = 0;
+    out[n].last_grant = 0;
+    if (out[n].bit_done)
+        out[n].old = oos_none;
+    n++;
+    if (h->last_set && h->last_grant + OOS_CLEAR_WINDOW >= h->clear_a) {
+        out[n] = *h;
+        out[n].count_done = 1;
+        out[n].last_set = 0;
+        out[n].last_grant = 0;
+        oos_merge(&out[n].fresh, (oos_set_t){h->last_grant + OOS_READ_EARLIEST,
+                                             h->last_grant + OOS_READ_LATEST});
+        if (out[n].bit_done)
+            out[n].old = oos_none;
+        n++;
+    }
+    return n;
+}
+
+static void oos_bit_clear(oos_hyp_t *h)
+{
+    h->bit_done = 1;
+    if (h->count_done)
+        h->old = oos_none;
+}
+
+/* both halves of a clear placed, its window closed */
+static void oos_clear_end(oos_hyp_t *h)
+{
+    if (h->count_open || h->bit_open || !h->count_done || !h->bit_done)
+        return;
+    h->old = h->fresh;
+    h->fresh = oos_none;
+    h->clearing = h->count_done = h->bit_done = 0;
+    h->clear_a = 0;
+}
+
+/* branches of every open half of a clear before the next event */
+static void oos_branch(oos_hyp_t *set, int *n)
+{
+    oos_hyp_t next[OOS_HYPS];
+    int next_n = 0;
+    for (int i = 0; i < *n; i++) {
+        oos_add(next, &next_n, &set[i]);
+        if (set[i].count_open && !set[i].count_done) {
+            oos_hyp_t out[2];
+            int out_n = oos_count_clear(&set[i], out);
+            for (int j = 0; j < out_n; j++) {
+                oos_add(next, &next_n, &out[j]);
+                if (out[j].bit_open && !out[j].bit_done) {
+                    oos_bit_clear(&out[j]);
+                    oos_add(next, &next_n, &out[j]);
+                }
+            }
+        }
+        if (set[i].bit_open && !set[i].bit_done) {
+            oos_hyp_t h = set[i];
+            oos_bit_clear(&h);
+            oos_add(next, &next_n, &h);
+        }
+    }
+    memcpy(set, next, (size_t)next_n * sizeof(oos_hyp_t));
+    *n = next_n;
+}
+
+/* a read accepted in r showing bit v; 0 when h cannot give it */
+static int oos_read_one(const oos_hyp_t *h, uint64_t r, int v, oos_hyp_t out[2])
+{
+    oos_hyp_t base = *h;
+    base.last_set = 0;
+    base.last_grant = 0;
+    oos_set_t *slot[2];
+    int slots = 0;
+    if (!base.bit_done)
+        slot[slots++] = &base.old;
+    if (base.clearing)
+        slot[slots++] = &base.fresh;
+    if (!v) {
+        for (int s = 0; s < slots; s++) {
+            if (r >= slot[s]->must)
+                return 0;
+            if (slot[s]->may != UINT64_MAX && slot[s]->may < r + 1)
+                slot[s]->may = r + 1;
+        }
+        out[0] = base;
+        return 1;
+    }
+    int n = 0;
+    for (int s = 0; s < slots; s++) {
+        if (r < slot[s]->may)
+            continue;
+        out[n] = base;
+        oos_set_t *x = slot[s] == &base.old ? &out[n].old : &out[n].fresh;
+        if (r < x->must)
+            x->must = r;
+        n++;
+    }
+    return n;
+}
+
+static void oos_event(oos_hyp_t *set, int *n, oos_event_t *e, int f)
+{
+    oos_hyp_t next[OOS_HYPS];
+    int next_n = 0;
+    if (e->kind != OOS_COUNT_OPEN)
+        oos_branch(set, n);
+    for (int i = 0; i < *n; i++) {
+        oos_hyp_t h = set[i];
+        switch (e->kind) {
+        case OOS_LEAD:
+            h.last_set = 0;
+            h.last_grant = 0;
+            if (!e->value)
+                h.count = 0;
+            else if (h.count < OUT_OF_STEP_LEADS && ++h.count == OUT_OF_STEP_LEADS) {
+                oos_set_t s = {e->t + OOS_READ_EARLIEST, e->t + OOS_READ_LATEST};
+                oos_merge(h.clearing && h.count_done ? &h.fresh : &h.old, s);
+                h.last_set = 1;
+                h.last_grant = e->t;
+            }
+            oos_add(next, &next_n, &h);
+            break;
+        case OOS_READ: {
+            if (e->failed) {
+                oos_add(next, &next_n, &h);
+                break;
+            }
+            oos_hyp_t out[2];
+            int out_n = oos_read_one(&h, e->t, e->value, out);
+            for (int j = 0; j < out_n; j++)
+                oos_add(next, &next_n, &out[j]);
+            break;
+        }
+        case OOS_COUNT_OPEN:
+            h.clearing = 1;
+            h.count_open = 1;
+            h.clear_a = e->t;
+            oos_add(next, &next_n, &h);
+            break;
+        case OOS_BIT_OPEN:
+            h.bit_open = 1;
+            oos_add(next, &next_n, &h);
+            break;
+        case OOS_BIT_CLOSE:
+            if (!h.bit_done)
+                oos_bit_clear(&h);
+            h.bit_open = 0;
+            oos_clear_end(&h);
+            oos_add(next, &next_n, &h);
+            break;
+        case OOS_COUNT_CLOSE: {
+            oos_hyp_t out[2];
+            int out_n = 1;
+            out[0] = h;
+            if (!h.count_done)
+                out_n = oos_count_clear(&h, out);
+            for (int j = 0; j < out_n; j++) {
+                out[j].count_open = 0;
+                oos_clear_end(&out[j]);
+                oos_add(next, &next_n, &out[j]);
+            }
+            break;
+        }
+        case OOS_RESTART:
+            h.count = 0;
+            h.last_set = 0;
+            h.last_grant = 0;
+            oos_add(next, &next_n, &h);
+            break;
+        }
+    }
+    if (e->kind == OOS_READ && !e->failed && next_n == 0) {
+        e->failed = 1;
+        error("OUT_OF_STEP bit %d %s in a read accepted in cycle %llu, which no order of the "
+              "lead entries, sets and clears that the rules allow gives%s",
+              f, e->value ? "set" : "clear", (unsigned long long)e->t,
+              e->checked ? " (seen when a later clear was placed)" : "");
+        return;
+    }
+    e->checked = 1;
+    memcpy(set, next, (size_t)next_n * sizeof(oos_hyp_t));
+    *n = next_n;
+}
+
+/* every state feedline f may be in after its events; older events go into the base */
+static int oos_replay(int f, oos_hyp_t *set)
+{
+    stray_t *k = &m.stray[f];
+    int n = k->base_n, folded = 0;
+    uint64_t horizon = m.now > OOS_KEEP ? 8 * (m.now - OOS_KEEP) : 0;
+    memcpy(set, k->base, (size_t)n * sizeof(oos_hyp_t));
+    for (int i = 0; i < k->ev_n; i++) {
+        oos_event(set, &n, &k->ev[i], f);
+        if (k->ev[i].key < horizon && folded == i) {
+            folded++;
+            memcpy(k->base, set, (size_t)n * sizeof(oos_hyp_t));
+            k->base_n = n;
+        }
+    }
+    if (folded) {
+        memmove(k->ev, k->ev + folded, (size_t)(k->ev_n - folded) * sizeof(oos_event_t));
+        k->ev_n -= folded;
+    }
+    return n;
 }
 
 /* a lead entry of feedline f granted in cycle t, stray when LATE or OUT_OF_RANGE */
 static void stray_lead(int f, uint64_t t, int stray)
 {
-    stray_t *k = &m.stray[f];
-    k->lead_cycle[k->lead_next] = t;
-    k->lead_stray[k->lead_next] = (uint8_t)stray;
-    k->lead_next = (k->lead_next + 1) % STRAY_HIST;
-    if (k->lead_n < STRAY_HIST)
-        k->lead_n++;
-    if (!stray) {
-        k->lo = k->hi = 0;
-        k->lo_at = k->hi_at = UINT64_MAX;
-        return;
-    }
-    if (k->hi < OUT_OF_STEP_LEADS && ++k->hi == OUT_OF_STEP_LEADS) {
-        k->hi_at = t;
-        if (t + 2 < k->maybe_from)
-            k->maybe_from = t + 2;
-    }
-    if (k->lo < OUT_OF_STEP_LEADS && ++k->lo == OUT_OF_STEP_LEADS) {
-        k->lo_at = t;
-        if (t + 8 < k->sure_from)
-            k->sure_from = t + 8;
-    }
+    oos_push(&m.stray[f], OOS_LEAD, 8 * t + 4, t, stray);
 }
 
-/* The bit shows in the registers between 4 and 10 cycles after the grant of
- * the 16th stray lead entry (a read accepted in R shows cycle R + 2), and a
- * W1C write accepted in a and answered in b clears the bit and the count in
- * one cycle between the two. A set in the same cycle wins. Lead entries whose
- * count may land after that cycle may count toward the new 16. */
+/* A restart sets the counts to 0 and keeps the bits. */
+static void stray_restart(void)
+{
+    for (int f = 0; f < FL; f++)
+        oos_push(&m.stray[f], OOS_RESTART, 8 * m.now + 6, m.now, 0);
+}
+
+/* A W1C write accepted in cycle a and answered in b. The count's clear falls
+ * among the lead entries granted from a - 8 to a + 8, and a set of the
+ * entry just before it wins. The bit's clear is seen by reads accepted from
+ * b on, and may be by those from a on. A read of cycle r sorts after the lead
+ * entries granted up to r - 2. */
 void zqma_out_of_step_clear(int mask, unsigned long long a, unsigned long long b)
 {
+    if (b <= a)
+        b = a + 1;
+    if (a < 1)
+        a = 1;
     for (int f = 0; f < FL; f++) {
         if (!((mask >> f) & 1))
             continue;
         stray_t *k = &m.stray[f];
-        int sure = k->lo_at != UINT64_MAX && k->lo_at + 4 >= b;
-        int maybe = k->hi_at != UINT64_MAX && k->hi_at + 10 >= a;
-        if (!sure)
-            k->sure_from = UINT64_MAX;
-        if (!maybe)
-            k->maybe_from = UINT64_MAX;
-        else if (!sure)
-            k->maybe_from = a;
-
-        int lo = 0, hi = 0;
-        uint64_t lo_at = UINT64_MAX, hi_at = UINT64_MAX;
-        for (int n = 0; n < k->lead_n && hi < OUT_OF_STEP_LEADS; n++) {
-            int at = (k->lead_next - 1 - n + 2 * STRAY_HIST) % STRAY_HIST;
-            if (!k->lead_stray[at] || k->lead_cycle[at] + 10 < a)
-                break;
-            hi++;
-            if (hi == 1)
-                hi_at = k->lead_cycle[at];
-            if (k->lead_cycle[at] + 3 > b) {
-                lo++;
-                if (lo == 1)
-                    lo_at = k->lead_cycle[at];
-            }
+        uint64_t from = a > OOS_CLEAR_WINDOW ? 8 * (a - OOS_CLEAR_WINDOW) : 0;
+        uint64_t until = 8 * (a + OOS_CLEAR_WINDOW) + 5;
+        uint64_t bit_from = a > 1 ? 8 * (a - 1) - 7 : 0, bit_until = 8 * (b - 1) - 1;
+        if (bit_until > until)
+            until = bit_until;
+        if (k->clear_until && from <= k->clear_until) {
+            error("OUT_OF_STEP: W1C writes of bit %d accepted in cycle %llu and shortly before "
+                  "are not modelled",
+                  f, a);
+            continue;
         }
-        k->lo = lo;
-        k->hi = hi;
-        k->lo_at = lo == OUT_OF_STEP_LEADS ? lo_at : UINT64_MAX;
-        k->hi_at = hi == OUT_OF_STEP_LEADS ? hi_at : UINT64_MAX;
-        if (hi == OUT_OF_STEP_LEADS && a < k->maybe_from)
-            k->maybe_from = a;
-        if (lo == OUT_OF_STEP_LEADS && lo_at + 8 < k->sure_from)
-            k->sure_from = lo_at + 8;
+        if (m.now > OOS_KEEP && from < 8 * (m.now - OOS_KEEP)) {
+            error("OUT_OF_STEP: W1C write accepted in cycle %llu reported too late", a);
+            continue;
+        }
+        k->clear_until = until + 1;
+        oos_push(k, OOS_COUNT_OPEN, from, a, 0);
+        oos_push(k, OOS_BIT_OPEN, bit_from, a, 0);
+        oos_push(k, OOS_BIT_CLOSE, bit_until, a, 0);
+        oos_push(k, OOS_COUNT_CLOSE, 8 * (a + OOS_CLEAR_WINDOW) + 5, a, 0);
     }
 }
 
 int zqma_out_of_step_read(unsigned long long r, unsigned int value)
 {
+    static oos_hyp_t set[OOS_HYPS];
     int before = m.errors;
     if (value >> FL)
         error("OUT_OF_STEP reads 0x%08x, reserved bits set", value);
     for (int f = 0; f < FL; f++) {
-        stray_t *k = &m.stray[f];
-        int bit = (value >> f) & 1;
-        if (!bit && r >= k->sure_from)
-            error("OUT_OF_STEP bit %d clear in a read accepted in cycle %llu, set from a read "
-                  "accepted in cycle %llu",
-                  f, r, (unsigned long long)k->sure_from);
-        if (bit && r < k->maybe_from)
-            error("OUT_OF_STEP bit %d set in a read accepted in cycle %llu; %s", f, r,
-                  k->maybe_from == UINT64_MAX ? "no feedline count reached 16"
-                                              : "too early for the 16th stray lead entry");
+        oos_push(&m.stray[f], OOS_READ, r ? 8 * (r - 1) : 0, r, (value >> f) & 1);
+        oos_replay(f, set);
     }
     return m.errors - before;
 }
 
-/* bits a read accepted in cycle r may show (maybe) and must show (sure) */
+/* bits a read accepted in cycle r, after every event so far, may show (maybe)
+ * and must show (sure) */
 void zqma_out_of_step_bounds(unsigned long long r, int *maybe, int *sure)
 {
+    static oos_hyp_t set[OOS_HYPS];
     *maybe = *sure = 0;
     for (int f = 0; f < FL; f++) {
-        if (r >= m.stray[f].maybe_from)
-            *maybe |= 1 << f;
-        if (r >= m.stray[f].sure_from)
+        int n = oos_replay(f, set), all = n > 0;
+        for (int i = 0; i < n; i++) {
+            oos_hyp_t out[2];
+            if (oos_read_one(&set[i], r, 1, out))
+                *maybe |= 1 << f;
+            if (oos_read_one(&set[i], r, 0, out))
+                all = 0;
+        }
+        if (all)
             *sure |= 1 << f;
     }
 }
@@ -734,8 +1003,7 @@ static void erase_prev(void)
 
 void zqma_restart(void)
 {
-    for (int f = 0; f < FL; f++)
-        stray_counts_clear(f);
+    stray_restart();
     m.h = m.round_start;
     m.h_base = m.round_start;
     m.next_open = m.round_start;

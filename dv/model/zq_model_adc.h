@@ -64,8 +64,9 @@ void zqma_write_param(int channel, int state, int word, unsigned int value);
 unsigned int zqma_read_reg(int addr, int *known);
 
 /* OUT_OF_STEP. A W1C write of mask accepted in cycle a and answered in b,
- * after an OKAY response; the check of a read whose address was accepted in
- * cycle r (returns new errors); and the bits such a read may and must show. */
+ * after an OKAY response and before any later read is checked; the check of a
+ * read whose address was accepted in cycle r (returns new errors); and the
+ * bits such a read may and must show after every event so far. */
 void zqma_out_of_step_clear(int mask, unsigned long long a, unsigned long long b);
 int zqma_out_of_step_read(unsigned long long r, unsigned int value);
 void zqma_out_of_step_bounds(unsigned long long r, int *maybe, int *sure);

@@ -59,6 +59,26 @@ static void cycle(int f, int lane, int mask, int round, int final_round)
     now++;
 }
 
+static void idle(int cycles)
+{
+    for (int c = 0; c < cycles; c++)
+        cycle(-1, 0, 0, 0, 0);
+}
+
+/* far lead entries of feedline 1 whose rounds step by 2, 70 cycles apart;
+ * returns the grant cycle of the last */
+static unsigned long long strays(int count, int *round)
+{
+    unsigned long long grant = 0;
+    for (int k = 0; k < count; k++) {
+        grant = now + 2;
+        cycle(1, 0, 0x01, *round, 0);
+        *round += 2;
+        idle(69);
+    }
+    return grant;
+}
+
 int main(void)
 {
     unsigned int words[12];
@@ -168,9 +188,11 @@ int main(void)
     CHECK_EQ(first_sure - first_maybe, 6);
     CHECK_EQ(first_maybe > sixteenth, 1);
     CHECK_EQ(zqma_out_of_step_read(first_maybe - 1, 0x2), 1);
-    CHECK_EQ(zqma_out_of_step_read(first_maybe, 0x2), 0);
-    CHECK_EQ(zqma_out_of_step_read(first_maybe, 0x0), 0);
     CHECK_EQ(zqma_out_of_step_read(first_sure, 0x0), 1);
+    CHECK_EQ(zqma_out_of_step_read(first_maybe, 0x0), 0);
+    CHECK_EQ(zqma_out_of_step_read(first_maybe + 1, 0x2), 0);
+    /* once shown, the bit stays until a clear */
+    CHECK_EQ(zqma_out_of_step_read(first_maybe + 2, 0x0), 1);
     CHECK_EQ(zqma_out_of_step_read(now, 0x3), 1);
 
     /* a W1C write clears the bit and the count; 15 more stray leads leave it clear */
@@ -191,6 +213,93 @@ int main(void)
     zqma_restart();
     zqma_out_of_step_bounds(now, &maybe, &sure);
     CHECK_EQ(sure, 2);
+
+    /* clears among stray lead entries (granted two cycles after their trigger) */
+    zqma_out_of_step_clear(0x2, now, now + 3);
+    idle(20);
+    zqma_out_of_step_bounds(now, &maybe, &sure);
+    CHECK_EQ(maybe, 0);
+    int round = 300;
+    unsigned long long grant = strays(15, &round);
+    grant = strays(1, &round);
+    /* the 16th 3 cycles before the acceptance: before the clear, after it, or set in its cycle */
+    zqma_out_of_step_clear(0x2, grant + 3, grant + 6);
+    idle(20);
+    zqma_out_of_step_bounds(now, &maybe, &sure);
+    CHECK_EQ(maybe, 2);
+    CHECK_EQ(sure, 0);
+    CHECK_EQ(zqma_out_of_step_read(now, 0x0), 0);
+    strays(15, &round);
+    zqma_out_of_step_bounds(now, &maybe, &sure);
+    CHECK_EQ(maybe, 2);
+    CHECK_EQ(sure, 0);
+    strays(1, &round);
+    zqma_out_of_step_bounds(now, &maybe, &sure);
+    CHECK_EQ(sure, 2);
+
+    /* the 16th 9 cycles before the acceptance is forgotten with the clear */
+    zqma_out_of_step_clear(0x2, now, now + 3);
+    idle(20);
+    strays(15, &round);
+    grant = strays(1, &round);
+    CHECK_EQ(zqma_out_of_step_read(now, 0x2), 0);
+    zqma_out_of_step_clear(0x2, grant + 9, grant + 12);
+    idle(20);
+    zqma_out_of_step_bounds(now, &maybe, &sure);
+    CHECK_EQ(maybe, 0);
+    strays(15, &round);
+    zqma_out_of_step_bounds(now, &maybe, &sure);
+    CHECK_EQ(maybe, 0);
+    strays(1, &round);
+    zqma_out_of_step_bounds(now, &maybe, &sure);
+    CHECK_EQ(sure, 2);
+
+    /* one granted 9 cycles after the acceptance counts toward the next 16 */
+    zqma_out_of_step_clear(0x2, now, now + 3);
+    idle(20);
+    strays(15, &round);
+    unsigned long long accept = now + 1;
+    zqma_out_of_step_clear(0x2, accept, accept + 3);
+    idle(8);
+    grant = strays(1, &round);
+    CHECK_EQ(grant, accept + 9);
+    zqma_out_of_step_bounds(now, &maybe, &sure);
+    CHECK_EQ(maybe, 0);
+    strays(14, &round);
+    zqma_out_of_step_bounds(now, &maybe, &sure);
+    CHECK_EQ(maybe, 0);
+    strays(1, &round);
+    zqma_out_of_step_bounds(now, &maybe, &sure);
+    CHECK_EQ(sure, 2);
+
+    /* the window's edges: 8 cycles after the acceptance, and 8 before it */
+    for (int side = 0; side < 2; side++) {
+        zqma_out_of_step_clear(0x2, now, now + 3);
+        idle(20);
+        strays(15, &round);
+        if (!side) {
+            accept = now + 1;
+            zqma_out_of_step_clear(0x2, accept, accept + 3);
+            idle(7);
+            grant = strays(1, &round);
+            CHECK_EQ(grant, accept + 8);
+        } else {
+            grant = strays(1, &round);
+            accept = grant + 8;
+            zqma_out_of_step_clear(0x2, accept, accept + 3);
+        }
+        idle(20);
+        zqma_out_of_step_bounds(now, &maybe, &sure);
+        CHECK_EQ(maybe, 2);
+        CHECK_EQ(sure, 0);
+        strays(15, &round);
+        zqma_out_of_step_bounds(now, &maybe, &sure);
+        CHECK_EQ(maybe, 2);
+        CHECK_EQ(sure, 0);
+        strays(1, &round);
+        zqma_out_of_step_bounds(now, &maybe, &sure);
+        CHECK_EQ(sure, 2);
+    }
 
     printf("model adc: %d passed, %d failed\n", passed, failed);
     return failed != 0;
