@@ -99,8 +99,9 @@ typedef struct {
 #define OOS_READ_EARLIEST  2    /* a read accepted this many cycles after the 16th grant may show it */
 #define OOS_READ_LATEST    8    /* and one accepted this many cycles after it must */
 #define OOS_EVENTS         1024
-#define OOS_HYPS           256
-#define OOS_KEEP           2048 /* cycles of events kept for a late clear */
+#define OOS_HYPS           1024
+#define OOS_TABLE          4096 /* hash slots for finding a state already kept */
+#define OOS_KEEP           256  /* cycles of events kept for a late clear */
 
 typedef struct {
     uint64_t may, must; /* reads accepted from may on can show the set, from must on do */
@@ -364,17 +365,54 @@ static void oos_push(stray_t *k, int kind, uint64_t key, uint64_t t, int value)
     e->value = value;
 }
 
-/* adds h to the set unless it is there already */
-static void oos_add(oos_hyp_t *set, int *n, const oos_hyp_t *h)
+typedef struct {
+    int slot[OOS_TABLE];
+} oos_index_t;
+
+static uint64_t oos_threshold; /* every later read is accepted in this cycle or after it */
+
+static void oos_index_clear(oos_index_t *index)
 {
-    for (int i = 0; i < *n; i++)
-        if (!memcmp(&set[i], h, sizeof(*h)))
+    memset(index->slot, 0xff, sizeof(index->slot));
+}
+
+/* One form for states that no later read can tell apart: a set that every
+ * later read must show or may show loses its cycles, and the sets a clear
+ * erases are dropped once its bit has been cleared. */
+static void oos_canon(oos_hyp_t *h)
+{
+    if (h->bit_done)
+        h->old = oos_none;
+    oos_set_t *slot[2] = {&h->old, &h->fresh};
+    for (int s = 0; s < 2; s++) {
+        if (slot[s]->must <= oos_threshold)
+            slot[s]->may = slot[s]->must = 0;
+        else if (slot[s]->may <= oos_threshold)
+            slot[s]->may = 0;
+    }
+}
+
+/* adds h to the set unless it is there already */
+static void oos_add(oos_hyp_t *set, int *n, oos_index_t *index, const oos_hyp_t *from)
+{
+    oos_hyp_t h = *from;
+    oos_canon(&h);
+    const unsigned char *byte = (const unsigned char *)&h;
+    uint32_t hash = 2166136261u;
+    for (size_t i = 0; i < sizeof(h); i++)
+        hash = (hash ^ byte[i]) * 16777619u;
+    int at = (int)(hash % OOS_TABLE);
+    while (index->slot[at] >= 0) {
+        if (!memcmp(&set[index->slot[at]], &h, sizeof(h)))
             return;
+        at = (at + 1) % OOS_TABLE;
+    }
     if (*n == OOS_HYPS) {
         error("OUT_OF_STEP: more than %d states of one feedline open", OOS_HYPS);
         return;
     }
-    set[(*n)++] = *h;
+    index->slot[at] = *n;
+    set[(*n)++] = h;
 }
 
 /* the count's clear, and the set of the same cycle that wins over it */
@@ -424,25 +462,27 @@ static void oos_clear_end(oos_hyp_t *h)
 /* branches of every open half of a clear before the next event */
 static void oos_branch(oos_hyp_t *set, int *n)
 {
-    oos_hyp_t next[OOS_HYPS];
+    static oos_hyp_t next[OOS_HYPS];
+    static oos_index_t index;
     int next_n = 0;
+    oos_index_clear(&index);
     for (int i = 0; i < *n; i++) {
-        oos_add(next, &next_n, &set[i]);
+        oos_add(next, &next_n, &index, &set[i]);
         if (set[i].count_open && !set[i].count_done) {
             oos_hyp_t out[2];
             int out_n = oos_count_clear(&set[i], out);
             for (int j = 0; j < out_n; j++) {
-                oos_add(next, &next_n, &out[j]);
+                oos_add(next, &next_n, &index, &out[j]);
                 if (out[j].bit_open && !out[j].bit_done) {
                     oos_bit_clear(&out[j]);
-                    oos_add(next, &next_n, &out[j]);
+                    oos_add(next, &next_n, &index, &out[j]);
                 }
             }
         }
         if (set[i].bit_open && !set[i].bit_done) {
             oos_hyp_t h = set[i];
             oos_bit_clear(&h);
-            oos_add(next, &next_n, &h);
+            oos_add(next, &next_n, &index, &h);
         }
     }
     memcpy(set, next, (size_t)next_n * sizeof(oos_hyp_t));
@@ -486,10 +526,13 @@ static int oos_read_one(const oos_hyp_t *h, uint64_t r, int v, oos_hyp_t out[2])
 
 static void oos_event(oos_hyp_t *set, int *n, oos_event_t *e, int f)
 {
-    oos_hyp_t next[OOS_HYPS];
+    static oos_hyp_t next[OOS_HYPS];
+    static oos_index_t index;
     int next_n = 0;
+    oos_threshold = e->key / 8 + 1;
     if (e->kind != OOS_COUNT_OPEN)
         oos_branch(set, n);
+    oos_index_clear(&index);
     for (int i = 0; i < *n; i++) {
         oos_hyp_t h = set[i];
         switch (e->kind) {
@@ -504,35 +547,35 @@ static void oos_event(oos_hyp_t *set, int *n, oos_event_t *e, int f)
                 h.last_set = 1;
                 h.last_grant = e->t;
             }
-            oos_add(next, &next_n, &h);
+            oos_add(next, &next_n, &index, &h);
             break;
         case OOS_READ: {
             if (e->failed) {
-                oos_add(next, &next_n, &h);
+                oos_add(next, &next_n, &index, &h);
                 break;
             }
             oos_hyp_t out[2];
             int out_n = oos_read_one(&h, e->t, e->value, out);
             for (int j = 0; j < out_n; j++)
-                oos_add(next, &next_n, &out[j]);
+                oos_add(next, &next_n, &index, &out[j]);
             break;
         }
         case OOS_COUNT_OPEN:
             h.clearing = 1;
             h.count_open = 1;
             h.clear_a = e->t;
-            oos_add(next, &next_n, &h);
+            oos_add(next, &next_n, &index, &h);
             break;
         case OOS_BIT_OPEN:
             h.bit_open = 1;
-            oos_add(next, &next_n, &h);
+            oos_add(next, &next_n, &index, &h);
             break;
         case OOS_BIT_CLOSE:
             if (!h.bit_done)
                 oos_bit_clear(&h);
             h.bit_open = 0;
             oos_clear_end(&h);
-            oos_add(next, &next_n, &h);
+            oos_add(next, &next_n, &index, &h);
             break;
         case OOS_COUNT_CLOSE: {
             oos_hyp_t out[2];
@@ -543,7 +586,7 @@ static void oos_event(oos_hyp_t *set, int *n, oos_event_t *e, int f)
             for (int j = 0; j < out_n; j++) {
                 out[j].count_open = 0;
                 oos_clear_end(&out[j]);
-                oos_add(next, &next_n, &out[j]);
+                oos_add(next, &next_n, &index, &out[j]);
             }
             break;
         }
@@ -551,14 +594,14 @@ static void oos_event(oos_hyp_t *set, int *n, oos_event_t *e, int f)
             h.count = 0;
             h.last_set = 0;
             h.last_grant = 0;
-            oos_add(next, &next_n, &h);
+            oos_add(next, &next_n, &index, &h);
             break;
         }
     }
     if (e->kind == OOS_READ && !e->failed && next_n == 0) {
         e->failed = 1;
-        error("OUT_OF_STEP bit %d %s in a read accepted in cycle %llu, which no order of the "
-              "lead entries, sets and clears that the rules allow gives%s",
+        error("bit %d %s in a read accepted in cycle %llu, which no order of the lead "
+              "entries, sets and clears that the rules allow gives%s",
               f, e->value ? "set" : "clear", (unsigned long long)e->t,
               e->checked ? " (seen when a later clear was placed)" : "");
         return;
@@ -593,6 +636,9 @@ static int oos_replay(int f, oos_hyp_t *set)
 /* a lead entry of feedline f granted in cycle t, stray when LATE or OUT_OF_RANGE */
 static void stray_lead(int f, uint64_t t, int stray)
 {
+    static oos_hyp_t set[OOS_HYPS];
+    if (m.stray[f].ev_n >= OOS_EVENTS / 2)
+        oos_replay(f, set);
     oos_push(&m.stray[f], OOS_LEAD, 8 * t + 4, t, stray);
 }
 
