@@ -585,8 +585,9 @@
   endtask
 
   // Firmware set-up from reset: static registers, the map, both banks (the
-  // first through a swap), the restart and ENABLE. Bank 1 is active after it.
-  task automatic env_configure(input zq_adc_setup_t setup);
+  // first through a swap), the restart unless told otherwise, and ENABLE.
+  // Bank 1 is active after it.
+  task automatic env_configure(input zq_adc_setup_t setup, input bit restart = 1);
     logic [1:0] resp;
     bit ok;
     int saved;
@@ -634,9 +635,11 @@
     load_bank(1 - zqma_active_bank(), setup.seed, 1.0);
 
     // restart, then enable
-    ctrl_write(ZqRegCtrl, 32'h2, resp);
-    if (resp != ZqRespOkay) env_fail("RESTART refused in the set-up");
-    else env_note_restart();
+    if (restart) begin
+      ctrl_write(ZqRegCtrl, 32'h2, resp);
+      if (resp != ZqRespOkay) env_fail("RESTART refused in the set-up");
+      else env_note_restart();
+    end
     if (setup.enable) env_enable(1);
     env_setup.enable = setup.enable;
     u_axil.max_delay = saved;
