@@ -336,7 +336,7 @@
       "adc_swap_late_far": test_adc_swap_late_far();
       "adc_resync": test_adc_resync();
       "adc_out_of_step": test_adc_out_of_step();
-      "adc_out_of_step_clear": test_adc_out_of_step_clear();
+      "adc_stray_clear": test_adc_stray_clear();
       "adc_registers": test_adc_registers();
       "adc_reset_traffic": test_adc_reset_traffic();
       "adc_random": test_adc_random();

@@ -154,7 +154,7 @@
                  longint'(1 << f));
   endtask
 
-  task automatic test_adc_out_of_step_clear();
+  task automatic test_adc_stray_clear();
     zq_adc_setup_t setup;
     int f, late;
     setup = env_default_setup();
