@@ -398,14 +398,26 @@ Mutants
   are now split adds), and m058 was drawn for the oscillator in its place.
 * m041 left the table because its line is gone (the kernel tone now sums the
   part products of each Re and Im piece in stage 2), and m059 was drawn for
-  the kernel filter in its place, so 56 of the 59 rows are active. ``make
-  mutants`` gives 51 killed, 3 proved equivalent and 2 waived.
+  the kernel filter in its place. Over the 56 rows then active, ``make
+  mutants`` gave 51 killed, 3 proved equivalent and 2 waived.
+* Six rows were drawn for the tagger's count of stray lead entries (m060 to
+  m065, seed 60, in the tagger's share), so 62 of the 65 rows are active.
+  They were run alone, one job, from a table of those six rows (``make
+  mutants MUTANTS_TABLE=... MUTANTS_ARGS=tagger JOBS=1``): five killed and one
+  proved equivalent. ``tagger_adc_out_of_step`` kills four. m064 resets
+  ``stray_q`` to all ones, so every feedline counts one stray lead entry too
+  many after reset. The unit case starts with a restart, which hides it, so
+  its row names ``adc_stray_clear``, whose first phase runs from reset
+  without a restart. m065 resets ``in_step_q`` to all ones, which only clears
+  counts that are 0 in the cycle after reset. It survived its test and is
+  proved equivalent by k-induction in SymbiYosys from reset with the reset
+  free (``m065.sby``). With these rows ``make mutants`` should give 56
+  killed, 4 proved equivalent and 2 waived, but a run over every row has not
+  been made since they were added.
 
 Weaknesses
 ----------
 
-* The new tagger unit that counts stray lead entries for ``OUT_OF_STEP`` has
-  no mutant rows.
 * A stray lead entry near a clear of its ``OUT_OF_STEP`` bit may be counted
   on either side of the clear, as the specification allows. The design lets
   the clear win when both fall in one cycle, and the tests allow either.
@@ -616,12 +628,22 @@ ADC build
   accepted between the request's effect and its response may take either
   bank and are not judged swap-late either.
 * The model lets an ``OUT_OF_STEP`` read accepted 2 to 7 cycles after the
-  grant of a feedline's 16th stray lead entry show the bit or not, and takes
-  the lead entries granted from 10 cycles before a W1C write's acceptance to
-  3 cycles after its response as counting toward the next 16 or not.
-  ``adc_out_of_step`` clears the bit only while the feedline sends nothing,
-  so the count's edge at a clear, and a clear meeting a set, are not tested.
-  The other tests compare ``OUT_OF_STEP`` with the model only once drained.
+  grant of a feedline's 16th stray lead entry show the bit or not, and lets
+  every stray lead entry granted within 8 cycles of a W1C write's acceptance
+  count before the clear or after it, a 16th just before it winning over
+  the clear, as the specification allows. It keeps every state these choices
+  leave open, so a fault that moves a set or a clear only inside those bounds
+  is not seen. Two W1C writes of one bit less than 17 cycles apart are not
+  modelled and fail the test, and a read accepted between a write's
+  acceptance and its response may show the bit either way.
+* ``adc_stray_clear`` aims a clear at every offset from 12 cycles before to
+  12 after the grant of a 16th stray lead entry. With seed 1 the set won in
+  one of the 25 clears, the entry counted before the clear in 13 and after it
+  in 11 (``make test TESTS=adc_stray_clear``). Its own checks take the grant
+  of a lone trigger's only entry to be two cycles after the trigger's
+  acceptance. The other tests compare ``OUT_OF_STEP`` with the model only
+  once drained, or, in ``adc_out_of_step``, clear the bit only while the
+  feedline sends nothing.
 * A kernel access through ``KERNEL_DATA`` waits for the front end's answer
   with no timeout, so a lost answer would hang the register interface. Only a
   simulation assertion bounds it. The register file also reads the ADC range

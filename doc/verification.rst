@@ -147,6 +147,7 @@ but the three listed in ``dv/tests/known_failing_verilator.list`` (``lane``,
 its script was edited while it ran, so the figures were summed up by
 ``--report`` from its runs. ``adc_model_random_6`` was added to the list
 later, from the seed sweep, and fails in Verilator (see the known issues).
+``adc_stray_clear`` was added after that and has not been run in Verilator.
 
 ========================  ===================  ===================  ==================
 scope                     lines                branches             make target

@@ -137,7 +137,7 @@ otherwise.
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
 | random top-level settings over 40 seeds, simulator | all pass | 240 runs of six of the eight settings, one failure (a reference-model fault, fixed, now `adc_model_random_30`) | `make sweep` |
 | random top-level settings, Verilator | all pass | seeds 5 to 11 of all eight settings (56 runs, on the RTL and model before the day's changes), one failure, a reference-model fault fixed since; rebuilt on the release tree, `adc_model_random_6` fails in Verilator only, on a slot-owner assertion that Verilator misjudges while the slots are right (see known issues) | `make sweep` |
-| mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 59 rows, 3 removed as their lines are gone: 51 killed, 3 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
+| mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 65 rows, 3 removed as their lines are gone: 51 killed, 3 proved equivalent, 2 waived over the first 56 active rows; the 6 rows added since, run alone: 5 killed, 1 proved equivalent | `make mutants`, `make mutants-equiv` |
 | formal proofs, bounded depths stated | proved at small sizes | 12 tasks pass: round order and drops unbounded, frame checks and head bound to 43 cycles, no round named before its handover to 27, the round buffer at 4 slots of 2 words to 12 cycles, the swap unbounded in both builds; every cover of the four cover tasks reached (queue full and wrapped twice) | `make formal` |
 | frame checks and head bound, unbounded | proved | pass in 561 s | `make formal-long` |
 | line and branch coverage, IQ build | 90% each | 99.2% of lines, 98.4% of branches, on the RTL before the version register, `OUT_OF_STEP`, the round buffer's sizing and the row product | `make coverage` |
