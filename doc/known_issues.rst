@@ -411,7 +411,8 @@ Mutants
   without a restart. m065 resets ``in_step_q`` to all ones, which only clears
   counts that are 0 in the cycle after reset. It survived its test and is
   proved equivalent by k-induction in SymbiYosys from reset with the reset
-  free (``m065.sby``). With these rows ``make mutants`` should give 56
+  free (``m065.sby``, which ``make mutants-equiv`` passes with the other
+  three proofs). With these rows ``make mutants`` should give 56
   killed, 4 proved equivalent and 2 waived, but a run over every row has not
   been made since they were added.
 
