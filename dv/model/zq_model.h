@@ -356,6 +356,15 @@ void zqm_out_cycle(unsigned long long cycle, int tvalid, unsigned long long seen
 void zqm_depth_summary(long long *emitted, long long *dropped, long long *permitted,
                        long long *emitted_slack, long long *dropped_slack);
 
+/* Emitted rounds checked against the queue-full rule since reset, and the
+ * smallest margin, in cycles, by which one passed where the queue could fill
+ * before its take (-1 for none). A round is an error when the 31st entry of
+ * the queue counted from it (waiting rounds and skipped ranges, each from 21
+ * cycles after its handover or report) surely entered before the emitter can
+ * have taken it. A drop that the DEPTH rule does not explain is allowed when
+ * 31 entries can have been queued by its latest cycle. */
+void zqm_queue_summary(long long *checked, long long *slack);
+
 /* End of test, after the block has drained and every queued frame has left:
  * checks that every round was emitted once, as a frame or in a gap frame,
  * and that no check is left open. Returns the total number of errors. */

@@ -61,6 +61,7 @@ typedef struct {
     uint16_t first;
     uint16_t last;
     round_rec_t *rd;
+    uint64_t enter;          /* skipped range: first cycle it counts in the queue */
 } item_t;
 
 typedef struct {
@@ -608,7 +609,9 @@ static struct {
     int gaps_since;          /* gap frames since the last detector frame */
     long long gap_start;     /* first beat of the gap frame being read */
     uint64_t gap_enter_lo;   /* earliest cycle its beat can have entered the output */
-    int gap_skips;
+    int gap_items;           /* dropped rounds and skipped ranges of it read so far */
+    long long queue_checked; /* emitted rounds checked against the queue-full rule */
+    long long queue_slack;
     dchk_t *chk;
     int chk_count;
     int chk_cap;
@@ -627,6 +630,7 @@ static void depth_reset(void)
     free(dq.chk);
     memset(&dq, 0, sizeof(dq));
     dq.min_slack[0] = dq.min_slack[1] = -1;
+    dq.queue_slack = -1;
 }
 
 /* cycle beat k left the port; 0 for a beat before the first */
@@ -712,6 +716,60 @@ static dwait_t depth_wait(int left, int all)
     w.hi = NEVER;
     w.settled = 0;
     return w;
+}
+
+/* QUEUE-FULL RULE
+ * The queue holds waiting rounds and skipped ranges, each from WAIT_DELAY
+ * cycles after its handover or report, and drops the oldest waiting round once
+ * QUEUE_DROP_AT entries are filled. Entries behind the head leave only after
+ * it, so the entries counted from the head are filled whatever a round being
+ * emitted counts for. */
+
+/* Cycles in which the n-th entry from the head (1 for the head) enters the
+   queue; 0 when fewer are known. sure: rounds that a resynchronisation may
+   have abandoned are left out, as their skipped range may hold them. */
+static int queue_entry(int n, int sure, uint64_t *lo, uint64_t *hi)
+{
+    uint64_t prev_lo = m.last_hand_lo, prev_hi = m.last_hand_hi;
+    int count = 0;
+    for (int k = m.item_head; k < m.item_tail; k++) {
+        item_t *it = &m.items[k];
+        if (it->type == ITEM_EPOCH)
+            return 0;
+        uint64_t l, h;
+        int counts = 1;
+        if (it->type == ITEM_SKIP) {
+            l = h = it->enter;
+        } else if (it->rd->handed) {
+            l = it->rd->hand_lo + WAIT_DELAY;
+            h = it->rd->hand_hi + WAIT_DELAY;
+            counts = !sure || !it->rd->maybe_skipped;
+        } else {
+            uint64_t cl, ch;
+            close_range(it->rd, dq.seen + 1, &cl, &ch);
+            prev_lo = umax(cl + HAND_DELAY, prev_lo + 1);
+            prev_hi = umax(ch + HAND_DELAY, prev_hi + 1);
+            l = prev_lo + WAIT_DELAY;
+            h = prev_hi + WAIT_DELAY;
+        }
+        if (counts && ++count == n) {
+            *lo = l;
+            *hi = h;
+            return 1;
+        }
+    }
+    return 0;
+}
+
+/* entries from the head that can have entered the queue by cycle `by`, up to
+   QUEUE_DROP_AT */
+static int queue_fill_max(uint64_t by)
+{
+    int n = 0;
+    uint64_t lo, hi;
+    while (n < QUEUE_DROP_AT && queue_entry(n + 1, 0, &lo, &hi) && lo <= by)
+        n++;
+    return n;
 }
 
 static void dq_slack(int kind, long long slack)
@@ -871,6 +929,20 @@ static void depth_emitted(const round_rec_t *rd, int beats)
     uint64_t take_hi = umin(take_bound(own.hi, s + room_beats - 1), valid_cycle(s));
     uint64_t free_hi = umax(uadd(take_hi, (uint64_t)beats - 1), room_hi(s + beats - 1));
     free_hi = umin(uadd(free_hi, EMIT_LATENCY), valid_cycle(s + beats - 1));
+    /* a missed queue-full drop: the queue surely held QUEUE_DROP_AT entries from
+       this round before the emitter can have taken it */
+    uint64_t full_lo, full_hi;
+    if (queue_entry(QUEUE_DROP_AT, 1, &full_lo, &full_hi)) {
+        if (full_hi + DROP_MARGIN < take_lo)
+            error("queue full: round %u was emitted, taken no earlier than cycle %llu, but %d "
+                  "entries from it were queued by cycle %llu, so it must have been dropped",
+                  rd->number, (unsigned long long)take_lo, QUEUE_DROP_AT,
+                  (unsigned long long)full_hi);
+        long long slack = (long long)(full_hi + DROP_MARGIN) - (long long)take_lo;
+        if (slack >= 0 && (dq.queue_slack < 0 || slack < dq.queue_slack))
+            dq.queue_slack = slack;
+    }
+    dq.queue_checked++;
     depth_leave(rd);
     depth_add(DCHK_EMITTED, rd, take_lo, 0);
     dq.have_prev = 1;
@@ -886,7 +958,7 @@ static void depth_gap_begin(void)
         return;
     long long s = (long long)dq.frame_start;
     dq.gap_start = s;
-    dq.gap_skips = 0;
+    dq.gap_items = 0;
     dq.gap_enter_lo = room_lo(s);
     if (dq.have_prev)
         dq.prev_take_lo = umax(dq.prev_take_lo + 1, room_lo(s));
@@ -907,18 +979,6 @@ static void depth_gap_end(void)
     dq.gaps_since++;
 }
 
-/* skipped ranges in the queue with a dropped round, for the queue-full rule */
-static int depth_skips_after(void)
-{
-    int n = 0;
-    for (int k = m.item_head; k < m.item_tail; k++) {
-        if (m.items[k].type == ITEM_EPOCH)
-            break;
-        n += m.items[k].type == ITEM_SKIP;
-    }
-    return n;
-}
-
 /* an item of the gap frame being read, at the head of the queue */
 static void depth_gap_item(const item_t *it)
 {
@@ -928,13 +988,12 @@ static void depth_gap_item(const item_t *it)
         return;
     }
     if (it->type == ITEM_SKIP) {
-        dq.gap_skips++;
+        dq.gap_items++;
         return;
     }
     if (it->type != ITEM_ROUND)
         return;
     const round_rec_t *rd = it->rd;
-    int permitted = dq.gap_skips + depth_skips_after() + (int)m.depth + 1 >= QUEUE_DROP_AT;
     /* Dropped no later than the gap frame showed on the port, DROP_BEFORE_GAP
        before its transfer, and than the emitter would have taken it as the
        oldest waiting round: free, and room for a gap frame and its frame. */
@@ -944,6 +1003,11 @@ static void depth_gap_item(const item_t *it)
     uint64_t gap_pop = pop_cycle(dq.gap_start);
     if (gap_pop != NEVER && gap_pop >= DROP_BEFORE_GAP)
         t = umin(t, gap_pop - DROP_BEFORE_GAP);
+    /* The queue-full rule may have dropped it when the entries of this gap frame
+       ahead of it, a round being emitted and the entries from it that can have
+       been queued by its latest drop fill QUEUE_DROP_AT. */
+    int permitted = dq.gap_items + 1 + queue_fill_max(uadd(t, DROP_MARGIN)) >= QUEUE_DROP_AT;
+    dq.gap_items++;
     /* CNT_DROPPED_ROUNDS: dropped while it waited; a round that may have been
        abandoned by a resynchronisation may be counted as skipped instead */
     log_event(ZQM_CNT_DROPPED_ROUNDS, own.lo, gap_pop - DROP_BEFORE_GAP, !rd->maybe_skipped, 1);
@@ -982,6 +1046,13 @@ void zqm_out_cycle(unsigned long long cycle, int tvalid, unsigned long long seen
     }
     if (dq.chk_count)
         depth_settle(0);
+}
+
+void zqm_queue_summary(long long *checked, long long *slack)
+{
+    ensure_ready();
+    *checked = dq.queue_checked;
+    *slack = dq.queue_slack;
 }
 
 void zqm_depth_summary(long long *emitted, long long *dropped, long long *permitted,
@@ -1572,7 +1643,7 @@ static void resync(uint64_t t, uint16_t last)
         free(m.items[m.item_tail].rd);
     }
 
-    item_t skip = {ITEM_SKIP, first_skip, last, 0};
+    item_t skip = {ITEM_SKIP, first_skip, last, 0, t + RESYNC_SKIP + WAIT_DELAY};
     item_push(skip);
     long long skipped = diff16(last, first_skip) + 1;
     m.cnt_lo[ZQM_CNT_SKIPPED_ROUNDS] += skipped;
@@ -1606,7 +1677,7 @@ static void open_rounds(uint64_t t, uint16_t round)
             return;
         }
         m.held[m.held_count++] = rd;
-        item_t it = {ITEM_ROUND, rd->number, rd->number, rd};
+        item_t it = {ITEM_ROUND, rd->number, rd->number, rd, 0};
         item_push(it);
         m.newest = m.next_open;
         m.newest_valid = 1;
@@ -1855,7 +1926,7 @@ void zqm_restart(void)
         }
     }
     m.held_count = 0;
-    item_t marker = {ITEM_EPOCH, m.round_start, m.round_start, 0};
+    item_t marker = {ITEM_EPOCH, m.round_start, m.round_start, 0, 0};
     item_push(marker);
     m.shot = 0;
     m.next_open = m.round_start;
