@@ -72,6 +72,7 @@ package tb_pkg;
                                                  output longint permitted,
                                                  output longint emitted_slack,
                                                  output longint dropped_slack);
+  import "DPI-C" function void zqm_queue_summary(output longint checked, output longint slack);
   import "DPI-C" function longint zqm_counter_events(input int index,
                                                     input longint unsigned from,
                                                     input longint unsigned to,

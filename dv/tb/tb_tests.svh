@@ -663,6 +663,7 @@
       "bursty_depth": test_bursty_depth();
       "counter_timing": test_counter_timing();
       "handover_edge": test_handover_edge();
+      "queue_full": test_queue_full();
       default: run_stats_test(name);
     endcase
   endtask

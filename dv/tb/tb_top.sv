@@ -445,6 +445,7 @@ module tb;
   `include "tb_tests_depth.svh"
   `include "tb_tests_handover.svh"
   `include "tb_tests_stats.svh"
+  `include "tb_tests_queue_full.svh"
 
   initial begin
     longint unsigned limit;
