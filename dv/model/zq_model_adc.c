@@ -32,6 +32,7 @@
 #define DISCARD_SLACK  48
 #define QUEUE_ENTRIES  32
 #define ZQMA_SWAP_BOUND 1240 /* completion after the round condition holds */
+#define SWAP_EFFECT    5  /* a SWAP write accepted in cycle A takes effect in A + 5 */
 
 #define EXP_WINDOW_DEPTH  2
 #define EXP_OVERRUN_DEPTH 8
@@ -126,6 +127,11 @@ static struct {
     int swap_early;    /* resolved at the response, the R_SWAP read still to come */
     uint16_t swap_early_r;
     uint64_t swap_a;
+    uint64_t swap_effect; /* the cycle the last SWAP write taken takes effect in */
+    int swap_effect_known;
+    int swap_exact;    /* R_swap taken in the effect cycle */
+    uint64_t resync_e; /* grant of the last resynchronisation's second entry */
+    int resync_known;
     int swap_due;      /* the rule allows the completion from swap_due_at on */
     uint64_t swap_due_at;
     int swap_soft;     /* the round condition came from a handover that may come later */
@@ -487,6 +493,9 @@ void zqma_reset(void)
     m.swap_due = 0;
     m.swap_lag = 0;
     m.swap_done_known = 0;
+    m.swap_effect_known = 0;
+    m.swap_exact = 0;
+    m.resync_known = 0;
     for (int b = 0; b < 2; b++) {
         m.bank_until[b] = 0;
         m.bank_ovr[b] = 0;
@@ -841,7 +850,36 @@ void zqma_swap_write(unsigned long long cycle)
         return;
     m.swap_window = 1;
     m.swap_a = cycle;
+    m.swap_effect = cycle + SWAP_EFFECT;
+    m.swap_effect_known = 1;
+    m.swap_exact = 0;
     m.swap_done_known = 0;
+}
+
+/* The request takes effect in cycle e (SWAP_EFFECT after the write's
+ * acceptance: a swap that completes at once shows in ACTIVE_BANK from A + 6).
+ * R_swap counts the triggers accepted before e, and every trigger from e on
+ * follows the rule. A resynchronisation granted in e - 3 to e - 1 sets the
+ * highest round only after e, but the model notes it at its grant, so such a
+ * request is left to the response and the R_SWAP read. */
+static void swap_take_effect(uint64_t e)
+{
+    if (m.resync_known && m.resync_e < e && m.resync_e + 4 > e)
+        return;
+    int hi = highest_at(e - 1);
+    uint16_t r = hi < 0 ? h_at(e) : (uint16_t)(hi + 1);
+    m.swap_window = 0;
+    m.pending = 1;
+    m.r_swap = r;
+    m.swap_due = 0;
+    m.swap_soft = 0;
+    m.swap_x_known = 0;
+    m.swap_early = 1;
+    m.swap_early_r = r;
+    m.swap_exact = 1;
+    /* in the effect cycle itself only with no round opened since the restart */
+    if (hi < 0)
+        swap_check_due(e);
 }
 
 static void set_trig_mask(trig_t *t, int mask)
@@ -856,6 +894,11 @@ static void set_trig_mask(trig_t *t, int mask)
  * are judged swap-late by the rule; the read is checked against it. */
 int zqma_swap_response(unsigned long long response_cycle)
 {
+    if (!m.old_rules && m.swap_effect_known && response_cycle <= m.swap_effect)
+        return error("SWAP write accepted in cycle %llu answered in cycle %llu, not after its "
+                     "effect in cycle %llu",
+                     (unsigned long long)m.swap_a, response_cycle,
+                     (unsigned long long)m.swap_effect);
     if (!m.swap_window)
         return 0;
     uint16_t lo = r_swap_at(m.swap_a), hi = r_swap_at(response_cycle);
@@ -919,6 +962,12 @@ int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle)
 
 void zqma_swap_refused(void)
 {
+    if (m.swap_exact && m.pending && !m.swap_window) {
+        error("SWAP write accepted in cycle %llu refused, with no swap pending when it took "
+              "effect in cycle %llu",
+              (unsigned long long)m.swap_a, (unsigned long long)m.swap_effect);
+        return;
+    }
     if (!m.swap_window)
         return;
     m.swap_window = 0;
@@ -1124,6 +1173,8 @@ static int swap_late_at(uint64_t c, uint16_t round)
 
 static int bank_of(uint64_t c, uint16_t round)
 {
+    if (m.swap_window && !m.old_rules && c < m.swap_effect)
+        return 1 << m.active;
     if (m.swap_window)
         return 3;
     if (m.pending)
@@ -1148,6 +1199,10 @@ int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round,
     t->final_bit = final_round & 1;
     t->prepared = prepared & 3;
     t->acc = cycle;
+    if (!m.old_rules && m.swap_effect_known && cycle == m.swap_effect)
+        error("trigger accepted on feedline %d in cycle %llu, in which the SWAP write accepted "
+              "in cycle %llu takes effect",
+              f, cycle, (unsigned long long)m.swap_a);
     t->start = 4 * (uint64_t)cycle + (uint64_t)t->lane + (uint64_t)m.align[f];
     t->swap_late = swap_late_at(cycle, (uint16_t)t->round);
     t->overrun = t->start < m.end[f] || t->swap_late;
@@ -1373,6 +1428,8 @@ static void resync(uint64_t e, uint16_t y2)
     m.highest = y2;
     m.highest_valid = 1;
     highest_note(e);
+    m.resync_e = e;
+    m.resync_known = 1;
     pending_clear();
     m.gen = (m.gen + 1) & 0xfff;
 }
@@ -1589,6 +1646,8 @@ void zqma_step(unsigned long long cycle)
     grant(cycle);
     place_overruns(cycle);
     swap_advance(cycle);
+    if (m.swap_window && !m.old_rules && cycle == m.swap_effect)
+        swap_take_effect(cycle);
 }
 
 /* Room in both expander queues of feedline f, counting the trigger taken in
