@@ -9,6 +9,7 @@ module tb_axil_master (
   import zq_pkg::*;
 
   int unsigned max_delay = 3;  // cycles before each valid and ready
+  int unsigned b_delay = 0;  // cycles added before b_ready
   int unsigned writes_open = 0;
   int unsigned reads_open = 0;
   int unsigned errors = 0;
@@ -60,7 +61,7 @@ module tb_axil_master (
     aw_accept_cycle = aw_cycle;
     w_accept_cycle = w_cycle;
     ->write_accepted;
-    idle(pick_delay());
+    idle(pick_delay() + b_delay);
     req_o.b_ready <= 1'b1;
     do @(posedge clk_i); while (!rsp_i.b_valid);
     response_cycle = cycle_i;

@@ -314,6 +314,7 @@
   `include "tb_adc_tests_swap.svh"
   `include "tb_adc_tests_control.svh"
   `include "tb_adc_tests_random.svh"
+  `include "tb_adc_tests_swap_effect.svh"
 
   task automatic run_test(input string name);
     env_keep_log = 1;
@@ -333,6 +334,7 @@
       "adc_far_trigger": test_adc_far_trigger();
       "adc_swap_late": test_adc_swap_late();
       "adc_swap_late_far": test_adc_swap_late_far();
+      "adc_swap_effect": test_adc_swap_effect();
       "adc_resync": test_adc_resync();
       "adc_out_of_step": test_adc_out_of_step();
       "adc_registers": test_adc_registers();
