@@ -592,6 +592,122 @@ static void test_block_long_gap(void)
     CHECK_EQ(zqm_beat(zqm_gap_beat(103, 20102, 20000), 1), 0);
 }
 
+/* QUEUE-FULL RULE
+ * One check gives one-beat frames. The output takes 128 frames behind a
+ * stalled decoder and round 128 waits. Resynchronisations of 41 rounds and
+ * single rounds then alternate, so at 31 entries 16 rounds wait, which is not
+ * more than DEPTH. The run keeps its own queue: with `full` it drops the
+ * oldest waiting round at 31 entries, else only by the DEPTH rule, holding 32.
+ * Then the decoder takes every beat. Returns the model's errors. */
+typedef struct {
+    int first, last, skip;
+} qentry_t;
+
+static qentry_t qf_queue[64];
+static int qf_n, qf_gap_first, qf_gap_last;
+static long long qf_gap_rounds;
+
+static void qf_push(int full, int skip, int first, int last)
+{
+    qf_queue[qf_n++] = (qentry_t){first & 0xffff, last & 0xffff, skip};
+    int rounds = 0;
+    for (int k = 0; k < qf_n; k++)
+        rounds += !qf_queue[k].skip;
+    if (rounds <= 16 && !(full && qf_n >= 31))
+        return;
+    if (qf_gap_first < 0)
+        qf_gap_first = qf_queue[0].first;
+    do {
+        qf_gap_last = qf_queue[0].last;
+        qf_gap_rounds += ((qf_queue[0].last - qf_queue[0].first) & 0xffff) + 1;
+        memmove(qf_queue, qf_queue + 1, (size_t)--qf_n * sizeof(qentry_t));
+    } while (qf_n && qf_queue[0].skip);
+}
+
+static int qf_beat(unsigned long long *c, unsigned long long beat)
+{
+    zqm_out_cycle(*c, 1, *c);
+    zqm_cycle(*c);
+    int errors = zqm_beat(beat, 1);
+    (*c)++;
+    return errors;
+}
+
+static int queue_full_run(int full)
+{
+    unsigned int w[12];
+    zqm_reset();
+    int base_errors = zqm_errors();
+    zqm_write_map(10, 0x80000005u);
+    two_state(w, 256);
+    write_params(0, 10, w);
+    zqm_set_static(1000, 16, 0);
+    zqm_restart();
+    qf_n = 0;
+    qf_gap_first = -1;
+    qf_gap_rounds = 0;
+
+    unsigned long long c = 1;
+    int h = 0;
+    for (; h < 129; h++, c++) {
+        point(c, 0, 10, h, 0, 0, 0);
+        zqm_out_cycle(c, 0, c);
+    }
+    qf_push(full, 0, 128, 128);
+    for (int k = 0; k < 30; k++) {
+        int y = h + 40;
+        for (unsigned long long until = c + 60; c < until; c++) {
+            if (until - c == 60 || until - c == 59)
+                point(c, 0, 10, y, 0, 3, 0);
+            zqm_out_cycle(c, 0, c);
+        }
+        qf_push(full, 1, h, y);
+        h = y + 1;
+        for (unsigned long long until = c + 60; c < until; c++) {
+            if (until - c == 60)
+                point(c, 0, 10, h, 0, 0, 0);
+            zqm_out_cycle(c, 0, c);
+        }
+        qf_push(full, 0, h, h);
+        h++;
+    }
+    for (unsigned long long until = c + 300; c < until; c++)
+        zqm_out_cycle(c, 0, c);
+
+    /* the decoder returns: the 128 frames, the merged gap frame, then the rest */
+    int errors = 0;
+    for (int r = 0; r < 128 && zqm_expected_frame() == 1; r++)
+        errors += qf_beat(&c, zqm_expected_beat(0));
+    if (qf_gap_first >= 0)
+        errors += qf_beat(&c, zqm_gap_beat(qf_gap_first, qf_gap_last, qf_gap_rounds));
+    for (int k = 0; k < qf_n && zqm_expected_frame() == 1; k++)
+        errors += qf_beat(&c, zqm_expected_beat(0));
+    for (unsigned long long until = c + 100; c < until; c++)
+        zqm_out_cycle(c, 0, c);
+    zqm_finish();
+    (void)errors;
+    return zqm_errors() - base_errors;
+}
+
+static void test_queue_full(void)
+{
+    long long checked, slack;
+
+    /* dropped at 31 entries: nothing to report */
+    CHECK_EQ(queue_full_run(1), 0);
+    CHECK_EQ(qf_n, 29);
+    CHECK_EQ(qf_gap_first, 128);
+    CHECK_EQ(zqm_expected_counter(ZQM_CNT_DROPPED_ROUNDS), 16);
+    zqm_queue_summary(&checked, &slack);
+    CHECK_EQ(checked, 128 + 15);
+
+    /* dropped by the DEPTH rule alone: the first round emitted had 31 entries
+       queued from it long before the decoder returned */
+    CHECK(queue_full_run(0) > 0, "a missed queue-full drop passed");
+    CHECK_EQ(qf_n, 31);
+    CHECK(strstr(zqm_last_error(), "queue full") != NULL, "last error: %s", zqm_last_error());
+}
+
 /* One check on channel 10 with bank 0 and bank 1 loaded, timeout 1000 and
    depth 16, restarted at round_start. Returns the error count after the reset. */
 static int swap_bench(const unsigned int *w0, const unsigned int *w1, int round_start)
@@ -961,6 +1077,7 @@ int main(void)
     test_block_gaps();
     test_block_handover();
     test_block_long_gap();
+    test_queue_full();
     test_swap();
     test_swap_due();
     test_swap_close();
