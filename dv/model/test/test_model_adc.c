@@ -30,6 +30,7 @@ static seen_t seen[64];
 static int seen_n;
 static unsigned long long now;
 static unsigned long long beats[1];
+static int swap_late_lines; /* feedlines whose LATE records are answered as swap-late */
 
 /* One cycle: step, the given trigger, the words, and every awaited record
  * answered as the model expects it. */
@@ -51,7 +52,10 @@ static void cycle(int f, int lane, int mask, int round, int final_round)
             if (seen_n < 64)
                 seen[seen_n++] = s;
             zqma_feedback(k, now, 1, s.channel, s.channel, s.round, s.shot, s.timestamp,
-                          s.status, s.llr, s.llr < 0, s.leak, s.status >= 4, s.bank);
+                          s.status, s.llr, s.llr < 0, s.leak,
+                          s.status >= 4 ||
+                              (s.status == ZQM_ST_LATE && ((swap_late_lines >> k) & 1)),
+                          s.bank);
         } else {
             zqma_feedback(k, now, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
         }
@@ -191,6 +195,59 @@ int main(void)
     zqma_restart();
     zqma_out_of_step_bounds(now, &maybe, &sure);
     CHECK_EQ(sure, 2);
+
+    /* SWAP EFFECT
+     * Round 0 complete and handed over, so R_swap is 1 and the round condition
+     * holds from the first cycle after the request's effect, five cycles after
+     * the write's acceptance A. A LATE window of feedline 0 accepted in A + 2
+     * keeps the old bank busy past the response in A + 20. */
+    int errors_before = zqma_errors();
+    cycle(0, 0, 0x01, 0, 0);
+    cycle(1, 0, 0x01, 0, 0);
+    for (int c = 0; c < 200; c++)
+        cycle(-1, 0, 0, 0, 0);
+    int old_bank = zqma_active_bank();
+    unsigned long long a = now;
+    seen_n = 0;
+    zqma_swap_write(a);
+    cycle(-1, 0, 0, 0, 0);
+    cycle(-1, 0, 0, 0, 0);
+    cycle(0, 0, 0x01, 0, 0); /* A + 2: before the effect, the old bank */
+    while (now < a + 6)
+        cycle(-1, 0, 0, 0, 0);
+    swap_late_lines = 1 << 1;
+    cycle(1, 0, 0x01, 0, 0); /* A + 6: below R_swap, swap-late */
+    cycle(-1, 0, 0, 0, 0);
+    cycle(1, 0, 0x01, 1, 0); /* A + 8: R_swap, the new bank, a window after all */
+    while (now < a + 20)
+        cycle(-1, 0, 0, 0, 0);
+    CHECK_EQ(zqma_swap_response(a + 20), 0);
+    CHECK_EQ(zqma_swap_resolve(1, a + 20), 0);
+    CHECK_EQ(zqma_swap_pending(), 1);
+    for (int c = 0; c < 300; c++)
+        cycle(-1, 0, 0, 0, 0);
+    swap_late_lines = 0;
+    CHECK_EQ(seen_n, 3);
+    CHECK_EQ(seen[0].f, 1);
+    CHECK_EQ(seen[0].status, ZQM_ST_LATE);
+    CHECK_EQ(seen[0].llr, 0);
+    CHECK_EQ(seen[0].bank, old_bank);
+    CHECK_EQ(seen[1].f, 0);
+    CHECK_EQ(seen[1].status, ZQM_ST_LATE);
+    CHECK_EQ(seen[1].bank, old_bank);
+    CHECK_EQ(seen[2].f, 1);
+    CHECK_EQ(seen[2].status, ZQM_ST_NORMAL);
+    CHECK_EQ(seen[2].bank, !old_bank);
+    CHECK_EQ(zqma_errors(), errors_before);
+
+    /* a trigger in the effect cycle is an error: every trigger ready is low there */
+    CHECK_EQ(zqma_swap_seen(now, 0), 0);
+    a = now;
+    zqma_swap_write(a);
+    while (now < a + 5)
+        cycle(-1, 0, 0, 0, 0);
+    cycle(2, 0, 0x01, 1, 0);
+    CHECK_EQ(zqma_errors(), errors_before + 1);
 
     printf("model adc: %d passed, %d failed\n", passed, failed);
     return failed != 0;
