@@ -298,8 +298,9 @@ found these:
   bank and expected the record in cycle 32243. Verilator stops at the first
   error, so that missing record was never reported.
 * The design is right. The entry gave exactly one record, and no data was
-  corrupted. The present model resolves the swap at the write response when
-  the highest round did not move during the write, which covers this case.
+  corrupted. The model then learnt to resolve the swap at the write response
+  when the highest round did not move during the write, and now resolves it
+  in the cycle the request takes effect, both of which cover this case.
   We reran the same bench with the former model resolving this one swap at
   its write response (cycle 31839) as the present model does, so that the
   stimulus stayed the same up to that cycle. The model then took the trigger
@@ -323,14 +324,24 @@ found these:
   another instance's antecedent. The simulator evaluates it correctly in
   every test, and the line stays in the Verilator failing list until the
   assertion is written in a form that Verilator evaluates per instance.
-* The model still has one gap of the same kind. A request takes effect in
+* The model had one more gap of the same kind. A request takes effect in
   the cycle the block holds ``trig_ready_o`` low, and the write response
   comes at least one cycle later (more when the testbench's bus master
   delays ``b_ready``). A trigger accepted after that cycle and up to the
-  response cycle, with its round below ``R_swap`` and the round condition
-  already holding, is swap-late in the design, while the model, which has
-  not resolved the swap yet, expects a window. We have not seen a run meet
-  this, and no test aims at it.
+  response, with its round below ``R_swap`` and the round condition already
+  holding, is swap-late, while the model, which had not resolved the swap
+  yet, expected a window. The specification fixes that cycle: a swap that
+  completes at once shows in ``STATUS.ACTIVE_BANK`` from ``A + 6``
+  (``CNT_SWAPS`` in the counter timing), one cycle after the completion, so
+  a ``SWAP`` write accepted in cycle ``A`` takes effect in ``A + 5``. The
+  model now resolves the request there. Triggers accepted before it take
+  the active bank, a trigger accepted in it is an error, and later ones
+  follow the bank and swap-late rules, and ``R_SWAP`` must equal the value
+  of that cycle. ``adc_swap_effect`` holds ``b_ready`` off for 40 cycles,
+  checks that every trigger ready is low in ``A + 5``, and accepts swap-late
+  triggers in ``A + 6`` to ``A + 9`` and a trigger of ``R_swap`` in
+  ``A + 11``. It passes, and with the former model it fails on the first
+  swap-late record.
 
 Coverage
 ~~~~~~~~
@@ -338,8 +349,10 @@ Coverage
 * ``make coverage`` over the whole list gives 99.2% of lines and 98.4% of
   branches in the IQ build, 99.4% and 98.8% in the ADC build, and 99.4% and
   98.8% in the whole of ``rtl/``. Of the cover points, 39 of 40 in the IQ
-  build and 64 of 75 in the ADC build are reached. No IQ test makes a
-  queue-full drop. No ADC test sets a kernel of 256 taps, makes a DEPTH drop
+  build and 64 of 75 in the ADC build are reached. No IQ test of that run
+  made a queue-full drop. ``top_queue_full`` was added since for that point
+  and is in ``make coverage-ci``, but neither coverage run has been repeated,
+  so the point still counts as missed. No ADC test sets a kernel of 256 taps, makes a DEPTH drop
   with ``DEPTH`` 16 or a swap request while the tagger holds a round, or
   makes the register accesses of eight SLVERR causes (``TIMEOUT`` of 0,
   ``MOMENT_SELECT`` value, clear while that clear runs, histogram setting
@@ -452,16 +465,30 @@ Weaknesses
   would fail it although the specification does not forbid that. Within
   these allowances a change of one cycle in the waiting delay (21 cycles after
   the handover) is not seen by any test.
-* The queue-full rule of the round buffer (31 entries of waiting rounds and
-  skipped ranges) is allowed, not required: the model accepts a drop wherever
-  the skipped ranges in the queue and ``DEPTH + 1`` rounds could fill 31
-  entries, and does not see a missed queue-full drop.
+* The specification fixes the queue-full drop at 31 entries of waiting
+  rounds and skipped ranges, each counted from 21 cycles after its handover
+  or report. It does not say whether a round being emitted still counts. The
+  model requires the drop with the lower count: an emitted round is an error
+  when 31 entries counted from it surely entered the queue before the
+  emitter can have taken it (rounds that a resynchronisation may have
+  abandoned are left out). It allows a drop that the DEPTH rule does not
+  explain with the higher count: 31 entries from the dropped round, the
+  entries of its gap frame ahead of it and a round being emitted, by the
+  latest cycle the drop can have happened.
+* Behind a stalled decoder that latest cycle is close to the gap frame's
+  transfer, because no port shows a drop earlier, so the model would let a
+  queue-full drop come one entry early. ``top_queue_full`` sees that through
+  a copy of the queue of its own, which predicts every drop, the merged gap
+  frame, the gap frames of the ranges left and ``CNT_DROPPED_ROUNDS``. It
+  drives the queue to 31 entries with 16 rounds waiting (``DEPTH`` 16), so
+  only the queue-full rule can drop there. No IQ test makes a queue-full drop
+  while the decoder takes frames, so the cycle of such a drop is checked only
+  within the model's bounds.
 * The boundary of a queue-full drop (a record that reaches the assembler one
   or two cycles before its round is dropped) cannot arise in the IQ build,
   where a queue-full drop takes only the oldest waiting round, and a round
   waits only once every record the tagger counted for it has reached its
-  slot. No IQ test drives a queue-full drop to its exact cycle, so the IQ
-  build's share of that rule rests on the model's allowance above.
+  slot.
 * ``make sweep`` has run six of the eight random settings (the IQ build's
   three, and the ADC build's random, model-random and jump settings) over
   seeds 1 to 40 in the simulator only: 240 runs, one failure (the jump
@@ -592,7 +619,8 @@ ADC build
 * ``trig_ready_o`` is checked in every cycle against the expander's room
   rule, except that a ready held low with room is not flagged while a
   ``CTRL`` or ``SWAP`` write is outstanding, because the testbench does not
-  see the cycle in which such a write takes effect.
+  see the cycle in which such a write takes effect. Only ``adc_swap_effect``
+  checks the readies in the effect cycle of a ``SWAP`` write.
 * The specification now fixes the queue-full boundary by the cycle in which
   a record leaves the merge, which the ports do not show and the
   specification does not fix (the merge FIFOs' latency is not given). The
@@ -609,12 +637,14 @@ ADC build
   judged wrongly. No test places one there.
 * The one-bank check of every test groups records by reset and by the
   generation in which the model tagged them, which the ports do not show.
-* The model learns ``R_swap`` at a swap write's response only when the
-  highest round did not move between the write's acceptance and its
-  response. Otherwise it learns it from the ``R_SWAP`` read that follows, and
-  a trigger accepted before that read is not judged swap-late. Triggers
-  accepted between the request's effect and its response may take either
-  bank and are not judged swap-late either.
+* The model takes ``R_swap`` in the cycle the request takes effect (see
+  `Failing tests`_), except when a resynchronisation was granted one to three
+  cycles before that cycle. The model notes the highest round of such a
+  resynchronisation at its grant rather than four cycles later, so it leaves
+  that request to the write response, where it resolves it only if the
+  highest round did not move during the write, or else to the ``R_SWAP``
+  read. Triggers accepted in between may then take either bank and are not
+  judged swap-late. No test places a swap request there.
 * The model lets an ``OUT_OF_STEP`` read accepted 2 to 7 cycles after the
   grant of a feedline's 16th stray lead entry show the bit or not, and takes
   the lead entries granted from 10 cycles before a W1C write's acceptance to

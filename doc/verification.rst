@@ -172,6 +172,9 @@ were 64, so the run fails on its cover points. These were not reached:
   histogram setting and ``MOMENT_SELECT`` while not frozen, histogram read
   while not frozen, capture read while running, and channel-map collision.
 
+``top_queue_full`` was added after this run to reach the IQ build's
+queue-full drop, and the run has not been repeated.
+
 Each of them can be reached, so none is excluded. The IQ build reaches the
 ten SLVERR causes in the shared register file (``top_registers``,
 ``top_stats_access``), but no ADC test makes those accesses, and no ADC test
