@@ -130,6 +130,7 @@ static struct {
     uint64_t swap_effect; /* the cycle the last SWAP write taken takes effect in */
     int swap_effect_known;
     int swap_exact;    /* R_swap taken in the effect cycle */
+    uint64_t swap_from; /* first cycle the completion may come in */
     uint64_t resync_e; /* grant of the last resynchronisation's second entry */
     int resync_known;
     int swap_due;      /* the rule allows the completion from swap_due_at on */
@@ -495,6 +496,7 @@ void zqma_reset(void)
     m.swap_done_known = 0;
     m.swap_effect_known = 0;
     m.swap_exact = 0;
+    m.swap_from = 0;
     m.resync_known = 0;
     for (int b = 0; b < 2; b++) {
         m.bank_until[b] = 0;
@@ -878,8 +880,8 @@ static void swap_take_effect(uint64_t e)
     m.swap_early_r = r;
     m.swap_exact = 1;
     /* in the effect cycle itself only with no round opened since the restart */
-    if (hi < 0)
-        swap_check_due(e);
+    m.swap_from = hi < 0 ? e : e + 1;
+    swap_check_due(e);
 }
 
 static void set_trig_mask(trig_t *t, int mask)
@@ -932,6 +934,7 @@ int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle)
     m.swap_due = 0;
     m.swap_soft = 0;
     m.swap_x_known = 0;
+    m.swap_from = 0;
     for (uint64_t t = response_cycle + 1; t <= m.now && !m.swap_x_known; t++)
         if (diff16(h_at(t), r) >= 0) {
             m.swap_x_known = 1;
@@ -1039,8 +1042,9 @@ int zqma_swap_seen(unsigned long long cycle, int pending)
 static void swap_check_due(uint64_t t)
 {
     int old = m.active;
-    if (m.pending && !m.swap_due && round_condition(t) && m.bank_until[old] < t &&
-        m.bank_ovr[old] == 0 && !(m.bank_acc_valid[old] && m.bank_acc[old] >= t)) {
+    if (m.pending && !m.swap_due && t >= m.swap_from && round_condition(t) &&
+        m.bank_until[old] < t && m.bank_ovr[old] == 0 &&
+        !(m.bank_acc_valid[old] && m.bank_acc[old] >= t)) {
         m.swap_due = 1;
         m.swap_due_at = t;
         m.swap_soft = h_soft_at(t);
