@@ -240,6 +240,36 @@ int main(void)
     CHECK_EQ(seen[2].bank, !old_bank);
     CHECK_EQ(zqma_errors(), errors_before);
 
+    /* Round 1 completed, so R_swap is 2 and nothing of the old bank is in
+     * flight: the swap completes in A + 6, the first cycle after the effect,
+     * and a trigger below R_swap accepted there is swap-late. */
+    CHECK_EQ(zqma_swap_seen(now, 0), 0);
+    cycle(0, 0, 0x01, 1, 0);
+    for (int c = 0; c < 200; c++)
+        cycle(-1, 0, 0, 0, 0);
+    old_bank = zqma_active_bank();
+    a = now;
+    seen_n = 0;
+    zqma_swap_write(a);
+    while (now < a + 6)
+        cycle(-1, 0, 0, 0, 0);
+    swap_late_lines = 1 << 1;
+    cycle(1, 0, 0x01, 1, 0);
+    while (now < a + 20)
+        cycle(-1, 0, 0, 0, 0);
+    CHECK_EQ(zqma_swap_response(a + 20), 0);
+    CHECK_EQ(zqma_swap_resolve(2, a + 20), 0);
+    CHECK_EQ(zqma_swap_pending(), 0);
+    CHECK_EQ(zqma_active_bank(), !old_bank);
+    for (int c = 0; c < 100; c++)
+        cycle(-1, 0, 0, 0, 0);
+    swap_late_lines = 0;
+    CHECK_EQ(seen_n, 1);
+    CHECK_EQ(seen[0].status, ZQM_ST_LATE);
+    CHECK_EQ(seen[0].llr, 0);
+    CHECK_EQ(seen[0].bank, old_bank);
+    CHECK_EQ(zqma_errors(), errors_before);
+
     /* a trigger in the effect cycle is an error: every trigger ready is low there */
     CHECK_EQ(zqma_swap_seen(now, 0), 0);
     a = now;
