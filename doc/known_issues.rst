@@ -337,11 +337,19 @@ found these:
   model now resolves the request there. Triggers accepted before it take
   the active bank, a trigger accepted in it is an error, and later ones
   follow the bank and swap-late rules, and ``R_SWAP`` must equal the value
-  of that cycle. ``adc_swap_effect`` holds ``b_ready`` off for 40 cycles,
-  checks that every trigger ready is low in ``A + 5``, and accepts swap-late
-  triggers in ``A + 6`` to ``A + 9`` and a trigger of ``R_swap`` in
-  ``A + 11``. It passes, and with the former model it fails on the first
-  swap-late record.
+  of that cycle. The swap completes in that cycle only with no round opened
+  since the restart, and otherwise in ``X`` at the earliest, which is
+  ``A + 6`` when the round condition already holds.
+* ``adc_swap_effect`` holds ``b_ready`` off for 40 cycles and checks that
+  every trigger ready is low in ``A + 5``. In its first trial an old-bank
+  window holds the swap, and it accepts swap-late triggers in ``A + 6`` to
+  ``A + 9`` and a trigger of ``R_swap`` in ``A + 11``. In its second nothing
+  holds the swap, so it completes in ``A + 6``: a trigger below ``R_swap``
+  accepted there is swap-late, and one accepted in ``A + 7`` is LATE on the
+  new bank. The design gives these records. With the model that waited for
+  the response the first trial fails on its first swap-late record, and with
+  a model that let the swap complete in the effect cycle the second fails on
+  the record of ``A + 6``.
 
 Coverage
 ~~~~~~~~
