@@ -359,13 +359,14 @@ Coverage
   98.8% in the whole of ``rtl/``. Of the cover points, 39 of 40 in the IQ
   build and 64 of 75 in the ADC build are reached. No IQ test of that run
   made a queue-full drop. ``top_queue_full`` was added since for that point
-  and is in ``make coverage-ci``, but neither coverage run has been repeated,
-  so the point still counts as missed. No ADC test sets a kernel of 256 taps, makes a DEPTH drop
-  with ``DEPTH`` 16 or a swap request while the tagger holds a round, or
-  makes the register accesses of eight SLVERR causes (``TIMEOUT`` of 0,
-  ``MOMENT_SELECT`` value, clear while that clear runs, histogram setting
-  and ``MOMENT_SELECT`` while not frozen, histogram read while not frozen,
-  capture read while running, channel-map collision). The IQ build reaches
+  and is in ``make coverage-ci``, but neither coverage run has been
+  repeated, so the point still counts as missed. No ADC test sets a kernel
+  of 256 taps, makes a DEPTH drop with ``DEPTH`` 16 or a swap request while
+  the tagger holds a round, or makes the register accesses of eight SLVERR
+  causes (``TIMEOUT`` of 0, ``MOMENT_SELECT`` value, clear while that clear
+  runs, histogram setting and ``MOMENT_SELECT`` while not frozen, histogram
+  read while not frozen, capture read while running, channel-map
+  collision). The IQ build reaches
   those eight in the shared register file. Each needs a test, so ``make
   coverage`` and ``make coverage-ci`` fail on their cover points.
 * The Verilator step of the top-level benches (643 and 800 CPU s) goes to the
@@ -485,7 +486,7 @@ Weaknesses
   latest cycle the drop can have happened.
 * Behind a stalled decoder that latest cycle is close to the gap frame's
   transfer, because no port shows a drop earlier, so the model would let a
-  queue-full drop come one entry early. ``top_queue_full`` sees that through
+  queue-full drop come early there. ``top_queue_full`` sees that through
   a copy of the queue of its own, which predicts every drop, the merged gap
   frame, the gap frames of the ranges left and ``CNT_DROPPED_ROUNDS``. It
   drives the queue to 31 entries with 16 rounds waiting (``DEPTH`` 16), so
