@@ -51,6 +51,7 @@ typedef struct {
     int use_mask; /* banks it holds busy, as decided at acceptance */
     int bank_open; /* the design chose the bank where the rules allowed both */
     int swap_late; /* below R_swap once the round condition holds: no window, not classified */
+    int raises;    /* in range with an enabled tone: counts toward the highest round */
 } trig_t;
 
 typedef struct {
@@ -131,8 +132,8 @@ static struct {
     int swap_effect_known;
     int swap_exact;    /* R_swap taken in the effect cycle */
     uint64_t swap_from; /* first cycle the completion may come in */
-    uint64_t resync_e; /* grant of the last resynchronisation's second entry */
-    int resync_known;
+    uint64_t resync_e[4]; /* grants of the last resynchronisations' second entries */
+    int resync_n;
     int swap_due;      /* the rule allows the completion from swap_due_at on */
     uint64_t swap_due_at;
     int swap_soft;     /* the round condition came from a handover that may come later */
@@ -497,7 +498,7 @@ void zqma_reset(void)
     m.swap_effect_known = 0;
     m.swap_exact = 0;
     m.swap_from = 0;
-    m.resync_known = 0;
+    m.resync_n = 0;
     for (int b = 0; b < 2; b++) {
         m.bank_until[b] = 0;
         m.bank_ovr[b] = 0;
@@ -858,17 +859,36 @@ void zqma_swap_write(unsigned long long cycle)
     m.swap_done_known = 0;
 }
 
+/* Highest round as it is in cycle e. A resynchronisation granted in cycle g
+ * sets it only from g + 4, though the model notes it at g, so one granted in
+ * e - 3 to e - 1 is left out: the value before the earliest such grant, raised
+ * by the triggers accepted since. */
+static int highest_in(uint64_t e)
+{
+    uint64_t first = e;
+    for (int k = 0; k < m.resync_n; k++)
+        if (m.resync_e[k] < e && m.resync_e[k] + 4 > e && m.resync_e[k] < first)
+            first = m.resync_e[k];
+    if (first == e)
+        return highest_at(e - 1);
+    int hi = highest_at(first - 1);
+    for (int k = 1; k <= TRIGS; k++) {
+        trig_t *t = &m.trig[(m.trig_next - k + TRIGS) % TRIGS];
+        if (!t->used || t->acc < first)
+            break;
+        if (t->raises && t->acc < e && (hi < 0 || diff16((uint16_t)t->round, (uint16_t)hi) > 0))
+            hi = t->round;
+    }
+    return hi;
+}
+
 /* The request takes effect in cycle e (SWAP_EFFECT after the write's
  * acceptance: a swap that completes at once shows in ACTIVE_BANK from A + 6).
  * R_swap counts the triggers accepted before e, and every trigger from e on
- * follows the rule. A resynchronisation granted in e - 3 to e - 1 sets the
- * highest round only after e, but the model notes it at its grant, so such a
- * request is left to the response and the R_SWAP read. */
+ * follows the rule. */
 static void swap_take_effect(uint64_t e)
 {
-    if (m.resync_known && m.resync_e < e && m.resync_e + 4 > e)
-        return;
-    int hi = highest_at(e - 1);
+    int hi = highest_in(e);
     uint16_t r = hi < 0 ? h_at(e) : (uint16_t)(hi + 1);
     m.swap_window = 0;
     m.pending = 1;
@@ -1221,7 +1241,8 @@ int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round,
     for (int k = 0; k < TONES; k++)
         if (((t->mask >> k) & 1) && map_enabled(8 * f + k))
             enabled_tone = 1;
-    if (d >= 0 && d < 32 && enabled_tone) {
+    t->raises = d >= 0 && d < 32 && enabled_tone;
+    if (t->raises) {
         if (!m.highest_valid || diff16((uint16_t)t->round, m.highest) > 0)
             m.highest = (uint16_t)t->round;
         m.highest_valid = 1;
@@ -1432,8 +1453,10 @@ static void resync(uint64_t e, uint16_t y2)
     m.highest = y2;
     m.highest_valid = 1;
     highest_note(e);
-    m.resync_e = e;
-    m.resync_known = 1;
+    memmove(&m.resync_e[1], &m.resync_e[0], 3 * sizeof(uint64_t));
+    m.resync_e[0] = e;
+    if (m.resync_n < 4)
+        m.resync_n++;
     pending_clear();
     m.gen = (m.gen + 1) & 0xfff;
 }
