@@ -24,6 +24,7 @@ typedef struct {
     int channel, round, status, llr, leak, bank;
     unsigned int shot;
     unsigned long long timestamp;
+    int bank_open; /* the rules left the bank open */
 } seen_t;
 
 static seen_t seen[64];
@@ -49,13 +50,14 @@ static void cycle(int f, int lane, int mask, int round, int final_round)
                           &s.leak, &s.bank)) {
             s.f = k;
             s.cycle = now;
-            if (seen_n < 64)
-                seen[seen_n++] = s;
             zqma_feedback(k, now, 1, s.channel, s.channel, s.round, s.shot, s.timestamp,
                           s.status, s.llr, s.llr < 0, s.leak,
                           s.status >= 4 ||
                               (s.status == ZQM_ST_LATE && ((swap_late_lines >> k) & 1)),
                           s.bank);
+            zqma_last_generation(&s.bank_open);
+            if (seen_n < 64)
+                seen[seen_n++] = s;
         } else {
             zqma_feedback(k, now, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
         }
@@ -268,6 +270,44 @@ int main(void)
     CHECK_EQ(seen[0].status, ZQM_ST_LATE);
     CHECK_EQ(seen[0].llr, 0);
     CHECK_EQ(seen[0].bank, old_bank);
+    CHECK_EQ(zqma_errors(), errors_before);
+
+    /* A far pair of feedline 0 resynchronises to round 600 at the second
+     * grant g, and a request takes effect in g + 2, before the highest round
+     * becomes 600 in g + 4: R_swap is 2. A trigger of round 2 accepted in
+     * g + 3 takes the new bank and is LATE once the base has moved. */
+    CHECK_EQ(zqma_swap_seen(now, 0), 0);
+    old_bank = zqma_active_bank();
+    long long resync_hi;
+    long long resyncs = zqma_counter(ZQM_CNT_RESYNC, &resync_hi);
+    cycle(0, 0, 0x01, 600, 0);
+    for (int c = 0; c < 70; c++)
+        cycle(-1, 0, 0, 0, 0);
+    cycle(0, 0, 0x01, 600, 0);
+    while (zqma_counter(ZQM_CNT_RESYNC, &resync_hi) == resyncs && now < a + 20000)
+        cycle(-1, 0, 0, 0, 0);
+    unsigned long long grant = now - 1;
+    seen_n = 0;
+    a = grant - 3;
+    zqma_swap_write(a);
+    while (now < grant + 3)
+        cycle(-1, 0, 0, 0, 0);
+    cycle(1, 0, 0x01, 2, 0);
+    while (now < a + 20)
+        cycle(-1, 0, 0, 0, 0);
+    CHECK_EQ(zqma_swap_response(a + 20), 0);
+    CHECK_EQ(zqma_swap_resolve(2, a + 20), 0);
+    for (int c = 0; c < 400; c++)
+        cycle(-1, 0, 0, 0, 0);
+    int found_late = 0;
+    for (int k = 0; k < seen_n; k++)
+        if (seen[k].f == 1 && seen[k].round == 2) {
+            found_late++;
+            CHECK_EQ(seen[k].status, ZQM_ST_LATE);
+            CHECK_EQ(seen[k].bank, !old_bank);
+            CHECK_EQ(seen[k].bank_open, 0);
+        }
+    CHECK_EQ(found_late, 1);
     CHECK_EQ(zqma_errors(), errors_before);
 
     /* a trigger in the effect cycle is an error: every trigger ready is low there */
