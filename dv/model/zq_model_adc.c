@@ -124,7 +124,7 @@ static struct {
     /* epoch */
     int active, pending;
     uint16_t r_swap;
-    int swap_window; /* a SWAP write accepted, its response not yet known */
+    int swap_window; /* a SWAP write accepted and not yet resolved */
     int swap_early;    /* resolved at the response, the R_SWAP read still to come */
     uint16_t swap_early_r;
     uint64_t swap_a;
@@ -910,10 +910,12 @@ static void set_trig_mask(trig_t *t, int mask)
     t->bank = mask == 3 ? -1 : (mask == 2);
 }
 
-/* R_swap is known at the write response when the highest round did not move
- * between the write's acceptance and its response. The swap then takes effect
- * for the model at once, so that the triggers accepted before the R_SWAP read
- * are judged swap-late by the rule; the read is checked against it. */
+/* Under the former rules R_swap is known at the write response when the
+ * highest round did not move between the write's acceptance and its response.
+ * The swap then takes effect for the model at once, so that the triggers
+ * accepted before the R_SWAP read are judged swap-late by the rule; the read is
+ * checked against it. Otherwise the request took effect in A + 5 and the
+ * response must come after that. */
 int zqma_swap_response(unsigned long long response_cycle)
 {
     if (!m.old_rules && m.swap_effect_known && response_cycle <= m.swap_effect)

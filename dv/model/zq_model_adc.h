@@ -74,11 +74,14 @@ void zqma_restart(void);
 void zqma_enable(int on);
 void zqma_clear_counters(void);
 
-/* SWAP. zqma_swap_write in the cycle after the write's acceptance (before the
- * triggers of the next cycle); then zqma_swap_resolve with R_SWAP read after an
- * OKAY response and the response cycle (checks the R_swap bounds), or
- * zqma_swap_refused after SLVERR. Triggers accepted between the two may take
- * either bank until then. zqma_swap_seen tells the model a STATUS read's
+/* SWAP. zqma_swap_write in the cycle after the write's acceptance A (before the
+ * triggers of the next cycle); zqma_swap_response with the response cycle; then
+ * zqma_swap_resolve with R_SWAP read after an OKAY response (checks R_swap), or
+ * zqma_swap_refused after SLVERR. The request takes effect in A + 5: triggers
+ * accepted before take the active bank, one accepted in A + 5 is an error, and
+ * later ones follow the rule. With zqma_set_old_rules the model resolves the
+ * request at the response or the read, and triggers accepted until then may
+ * take either bank. zqma_swap_seen tells the model a STATUS read's
  * SWAP_PENDING (completes the swap when 0). */
 void zqma_swap_write(unsigned long long cycle);
 int zqma_swap_response(unsigned long long response_cycle);
@@ -87,7 +90,7 @@ void zqma_swap_refused(void);
 int zqma_swap_pending(void);
 int zqma_active_bank(void);
 int zqma_swap_seen(unsigned long long cycle, int pending);
-/* First cycle after the request's response with the round condition, while pending (1) */
+/* First cycle after the request's effect with the round condition, while pending (1) */
 int zqma_swap_x(unsigned long long *x);
 
 /* CYCLES */
