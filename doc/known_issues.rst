@@ -647,13 +647,10 @@ ADC build
 * The one-bank check of every test groups records by reset and by the
   generation in which the model tagged them, which the ports do not show.
 * The model takes ``R_swap`` in the cycle the request takes effect (see
-  `Failing tests`_), except when a resynchronisation was granted one to three
-  cycles before that cycle. The model notes the highest round of such a
-  resynchronisation at its grant rather than four cycles later, so it leaves
-  that request to the write response, where it resolves it only if the
-  highest round did not move during the write, or else to the ``R_SWAP``
-  read. Triggers accepted in between may then take either bank and are not
-  judged swap-late. No test places a swap request there.
+  `Failing tests`_). A resynchronisation granted one to three cycles before
+  that cycle sets the highest round only four cycles after its grant, so the
+  model leaves it out there. Only the model's self-test places a swap
+  request there, and no top-level test does.
 * The model lets an ``OUT_OF_STEP`` read accepted 2 to 7 cycles after the
   grant of a feedline's 16th stray lead entry show the bit or not, and takes
   the lead entries granted from 10 cycles before a W1C write's acceptance to
