@@ -175,12 +175,13 @@ were 64, so the run fails on its cover points. These were not reached:
   histogram setting and ``MOMENT_SELECT`` while not frozen, histogram read
   while not frozen, capture read while running, and channel-map collision.
 
-Each of them can be reached, so none is excluded. No ADC test sets a kernel
-of 256 taps, which needs a test of its own. ``adc_refusals``, added after the
-run, makes the accesses of the eight SLVERR causes in the ADC build, and the
-decode now takes a ``TIMEOUT`` of 0 (which ``adc_registers`` already wrote)
-as such rather than as an ADC register value. ``make coverage`` has not been
-run since, so the list and the figures above are those of the run.
+Each of them can be reached, so none is excluded. ``top_queue_full`` reaches
+the IQ build's queue-full drop, and ``adc_refusals`` makes the accesses of
+the eight SLVERR causes in the ADC build. The decode now takes a ``TIMEOUT``
+of 0 (which ``adc_registers`` already wrote) as such rather than as an ADC
+register value. No ADC test sets a kernel of 256 taps, which needs a test of
+its own. ``make coverage`` has not been run since, so the list and the
+figures above are those of the run.
 
 Build and run times
 ~~~~~~~~~~~~~~~~~~~

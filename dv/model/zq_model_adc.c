@@ -32,6 +32,7 @@
 #define DISCARD_SLACK  48
 #define QUEUE_ENTRIES  32
 #define ZQMA_SWAP_BOUND 1240 /* completion after the round condition holds */
+#define SWAP_EFFECT    5  /* a SWAP write accepted in cycle A takes effect in A + 5 */
 
 #define EXP_WINDOW_DEPTH  2
 #define EXP_OVERRUN_DEPTH 8
@@ -50,6 +51,7 @@ typedef struct {
     int use_mask; /* banks it holds busy, as decided at acceptance */
     int bank_open; /* the design chose the bank where the rules allowed both */
     int swap_late; /* below R_swap once the round condition holds: no window, not classified */
+    int raises;    /* in range with an enabled tone: counts toward the highest round */
 } trig_t;
 
 typedef struct {
@@ -158,10 +160,16 @@ static struct {
     /* epoch */
     int active, pending;
     uint16_t r_swap;
-    int swap_window; /* a SWAP write accepted, its response not yet known */
+    int swap_window; /* a SWAP write accepted and not yet resolved */
     int swap_early;    /* resolved at the response, the R_SWAP read still to come */
     uint16_t swap_early_r;
     uint64_t swap_a;
+    uint64_t swap_effect; /* the cycle the last SWAP write taken takes effect in */
+    int swap_effect_known;
+    int swap_exact;    /* R_swap taken in the effect cycle */
+    uint64_t swap_from; /* first cycle the completion may come in */
+    uint64_t resync_e[4]; /* grants of the last resynchronisations' second entries */
+    int resync_n;
     int swap_due;      /* the rule allows the completion from swap_due_at on */
     uint64_t swap_due_at;
     int swap_soft;     /* the round condition came from a handover that may come later */
@@ -802,6 +810,10 @@ void zqma_reset(void)
     m.swap_due = 0;
     m.swap_lag = 0;
     m.swap_done_known = 0;
+    m.swap_effect_known = 0;
+    m.swap_exact = 0;
+    m.swap_from = 0;
+    m.resync_n = 0;
     for (int b = 0; b < 2; b++) {
         m.bank_until[b] = 0;
         m.bank_ovr[b] = 0;
@@ -1155,7 +1167,55 @@ void zqma_swap_write(unsigned long long cycle)
         return;
     m.swap_window = 1;
     m.swap_a = cycle;
+    m.swap_effect = cycle + SWAP_EFFECT;
+    m.swap_effect_known = 1;
+    m.swap_exact = 0;
     m.swap_done_known = 0;
+}
+
+/* Highest round as it is in cycle e. A resynchronisation granted in cycle g
+ * sets it only from g + 4, though the model notes it at g, so one granted in
+ * e - 3 to e - 1 is left out: the value before the earliest such grant, raised
+ * by the triggers accepted since. */
+static int highest_in(uint64_t e)
+{
+    uint64_t first = e;
+    for (int k = 0; k < m.resync_n; k++)
+        if (m.resync_e[k] < e && m.resync_e[k] + 4 > e && m.resync_e[k] < first)
+            first = m.resync_e[k];
+    if (first == e)
+        return highest_at(e - 1);
+    int hi = highest_at(first - 1);
+    for (int k = 1; k <= TRIGS; k++) {
+        trig_t *t = &m.trig[(m.trig_next - k + TRIGS) % TRIGS];
+        if (!t->used || t->acc < first)
+            break;
+        if (t->raises && t->acc < e && (hi < 0 || diff16((uint16_t)t->round, (uint16_t)hi) > 0))
+            hi = t->round;
+    }
+    return hi;
+}
+
+/* The request takes effect in cycle e (SWAP_EFFECT after the write's
+ * acceptance: a swap that completes at once shows in ACTIVE_BANK from A + 6).
+ * R_swap counts the triggers accepted before e, and every trigger from e on
+ * follows the rule. */
+static void swap_take_effect(uint64_t e)
+{
+    int hi = highest_in(e);
+    uint16_t r = hi < 0 ? h_at(e) : (uint16_t)(hi + 1);
+    m.swap_window = 0;
+    m.pending = 1;
+    m.r_swap = r;
+    m.swap_due = 0;
+    m.swap_soft = 0;
+    m.swap_x_known = 0;
+    m.swap_early = 1;
+    m.swap_early_r = r;
+    m.swap_exact = 1;
+    /* in the effect cycle itself only with no round opened since the restart */
+    m.swap_from = hi < 0 ? e : e + 1;
+    swap_check_due(e);
 }
 
 static void set_trig_mask(trig_t *t, int mask)
@@ -1164,12 +1224,19 @@ static void set_trig_mask(trig_t *t, int mask)
     t->bank = mask == 3 ? -1 : (mask == 2);
 }
 
-/* R_swap is known at the write response when the highest round did not move
- * between the write's acceptance and its response. The swap then takes effect
- * for the model at once, so that the triggers accepted before the R_SWAP read
- * are judged swap-late by the rule; the read is checked against it. */
+/* Under the former rules R_swap is known at the write response when the
+ * highest round did not move between the write's acceptance and its response.
+ * The swap then takes effect for the model at once, so that the triggers
+ * accepted before the R_SWAP read are judged swap-late by the rule; the read is
+ * checked against it. Otherwise the request took effect in A + 5 and the
+ * response must come after that. */
 int zqma_swap_response(unsigned long long response_cycle)
 {
+    if (!m.old_rules && m.swap_effect_known && response_cycle <= m.swap_effect)
+        return error("SWAP write accepted in cycle %llu answered in cycle %llu, not after its "
+                     "effect in cycle %llu",
+                     (unsigned long long)m.swap_a, response_cycle,
+                     (unsigned long long)m.swap_effect);
     if (!m.swap_window)
         return 0;
     uint16_t lo = r_swap_at(m.swap_a), hi = r_swap_at(response_cycle);
@@ -1203,6 +1270,7 @@ int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle)
     m.swap_due = 0;
     m.swap_soft = 0;
     m.swap_x_known = 0;
+    m.swap_from = 0;
     for (uint64_t t = response_cycle + 1; t <= m.now && !m.swap_x_known; t++)
         if (diff16(h_at(t), r) >= 0) {
             m.swap_x_known = 1;
@@ -1233,6 +1301,12 @@ int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle)
 
 void zqma_swap_refused(void)
 {
+    if (m.swap_exact && m.pending && !m.swap_window) {
+        error("SWAP write accepted in cycle %llu refused, with no swap pending when it took "
+              "effect in cycle %llu",
+              (unsigned long long)m.swap_a, (unsigned long long)m.swap_effect);
+        return;
+    }
     if (!m.swap_window)
         return;
     m.swap_window = 0;
@@ -1304,8 +1378,9 @@ int zqma_swap_seen(unsigned long long cycle, int pending)
 static void swap_check_due(uint64_t t)
 {
     int old = m.active;
-    if (m.pending && !m.swap_due && round_condition(t) && m.bank_until[old] < t &&
-        m.bank_ovr[old] == 0 && !(m.bank_acc_valid[old] && m.bank_acc[old] >= t)) {
+    if (m.pending && !m.swap_due && t >= m.swap_from && round_condition(t) &&
+        m.bank_until[old] < t && m.bank_ovr[old] == 0 &&
+        !(m.bank_acc_valid[old] && m.bank_acc[old] >= t)) {
         m.swap_due = 1;
         m.swap_due_at = t;
         m.swap_soft = h_soft_at(t);
@@ -1438,6 +1513,8 @@ static int swap_late_at(uint64_t c, uint16_t round)
 
 static int bank_of(uint64_t c, uint16_t round)
 {
+    if (m.swap_window && !m.old_rules && c < m.swap_effect)
+        return 1 << m.active;
     if (m.swap_window)
         return 3;
     if (m.pending)
@@ -1462,6 +1539,10 @@ int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round,
     t->final_bit = final_round & 1;
     t->prepared = prepared & 3;
     t->acc = cycle;
+    if (!m.old_rules && m.swap_effect_known && cycle == m.swap_effect)
+        error("trigger accepted on feedline %d in cycle %llu, in which the SWAP write accepted "
+              "in cycle %llu takes effect",
+              f, cycle, (unsigned long long)m.swap_a);
     t->start = 4 * (uint64_t)cycle + (uint64_t)t->lane + (uint64_t)m.align[f];
     t->swap_late = swap_late_at(cycle, (uint16_t)t->round);
     t->overrun = t->start < m.end[f] || t->swap_late;
@@ -1476,7 +1557,8 @@ int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round,
     for (int k = 0; k < TONES; k++)
         if (((t->mask >> k) & 1) && map_enabled(8 * f + k))
             enabled_tone = 1;
-    if (d >= 0 && d < 32 && enabled_tone) {
+    t->raises = d >= 0 && d < 32 && enabled_tone;
+    if (t->raises) {
         if (!m.highest_valid || diff16((uint16_t)t->round, m.highest) > 0)
             m.highest = (uint16_t)t->round;
         m.highest_valid = 1;
@@ -1687,6 +1769,10 @@ static void resync(uint64_t e, uint16_t y2)
     m.highest = y2;
     m.highest_valid = 1;
     highest_note(e);
+    memmove(&m.resync_e[1], &m.resync_e[0], 3 * sizeof(uint64_t));
+    m.resync_e[0] = e;
+    if (m.resync_n < 4)
+        m.resync_n++;
     pending_clear();
     m.gen = (m.gen + 1) & 0xfff;
 }
@@ -1903,6 +1989,8 @@ void zqma_step(unsigned long long cycle)
     grant(cycle);
     place_overruns(cycle);
     swap_advance(cycle);
+    if (m.swap_window && !m.old_rules && cycle == m.swap_effect)
+        swap_take_effect(cycle);
 }
 
 /* Room in both expander queues of feedline f, counting the trigger taken in

@@ -24,12 +24,14 @@ typedef struct {
     int channel, round, status, llr, leak, bank;
     unsigned int shot;
     unsigned long long timestamp;
+    int bank_open; /* the rules left the bank open */
 } seen_t;
 
 static seen_t seen[64];
 static int seen_n;
 static unsigned long long now;
 static unsigned long long beats[1];
+static int swap_late_lines; /* feedlines whose LATE records are answered as swap-late */
 
 /* One cycle: step, the given trigger, the words, and every awaited record
  * answered as the model expects it. */
@@ -48,10 +50,14 @@ static void cycle(int f, int lane, int mask, int round, int final_round)
                           &s.leak, &s.bank)) {
             s.f = k;
             s.cycle = now;
+            zqma_feedback(k, now, 1, s.channel, s.channel, s.round, s.shot, s.timestamp,
+                          s.status, s.llr, s.llr < 0, s.leak,
+                          s.status >= 4 ||
+                              (s.status == ZQM_ST_LATE && ((swap_late_lines >> k) & 1)),
+                          s.bank);
+            zqma_last_generation(&s.bank_open);
             if (seen_n < 64)
                 seen[seen_n++] = s;
-            zqma_feedback(k, now, 1, s.channel, s.channel, s.round, s.shot, s.timestamp,
-                          s.status, s.llr, s.llr < 0, s.leak, s.status >= 4, s.bank);
         } else {
             zqma_feedback(k, now, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
         }
@@ -214,84 +220,22 @@ int main(void)
     zqma_out_of_step_bounds(now, &maybe, &sure);
     CHECK_EQ(sure, 2);
 
-    /* clears among stray lead entries (granted two cycles after their trigger) */
-    zqma_out_of_step_clear(0x2, now, now + 3);
-    idle(20);
-    zqma_out_of_step_bounds(now, &maybe, &sure);
-    CHECK_EQ(maybe, 0);
-    int round = 300;
-    unsigned long long grant = strays(15, &round);
-    grant = strays(1, &round);
-    /* the 16th 3 cycles before the acceptance: before the clear, after it, or set in its cycle */
-    zqma_out_of_step_clear(0x2, grant + 3, grant + 6);
-    idle(20);
-    zqma_out_of_step_bounds(now, &maybe, &sure);
-    CHECK_EQ(maybe, 2);
-    CHECK_EQ(sure, 0);
-    CHECK_EQ(zqma_out_of_step_read(now, 0x0), 0);
-    strays(15, &round);
-    zqma_out_of_step_bounds(now, &maybe, &sure);
-    CHECK_EQ(maybe, 2);
-    CHECK_EQ(sure, 0);
-    strays(1, &round);
-    zqma_out_of_step_bounds(now, &maybe, &sure);
-    CHECK_EQ(sure, 2);
-
-    /* the 16th 9 cycles before the acceptance is forgotten with the clear */
-    zqma_out_of_step_clear(0x2, now, now + 3);
-    idle(20);
-    strays(15, &round);
-    grant = strays(1, &round);
-    CHECK_EQ(zqma_out_of_step_read(now, 0x2), 0);
-    zqma_out_of_step_clear(0x2, grant + 9, grant + 12);
-    idle(20);
-    zqma_out_of_step_bounds(now, &maybe, &sure);
-    CHECK_EQ(maybe, 0);
-    strays(15, &round);
-    zqma_out_of_step_bounds(now, &maybe, &sure);
-    CHECK_EQ(maybe, 0);
-    strays(1, &round);
-    zqma_out_of_step_bounds(now, &maybe, &sure);
-    CHECK_EQ(sure, 2);
-
-    /* one granted 9 cycles after the acceptance counts toward the next 16 */
-    zqma_out_of_step_clear(0x2, now, now + 3);
-    idle(20);
-    strays(15, &round);
-    unsigned long long accept = now + 1;
-    zqma_out_of_step_clear(0x2, accept, accept + 3);
-    idle(8);
-    grant = strays(1, &round);
-    CHECK_EQ(grant, accept + 9);
-    zqma_out_of_step_bounds(now, &maybe, &sure);
-    CHECK_EQ(maybe, 0);
-    strays(14, &round);
-    zqma_out_of_step_bounds(now, &maybe, &sure);
-    CHECK_EQ(maybe, 0);
-    strays(1, &round);
-    zqma_out_of_step_bounds(now, &maybe, &sure);
-    CHECK_EQ(sure, 2);
-
-    /* the window's edges: 8 cycles after the acceptance, and 8 before it */
-    for (int side = 0; side < 2; side++) {
+    {
+        /* clears among stray lead entries (granted two cycles after their trigger) */
         zqma_out_of_step_clear(0x2, now, now + 3);
         idle(20);
-        strays(15, &round);
-        if (!side) {
-            accept = now + 1;
-            zqma_out_of_step_clear(0x2, accept, accept + 3);
-            idle(7);
-            grant = strays(1, &round);
-            CHECK_EQ(grant, accept + 8);
-        } else {
-            grant = strays(1, &round);
-            accept = grant + 8;
-            zqma_out_of_step_clear(0x2, accept, accept + 3);
-        }
+        zqma_out_of_step_bounds(now, &maybe, &sure);
+        CHECK_EQ(maybe, 0);
+        int round = 300;
+        unsigned long long grant = strays(15, &round);
+        grant = strays(1, &round);
+        /* the 16th 3 cycles before the acceptance: before the clear, after it, or set in its cycle */
+        zqma_out_of_step_clear(0x2, grant + 3, grant + 6);
         idle(20);
         zqma_out_of_step_bounds(now, &maybe, &sure);
         CHECK_EQ(maybe, 2);
         CHECK_EQ(sure, 0);
+        CHECK_EQ(zqma_out_of_step_read(now, 0x0), 0);
         strays(15, &round);
         zqma_out_of_step_bounds(now, &maybe, &sure);
         CHECK_EQ(maybe, 2);
@@ -299,6 +243,193 @@ int main(void)
         strays(1, &round);
         zqma_out_of_step_bounds(now, &maybe, &sure);
         CHECK_EQ(sure, 2);
+
+        /* the 16th 9 cycles before the acceptance is forgotten with the clear */
+        zqma_out_of_step_clear(0x2, now, now + 3);
+        idle(20);
+        strays(15, &round);
+        grant = strays(1, &round);
+        CHECK_EQ(zqma_out_of_step_read(now, 0x2), 0);
+        zqma_out_of_step_clear(0x2, grant + 9, grant + 12);
+        idle(20);
+        zqma_out_of_step_bounds(now, &maybe, &sure);
+        CHECK_EQ(maybe, 0);
+        strays(15, &round);
+        zqma_out_of_step_bounds(now, &maybe, &sure);
+        CHECK_EQ(maybe, 0);
+        strays(1, &round);
+        zqma_out_of_step_bounds(now, &maybe, &sure);
+        CHECK_EQ(sure, 2);
+
+        /* one granted 9 cycles after the acceptance counts toward the next 16 */
+        zqma_out_of_step_clear(0x2, now, now + 3);
+        idle(20);
+        strays(15, &round);
+        unsigned long long accept = now + 1;
+        zqma_out_of_step_clear(0x2, accept, accept + 3);
+        idle(8);
+        grant = strays(1, &round);
+        CHECK_EQ(grant, accept + 9);
+        zqma_out_of_step_bounds(now, &maybe, &sure);
+        CHECK_EQ(maybe, 0);
+        strays(14, &round);
+        zqma_out_of_step_bounds(now, &maybe, &sure);
+        CHECK_EQ(maybe, 0);
+        strays(1, &round);
+        zqma_out_of_step_bounds(now, &maybe, &sure);
+        CHECK_EQ(sure, 2);
+
+        /* the window's edges: 8 cycles after the acceptance, and 8 before it */
+        for (int side = 0; side < 2; side++) {
+            zqma_out_of_step_clear(0x2, now, now + 3);
+            idle(20);
+            strays(15, &round);
+            if (!side) {
+                accept = now + 1;
+                zqma_out_of_step_clear(0x2, accept, accept + 3);
+                idle(7);
+                grant = strays(1, &round);
+                CHECK_EQ(grant, accept + 8);
+            } else {
+                grant = strays(1, &round);
+                accept = grant + 8;
+                zqma_out_of_step_clear(0x2, accept, accept + 3);
+            }
+            idle(20);
+            zqma_out_of_step_bounds(now, &maybe, &sure);
+            CHECK_EQ(maybe, 2);
+            CHECK_EQ(sure, 0);
+            strays(15, &round);
+            zqma_out_of_step_bounds(now, &maybe, &sure);
+            CHECK_EQ(maybe, 2);
+            CHECK_EQ(sure, 0);
+            strays(1, &round);
+            zqma_out_of_step_bounds(now, &maybe, &sure);
+            CHECK_EQ(sure, 2);
+        }
+    }
+
+    {
+        /* SWAP EFFECT
+         * Round 0 complete and handed over, so R_swap is 1 and the round condition
+         * holds from the first cycle after the request's effect, five cycles after
+         * the write's acceptance A. A LATE window of feedline 0 accepted in A + 2
+         * keeps the old bank busy past the response in A + 20. */
+        int errors_before = zqma_errors();
+        cycle(0, 0, 0x01, 0, 0);
+        cycle(1, 0, 0x01, 0, 0);
+        for (int c = 0; c < 200; c++)
+            cycle(-1, 0, 0, 0, 0);
+        int old_bank = zqma_active_bank();
+        unsigned long long a = now;
+        seen_n = 0;
+        zqma_swap_write(a);
+        cycle(-1, 0, 0, 0, 0);
+        cycle(-1, 0, 0, 0, 0);
+        cycle(0, 0, 0x01, 0, 0); /* A + 2: before the effect, the old bank */
+        while (now < a + 6)
+            cycle(-1, 0, 0, 0, 0);
+        swap_late_lines = 1 << 1;
+        cycle(1, 0, 0x01, 0, 0); /* A + 6: below R_swap, swap-late */
+        cycle(-1, 0, 0, 0, 0);
+        cycle(1, 0, 0x01, 1, 0); /* A + 8: R_swap, the new bank, a window after all */
+        while (now < a + 20)
+            cycle(-1, 0, 0, 0, 0);
+        CHECK_EQ(zqma_swap_response(a + 20), 0);
+        CHECK_EQ(zqma_swap_resolve(1, a + 20), 0);
+        CHECK_EQ(zqma_swap_pending(), 1);
+        for (int c = 0; c < 300; c++)
+            cycle(-1, 0, 0, 0, 0);
+        swap_late_lines = 0;
+        CHECK_EQ(seen_n, 3);
+        CHECK_EQ(seen[0].f, 1);
+        CHECK_EQ(seen[0].status, ZQM_ST_LATE);
+        CHECK_EQ(seen[0].llr, 0);
+        CHECK_EQ(seen[0].bank, old_bank);
+        CHECK_EQ(seen[1].f, 0);
+        CHECK_EQ(seen[1].status, ZQM_ST_LATE);
+        CHECK_EQ(seen[1].bank, old_bank);
+        CHECK_EQ(seen[2].f, 1);
+        CHECK_EQ(seen[2].status, ZQM_ST_NORMAL);
+        CHECK_EQ(seen[2].bank, !old_bank);
+        CHECK_EQ(zqma_errors(), errors_before);
+
+        /* Round 1 completed, so R_swap is 2 and nothing of the old bank is in
+         * flight: the swap completes in A + 6, the first cycle after the effect,
+         * and a trigger below R_swap accepted there is swap-late. */
+        CHECK_EQ(zqma_swap_seen(now, 0), 0);
+        cycle(0, 0, 0x01, 1, 0);
+        for (int c = 0; c < 200; c++)
+            cycle(-1, 0, 0, 0, 0);
+        old_bank = zqma_active_bank();
+        a = now;
+        seen_n = 0;
+        zqma_swap_write(a);
+        while (now < a + 6)
+            cycle(-1, 0, 0, 0, 0);
+        swap_late_lines = 1 << 1;
+        cycle(1, 0, 0x01, 1, 0);
+        while (now < a + 20)
+            cycle(-1, 0, 0, 0, 0);
+        CHECK_EQ(zqma_swap_response(a + 20), 0);
+        CHECK_EQ(zqma_swap_resolve(2, a + 20), 0);
+        CHECK_EQ(zqma_swap_pending(), 0);
+        CHECK_EQ(zqma_active_bank(), !old_bank);
+        for (int c = 0; c < 100; c++)
+            cycle(-1, 0, 0, 0, 0);
+        swap_late_lines = 0;
+        CHECK_EQ(seen_n, 1);
+        CHECK_EQ(seen[0].status, ZQM_ST_LATE);
+        CHECK_EQ(seen[0].llr, 0);
+        CHECK_EQ(seen[0].bank, old_bank);
+        CHECK_EQ(zqma_errors(), errors_before);
+
+        /* A far pair of feedline 0 resynchronises to round 600 at the second
+         * grant g, and a request takes effect in g + 2, before the highest round
+         * becomes 600 in g + 4: R_swap is 2. A trigger of round 2 accepted in
+         * g + 3 takes the new bank and is LATE once the base has moved. */
+        CHECK_EQ(zqma_swap_seen(now, 0), 0);
+        old_bank = zqma_active_bank();
+        long long resync_hi;
+        long long resyncs = zqma_counter(ZQM_CNT_RESYNC, &resync_hi);
+        cycle(0, 0, 0x01, 600, 0);
+        for (int c = 0; c < 70; c++)
+            cycle(-1, 0, 0, 0, 0);
+        cycle(0, 0, 0x01, 600, 0);
+        while (zqma_counter(ZQM_CNT_RESYNC, &resync_hi) == resyncs && now < a + 20000)
+            cycle(-1, 0, 0, 0, 0);
+        unsigned long long grant = now - 1;
+        seen_n = 0;
+        a = grant - 3;
+        zqma_swap_write(a);
+        while (now < grant + 3)
+            cycle(-1, 0, 0, 0, 0);
+        cycle(1, 0, 0x01, 2, 0);
+        while (now < a + 20)
+            cycle(-1, 0, 0, 0, 0);
+        CHECK_EQ(zqma_swap_response(a + 20), 0);
+        CHECK_EQ(zqma_swap_resolve(2, a + 20), 0);
+        for (int c = 0; c < 400; c++)
+            cycle(-1, 0, 0, 0, 0);
+        int found_late = 0;
+        for (int k = 0; k < seen_n; k++)
+            if (seen[k].f == 1 && seen[k].round == 2) {
+                found_late++;
+                CHECK_EQ(seen[k].status, ZQM_ST_LATE);
+                CHECK_EQ(seen[k].bank, !old_bank);
+                CHECK_EQ(seen[k].bank_open, 0);
+            }
+        CHECK_EQ(found_late, 1);
+        CHECK_EQ(zqma_errors(), errors_before);
+
+        /* a trigger in the effect cycle is an error: every trigger ready is low there */
+        CHECK_EQ(zqma_swap_seen(now, 0), 0);
+        a = now;
+        zqma_swap_write(a);
+        while (now < a + 5)
+            cycle(-1, 0, 0, 0, 0);
+        cycle(2, 0, 0x01, 1, 0);
+        CHECK_EQ(zqma_errors(), errors_before + 1);
     }
 
     printf("model adc: %d passed, %d failed\n", passed, failed);
