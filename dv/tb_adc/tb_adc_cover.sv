@@ -198,7 +198,7 @@ bind zq_adc_top tb_cover_adc u_cover (
     .out_valid_i (m_axis_det_req_o.tvalid),
     .out_ready_i (m_axis_det_rsp_i.tready),
     .swap_req_i  (swap_req),
-    .held_i      (tagger_held)
+    .held_i      (u_core.tagger_held)
 );
 
 bind zq_feedback tb_cover_overrun u_cover_adc (
