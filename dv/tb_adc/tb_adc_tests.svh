@@ -314,6 +314,7 @@
   `include "tb_adc_tests_swap.svh"
   `include "tb_adc_tests_control.svh"
   `include "tb_adc_tests_random.svh"
+  `include "tb_adc_tests_limits.svh"
 
   task automatic run_test(input string name);
     env_keep_log = 1;
@@ -340,6 +341,9 @@
       "adc_random": test_adc_random();
       "adc_accuracy": test_adc_accuracy();
       "adc_stats": test_adc_stats();
+      "adc_kernel_256": test_adc_kernel_256();
+      "adc_depth_16": test_adc_depth_16();
+      "adc_swap_mid_round": test_adc_swap_mid_round();
       default: env_fail($sformatf("unknown test %s", name));
     endcase
   endtask
