@@ -339,14 +339,25 @@ Coverage
   branches in the IQ build, 99.4% and 98.8% in the ADC build, and 99.4% and
   98.8% in the whole of ``rtl/``. Of the cover points, 39 of 40 in the IQ
   build and 64 of 75 in the ADC build are reached. No IQ test makes a
-  queue-full drop. No ADC test sets a kernel of 256 taps, makes a DEPTH drop
-  with ``DEPTH`` 16 or a swap request while the tagger holds a round, or
-  makes the register accesses of eight SLVERR causes (``TIMEOUT`` of 0,
-  ``MOMENT_SELECT`` value, clear while that clear runs, histogram setting
-  and ``MOMENT_SELECT`` while not frozen, histogram read while not frozen,
-  capture read while running, channel-map collision). The IQ build reaches
-  those eight in the shared register file. Each needs a test, so ``make
-  coverage`` and ``make coverage-ci`` fail on their cover points.
+  queue-full drop. No ADC test makes the register accesses of eight SLVERR
+  causes (``TIMEOUT`` of 0, ``MOMENT_SELECT`` value, clear while that clear
+  runs, histogram setting and ``MOMENT_SELECT`` while not frozen, histogram
+  read while not frozen, capture read while running, channel-map
+  collision). The IQ build reaches those eight in the shared register file.
+  Each needs a test, so ``make coverage`` and ``make coverage-ci`` fail on
+  their cover points.
+* The ADC tests for the kernel of 256 taps, the DEPTH drop with ``DEPTH`` 16
+  and the swap mid-round point (``adc_kernel_256``, ``adc_depth_16`` and
+  ``adc_swap_mid_round``) came after the coverage run and have run in the
+  simulator only. Neither the Verilator coverage model nor the figures above
+  have been rebuilt with them.
+* In the coverage run the ADC build's bind of the swap mid-round point read
+  the tagger's held flag by a name that the ADC top does not declare. The
+  simulator took it as an implicit net that nothing drives (unknown in every
+  cycle of a run with the cover points compiled in), and Verilator built the
+  coverage model with it, so the point could not be reached whatever the
+  test. The bind now reads the flag in the
+  core. No check catches a bind that names an undeclared signal.
 * The Verilator step of the top-level benches (643 and 800 CPU s) goes to the
   test sequence, which Verilator inlines with every task of the testbench
   module into one coroutine of 25 to 28 MB of C++. Putting the sequence's
@@ -589,6 +600,15 @@ ADC build
   under 15 nat (the others lie at 15 nat or beyond, where the limit does
   not apply). The swap and restart tests use
   kernels of at most 24 taps.
+* ``adc_swap_mid`` loads the new shadow bank after it has queued the
+  triggers of a round, and the load takes thousands of cycles against their
+  lead of 40 to 64 cycles. Its requests therefore come after the round has
+  been handed over, not within four cycles of one of its triggers as it
+  intends. A run of it with the tagger's held flag traced (seed 1, 6 rounds)
+  had none of its three requests meet a held round. It still checks
+  ``R_SWAP`` and the banks by round for requests between rounds.
+  ``adc_swap_mid_round`` makes the requests between and beside the triggers
+  of an open round.
 * ``trig_ready_o`` is checked in every cycle against the expander's room
   rule, except that a ready held low with room is not flagged while a
   ``CTRL`` or ``SWAP`` write is outstanding, because the testbench does not

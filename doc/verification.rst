@@ -174,8 +174,16 @@ were 64, so the run fails on its cover points. These were not reached:
 
 Each of them can be reached, so none is excluded. The IQ build reaches the
 ten SLVERR causes in the shared register file (``top_registers``,
-``top_stats_access``), but no ADC test makes those accesses, and no ADC test
-sets a kernel of 256 taps. These need tests of their own.
+``top_stats_access``), but no ADC test makes those accesses. These need tests
+of their own.
+
+Three ADC tests were added after this run for the other three points of the
+ADC build: ``adc_kernel_256``, ``adc_depth_16`` and ``adc_swap_mid_round``.
+They have run in the simulator only, so the figures above do not count them.
+In that run the ADC build's bind of the swap mid-round point read the
+tagger's held flag by a name that the ADC top does not declare. The bind made
+it an implicit net that nothing drives, so no test could reach the point. The
+bind now reads the flag in the core, as the IQ build's bind does.
 
 Build and run times
 ~~~~~~~~~~~~~~~~~~~
@@ -236,10 +244,12 @@ thresholds of the full run, and is meant for CI. CI does not run it yet,
 because it fails on the 12 cover points above and would take the CI run
 over its budget of about 10,000 CPU s. ``.ci/run`` prints its own CPU time,
 children included, at its end. The
-list holds every unit test and 18 top-level tests (8 of the IQ build, 10 of
-the ADC build), chosen from the full run so that together they reach both
-90% figures of each build and every cover point that the whole list
-reaches. It shares its benches with ``make coverage`` (``COV_BENCH_DIR``).
+list holds every unit test and 21 top-level tests (8 of the IQ build, 13 of
+the ADC build). Eighteen of them were chosen from the full run so that
+together they reach both 90% figures of each build and every cover point
+that the whole list reached, and the other three are the ADC tests added for
+the kernel of 256 taps, the DEPTH drop with ``DEPTH`` 16 and the swap
+mid-round point. It shares its benches with ``make coverage`` (``COV_BENCH_DIR``).
 
 The full run above was made before the fixes of three unit testbenches
 (``lane``, ``regfile_adc`` and ``regfile_adc_2``), which then failed in
