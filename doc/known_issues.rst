@@ -356,8 +356,8 @@ Coverage
   simulator took it as an implicit net that nothing drives (unknown in every
   cycle of a run with the cover points compiled in), and Verilator built the
   coverage model with it, so the point could not be reached whatever the
-  test. The bind now reads the flag in the
-  core. No check catches a bind that names an undeclared signal.
+  test. The bind now reads the flag in the core. No check catches a bind
+  that names an undeclared signal.
 * The Verilator step of the top-level benches (643 and 800 CPU s) goes to the
   test sequence, which Verilator inlines with every task of the testbench
   module into one coroutine of 25 to 28 MB of C++. Putting the sequence's

@@ -249,7 +249,8 @@ the ADC build). Eighteen of them were chosen from the full run so that
 together they reach both 90% figures of each build and every cover point
 that the whole list reached, and the other three are the ADC tests added for
 the kernel of 256 taps, the DEPTH drop with ``DEPTH`` 16 and the swap
-mid-round point. It shares its benches with ``make coverage`` (``COV_BENCH_DIR``).
+mid-round point. It shares its benches with ``make coverage``
+(``COV_BENCH_DIR``).
 
 The full run above was made before the fixes of three unit testbenches
 (``lane``, ``regfile_adc`` and ``regfile_adc_2``), which then failed in
