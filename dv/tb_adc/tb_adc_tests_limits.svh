@@ -79,9 +79,9 @@
   // stalled, CNT_DROPPED_ROUNDS must give the rounds beyond those. Once it
   // is ready, the kept rounds leave as frames and the dropped ones inside
   // gap frames, in round order, the frame after a gap frame has every
-  // detector erased, and CNT_FRAMES, CNT_GAP_FRAMES and CNT_DROPPED_ROUNDS
-  // move by what the decoder received. The second pass has final rounds
-  // among them.
+  // detector erased (and one after a detector frame has not), and
+  // CNT_FRAMES, CNT_GAP_FRAMES and CNT_DROPPED_ROUNDS move by what the
+  // decoder received. The second pass has final rounds among them.
   typedef struct {
     int kind;
     logic [15:0] round;
@@ -89,41 +89,42 @@
   } limits_frame_t;
 
   limits_frame_t limits_frames[$];
+  limits_frame_t limits_frame;
   bit limits_watch = 0;
+  int limits_beat = 0;
 
-  task automatic limits_watch_frames();
-    limits_frame_t frame;
+  function automatic void limits_on_beat(input logic [63:0] tdata, input bit tlast);
     zq_header_t header;
     zq_entry_t entry;
-    int beat, checks, index;
-    beat = 0;
-    checks = check_count();
-    while (limits_watch) begin
-      @(posedge clk);
-      if (!rst_n || !det_req.tvalid || !det_rsp.tready) continue;
-      if (beat == 0) begin
-        header = det_req.tdata[31:0];
-        frame.kind = int'(header.kind);
-        frame.round = header.round;
-        frame.erased = 1'b1;
-      end
-      for (int slot = (beat == 0) ? 2 : 0; slot < 4; slot++) begin
-        index = (beat == 0) ? slot - 2 : 4 * beat + slot - 2;
-        entry = det_req.tdata[16*slot+:16];
-        if (frame.kind != ZqFrameGap && index < checks && (!entry.erasure || entry.value != 0))
-          frame.erased = 1'b0;
-      end
-      beat++;
-      if (det_req.tlast || frame.kind == ZqFrameGap) begin
-        limits_frames.push_back(frame);
-        beat = 0;
-      end
+    int index;
+    if (limits_beat == 0) begin
+      header = tdata[31:0];
+      limits_frame.kind = int'(header.kind);
+      limits_frame.round = header.round;
+      limits_frame.erased = 1'b1;
     end
-  endtask
+    for (int slot = (limits_beat == 0) ? 2 : 0; slot < 4; slot++) begin
+      index = 4 * limits_beat + slot - 2;
+      entry = tdata[16*slot+:16];
+      if (limits_frame.kind != ZqFrameGap && index < check_count() &&
+          (!entry.erasure || entry.value != 0))
+        limits_frame.erased = 1'b0;
+    end
+    limits_beat++;
+    if (tlast || limits_frame.kind == ZqFrameGap) begin
+      limits_frames.push_back(limits_frame);
+      limits_beat = 0;
+    end
+  endfunction
+
+  // sampled as the environment's frame monitor samples them
+  always @(posedge clk)
+    if (limits_watch && cycle_valid && model_on && det_req.tvalid && det_rsp.tready)
+      limits_on_beat(det_req.tdata, det_req.tlast);
 
   task automatic depth_16_pass(input int rounds, input bit finals, inout int round);
     logic [31:0] frames_before, gaps_before, dropped_before, value;
-    int beats, fit, dropped, kept, first_frame, first_log, gap_rounds, frames, gaps;
+    int beats, fit, dropped, kept, first_frame, first_log, gap_rounds, frames, gaps, after_gap;
     logic [15:0] first;
     beats = (check_count() + 2 + 3) / 4;
     fit = int'(ZqCfgAdc.out_fifo_depth) / beats;
@@ -169,11 +170,20 @@
     expect_equal("frames of the stalled rounds", frames, kept);
     expect_equal("rounds in gap frames", gap_rounds, dropped);
     expect_at_least("gap frames", gaps, 1);
-    for (int k = first_frame + 1; k < limits_frames.size(); k++)
-      if (limits_frames[k-1].kind == ZqFrameGap && limits_frames[k].kind != ZqFrameGap &&
-          !limits_frames[k].erased)
-        env_fail($sformatf("test: frame of round %0d follows a gap frame with a detector not erased",
+    after_gap = 0;
+    for (int k = first_frame + 1; k < limits_frames.size(); k++) begin
+      if (limits_frames[k-1].kind == ZqFrameGap && limits_frames[k].kind != ZqFrameGap) begin
+        after_gap++;
+        if (!limits_frames[k].erased)
+          env_fail($sformatf("test: frame of round %0d follows a gap frame with a detector not erased",
+                             limits_frames[k].round));
+      end
+      if (limits_frames[k-1].kind == ZqFrameDetector && limits_frames[k].kind == ZqFrameDetector &&
+          limits_frames[k].erased)
+        env_fail($sformatf("test: frame of round %0d follows a detector frame with every detector erased",
                            limits_frames[k].round));
+    end
+    expect_at_least("frames after a gap frame", after_gap, 1);
     counter_value(ZqCntFrames, value);
     expect_equal("CNT_FRAMES of the pass", longint'(value - frames_before), frames);
     counter_value(ZqCntGapFrames, value);
@@ -195,10 +205,8 @@
     setup.timeout = timeout_for(setup, 400);
     begin_run(setup);
     limits_frames.delete();
+    limits_beat = 0;
     limits_watch = 1;
-    fork
-      limits_watch_frames();
-    join_none
     first = int'(cur.round_start);
     round = first;
     rounds = plusarg_or("rounds", 44);
