@@ -175,13 +175,17 @@ were 64, so the run fails on its cover points. These were not reached:
   histogram setting and ``MOMENT_SELECT`` while not frozen, histogram read
   while not frozen, capture read while running, and channel-map collision.
 
-Each of them can be reached, so none is excluded. ``top_queue_full`` reaches
-the IQ build's queue-full drop, and ``adc_refusals`` makes the accesses of
-the eight SLVERR causes in the ADC build. The decode now takes a ``TIMEOUT``
-of 0 (which ``adc_registers`` already wrote) as such rather than as an ADC
-register value. No ADC test sets a kernel of 256 taps, which needs a test of
-its own. ``make coverage`` has not been run since, so the list and the
-figures above are those of the run.
+Each of them can be reached, so none is excluded. Tests were added after
+this run for every one: ``top_queue_full`` reaches the IQ build's queue-full
+drop, ``adc_refusals`` makes the accesses of the eight SLVERR causes in the
+ADC build, and ``adc_kernel_256``, ``adc_depth_16`` and
+``adc_swap_mid_round`` reach the ADC build's other three points. The decode
+now takes a ``TIMEOUT`` of 0 (which ``adc_registers`` already wrote) as such
+rather than as an ADC register value. In that run the ADC build's bind of the
+swap mid-round point read the tagger's held flag by a name that the ADC top
+does not declare. The bind made it an implicit net that nothing drives, so no
+test could reach the point. The bind now reads the flag in the core, as the
+IQ build's bind does.
 
 Build and run times
 ~~~~~~~~~~~~~~~~~~~
@@ -242,11 +246,12 @@ thresholds of the full run, and is meant for CI. CI does not run it yet,
 because it fails on the 12 cover points above and would take the CI run
 over its budget of about 10,000 CPU s. ``.ci/run`` prints its own CPU time,
 children included, at its end. The
-list holds every unit test and 19 top-level tests (8 of the IQ build, 11 of
-the ADC build). Of these, 18 were chosen from the full run so that together
-they reach both 90% figures of each build and every cover point that the
-whole list reaches, and ``adc_refusals`` was added later for the SLVERR
-causes of the ADC build. It shares its benches with ``make coverage`` (``COV_BENCH_DIR``).
+list holds every unit test and the top-level tests that were chosen from
+the full run so that together they reach both 90% figures of each build and
+every cover point that the whole list reached, with the tests added since for
+the points that run missed (``top_queue_full``, ``adc_refusals``,
+``adc_kernel_256``, ``adc_depth_16`` and ``adc_swap_mid_round``). It shares
+its benches with ``make coverage`` (``COV_BENCH_DIR``).
 
 The full run above was made before the fixes of three unit testbenches
 (``lane``, ``regfile_adc`` and ``regfile_adc_2``), which then failed in

@@ -317,6 +317,7 @@
   `include "tb_adc_tests_refusals.svh"
   `include "tb_adc_tests_out_of_step.svh"
   `include "tb_adc_tests_swap_effect.svh"
+  `include "tb_adc_tests_limits.svh"
 
   task automatic run_test(input string name);
     env_keep_log = 1;
@@ -346,6 +347,9 @@
       "adc_accuracy": test_adc_accuracy();
       "adc_stats": test_adc_stats();
       "adc_refusals": test_adc_refusals();
+      "adc_kernel_256": test_adc_kernel_256();
+      "adc_depth_16": test_adc_depth_16();
+      "adc_swap_mid_round": test_adc_swap_mid_round();
       default: env_fail($sformatf("unknown test %s", name));
     endcase
   endtask
