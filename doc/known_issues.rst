@@ -332,6 +332,19 @@ found these:
   not resolved the swap yet, expects a window. We have not seen a run meet
   this, and no test aims at it.
 
+A seed sweep of the ADC model test with 10% overrun triggers and four swaps
+(the settings of ``adc_model_random_4``) in the simulator failed for seeds 14
+and 26, which are now lines of their own:
+
+* ``adc_model_random_14`` fails: the model completes a swap one cycle after
+  the design when the last thing of the old bank in flight is a window with
+  an empty tone mask. The two then disagree on whether the next trigger is
+  swap-late, on the expander queues and on the records that follow.
+* ``adc_model_random_26`` fails on the tagger's assertion ``a_swap_bank``
+  for the record of a far trigger accepted before a swap request took
+  effect, which keeps the old bank at a round above ``R_swap``. The model's
+  checks pass.
+
 Coverage
 ~~~~~~~~
 
