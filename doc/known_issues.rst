@@ -336,10 +336,24 @@ A seed sweep of the ADC model test with 10% overrun triggers and four swaps
 (the settings of ``adc_model_random_4``) in the simulator failed for seeds 14
 and 26, which are now lines of their own:
 
-* ``adc_model_random_14`` fails: the model completes a swap one cycle after
-  the design when the last thing of the old bank in flight is a window with
-  an empty tone mask. The two then disagree on whether the next trigger is
-  swap-late, on the expander queues and on the records that follow.
+* ``adc_model_random_14`` failed because of the reference model, not the
+  design. Feedline 3 accepted a trigger with an empty tone mask in cycle
+  25322, with bank 0 active and a swap pending (``R_swap`` 48291). Its
+  window's last sample came in cycle 25602 and its result left the front end
+  in cycle 25616. The round condition already held, and nothing else of
+  bank 0 was in flight, so the design completed the swap in
+  cycle 25617, the first cycle with no old-bank window running, as the
+  section "The swap in the ADC build" of the interface specification
+  requires. The model held the bank one cycle longer, as if the window had a
+  record to enter its lane, and completed the swap in cycle 25618.
+* Feedline 2's trigger of round 48041, accepted in cycle 25618, therefore
+  took bank 1 and a window in the design but was swap-late (bank 0, no
+  window) in the model. From there the two disagreed on the class of the
+  trigger in the expander, which the testbench reported as
+  ``trig_ready_o[2]`` high with a full queue in cycles 25619 and 25620, and
+  on the shot tags, statuses and banks of the records that followed. The
+  model now releases the bank of a window with no tone at its result, a
+  model self-test checks that completion cycle, and the line passes.
 * ``adc_model_random_26`` fails on the tagger's assertion ``a_swap_bank``
   for the record of a far trigger accepted before a swap request took
   effect, which keeps the old bank at a round above ``R_swap``. The model's

@@ -1187,12 +1187,15 @@ int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round,
             continue;
         m.bank_acc[b] = cycle;
         m.bank_acc_valid[b] = 1;
+        /* A window holds its bank until its last record enters the lane, or, with an empty
+         * tone mask, until its result leaves the front end. */
         if (t->overrun)
             m.bank_ovr[b] += records;
-        else
+        else if (records)
             m.bank_until[b] = umax(m.bank_until[b], t->last_cycle + ZQMA_FE_LATENCY +
-                                                         JOIN_LATENCY +
-                                                         (uint64_t)(records ? records - 1 : 0));
+                                                         JOIN_LATENCY + (uint64_t)(records - 1));
+        else
+            m.bank_until[b] = umax(m.bank_until[b], t->last_cycle + ZQMA_FE_LATENCY);
     }
 
     /* expander queue, taken in the next cycle */

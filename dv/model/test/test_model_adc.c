@@ -192,6 +192,22 @@ int main(void)
     zqma_out_of_step_bounds(now, &maybe, &sure);
     CHECK_EQ(sure, 2);
 
+    /* a window with no tone holds its bank until its result: S = 4a, L = a + 59, result in
+     * R = L + 14, so a swap waiting only for it completes in cycle a + 74 */
+    unsigned long long a = now;
+    int old_bank = zqma_active_bank();
+    cycle(0, 0, 0x00, 0, 0);
+    zqma_swap_write(now);
+    cycle(-1, 0, 0, 0, 0);
+    CHECK_EQ(zqma_swap_response(now), 0);
+    CHECK_EQ(zqma_swap_pending(), 1);
+    while (now <= a + 74)
+        cycle(-1, 0, 0, 0, 0);
+    CHECK_EQ(zqma_swap_pending(), 1);
+    cycle(-1, 0, 0, 0, 0);
+    CHECK_EQ(zqma_swap_pending(), 0);
+    CHECK_EQ(zqma_active_bank(), !old_bank);
+
     printf("model adc: %d passed, %d failed\n", passed, failed);
     return failed != 0;
 }
