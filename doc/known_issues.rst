@@ -354,10 +354,39 @@ and 26, which are now lines of their own:
   on the shot tags, statuses and banks of the records that followed. The
   model now releases the bank of a window with no tone at its result, a
   model self-test checks that completion cycle, and the line passes.
-* ``adc_model_random_26`` fails on the tagger's assertion ``a_swap_bank``
-  for the record of a far trigger accepted before a swap request took
-  effect, which keeps the old bank at a round above ``R_swap``. The model's
-  checks pass.
+* ``adc_model_random_26`` failed on the tagger's assertion ``a_swap_bank``
+  while the model's checks passed. The assertion was too strict, and the
+  design follows the ADC build's rules. The ``SWAP`` write was accepted
+  before cycle 16856 and the request took effect in cycle 16859, with the
+  window base at 13618, so ``R_swap`` was 13634. Feedline 3 accepted a
+  trigger of round 13811 (tone 7) in cycle 16856, before the request took
+  effect. With no swap pending it took the active bank, bank 1, and being
+  far it did not raise the highest round. Its entry was granted in cycle
+  16858 and tagged in cycle 16861, with the swap pending, as an
+  OUT_OF_RANGE record of bank 1, at a round above ``R_swap``.
+* The section "Triggers" of the ADC build fixes a trigger's bank in its
+  acceptance cycle, and the section "Tagging in the ADC build" keeps that
+  bank for the records of a far trigger. The record is counted in bank 1's
+  records in flight, so the swap waits for its read, and it fills no frame
+  position. The assertion checked the rule of the section "Parameter banks
+  and the swap", under which the bank of every record is a function of its
+  round while a swap is pending. It now lets a far entry at or above
+  ``R_swap`` take either bank, and the trigger select's own ``a_swap_bank``
+  still checks every trigger accepted while the swap is pending. The model
+  cannot tell whether such a trigger came before the request took effect,
+  so it leaves that one record's bank open, and the line passes.
+* The specification contradicts itself here. The section "Parameter banks
+  and the swap" lists the round rule among the properties that hold in both
+  builds, and the ADC sections break it for every trigger accepted before a
+  request takes effect that did not raise the highest round, which is a far
+  trigger or one with no enabled tone. Its records report, and if
+  classified read, the old bank at a round at or above ``R_swap``. We
+  propose that the property be stated for the ADC build as follows: while a
+  swap is pending, the records of triggers accepted since the request took
+  effect report and read a bank that is a function of their round, and the
+  records of a trigger accepted before it report and read the bank active at
+  its acceptance. Records of the second kind above ``R_swap`` fill no frame
+  position, and the swap waits for their reads.
 
 Coverage
 ~~~~~~~~

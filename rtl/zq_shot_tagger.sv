@@ -830,8 +830,12 @@ module zq_shot_tagger
 
   // Bank of a record while a swap is pending: the bank left by the swap below R_swap, the other
   // one at or above it. The bank left is the active bank before the request.
+  // A far trigger accepted before the request keeps the old bank at or above R_swap, because
+  // its round never raised R_swap, so either bank passes for it here. zq_trig_select checks
+  // the bank of every trigger accepted while the swap is pending.
   logic old_bank_q;
   zq_round_t swap_distance;
+  logic swap_bank_open;
   logic swap_bank_wrong;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -843,7 +847,8 @@ module zq_shot_tagger
   end
 
   assign swap_distance = decide_round - r_swap_i;
-  assign swap_bank_wrong = bank_select_valid_o && swap_pending_i &&
+  assign swap_bank_open = entry.far_trigger && !swap_distance[ZqRoundW-1];
+  assign swap_bank_wrong = bank_select_valid_o && swap_pending_i && !swap_bank_open &&
       bank != (swap_distance[ZqRoundW-1] ? old_bank_q : !old_bank_q);
 
   a_swap_bank :
