@@ -523,9 +523,11 @@ Weaknesses
   seeds 1 to 40 in the simulator only: 240 runs, one failure (the jump
   setting with seed 30, caused by the reference model, now
   ``adc_model_random_30``, which passes).
-  The ADC settings with OVERRUN triggers and swaps (``adc_model_random_4``)
-  and the stress setting (``adc_random_stress_4``) were not swept in the
-  simulator.
+  The stress setting (``adc_random_stress_4``) was not swept in the
+  simulator. A later simulator sweep of the settings with OVERRUN triggers
+  and swaps (``adc_model_random_4``) failed for seeds 14 and 26, now
+  ``adc_model_random_14`` and ``adc_model_random_26`` (see `Failing tests`_).
+  Which other seeds that sweep ran is not recorded.
 * The Verilator half of the sweep (``make sweep SWEEP_SIMULATORS=verilator``)
   has run all eight random settings of both builds over seeds 5 to 11 only,
   not 1 to 40, for lack of time (56 runs, one failure, now
@@ -671,6 +673,13 @@ ADC build
   a trigger accepted before that read is not judged swap-late. Triggers
   accepted between the request's effect and its response may take either
   bank and are not judged swap-late either.
+* The tagger's ``a_swap_bank`` lets the record of a far trigger at or above
+  ``R_swap`` take either bank while a swap is pending, because a far trigger
+  accepted before the request keeps the old bank (see `Failing tests`_). For
+  such records the bank is checked only by the trigger select's assertion,
+  for triggers accepted while the swap is pending, and by the model, which
+  leaves it open for triggers accepted between a swap write's acceptance and
+  the cycle in which the model learns ``R_swap``.
 * The model lets an ``OUT_OF_STEP`` read accepted 2 to 7 cycles after the
   grant of a feedline's 16th stray lead entry show the bit or not, and takes
   the lead entries granted from 10 cycles before a W1C write's acceptance to
