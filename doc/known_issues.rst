@@ -527,7 +527,10 @@ Weaknesses
   simulator. A later simulator sweep of the settings with OVERRUN triggers
   and swaps (``adc_model_random_4``) failed for seeds 14 and 26, now
   ``adc_model_random_14`` and ``adc_model_random_26`` (see `Failing tests`_).
-  Which other seeds that sweep ran is not recorded.
+  With both fixed, seeds 1 to 40 of that setting pass in the simulator
+  (``make sweep SWEEP_SIMULATORS=sim SWEEP_TESTS=adc_model_random_4``, run
+  in two parts, seeds 1 to 38 and 39 to 40, because the first run was
+  stopped after seed 38).
 * The Verilator half of the sweep (``make sweep SWEEP_SIMULATORS=verilator``)
   has run all eight random settings of both builds over seeds 5 to 11 only,
   not 1 to 40, for lack of time (56 runs, one failure, now
