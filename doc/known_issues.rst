@@ -351,6 +351,62 @@ found these:
   a model that let the swap complete in the effect cycle the second fails on
   the record of ``A + 6``.
 
+A seed sweep of the ADC model test with 10% overrun triggers and four swaps
+(the settings of ``adc_model_random_4``) in the simulator failed for seeds 14
+and 26, which are now lines of their own:
+
+* ``adc_model_random_14`` failed because of the reference model, not the
+  design. Feedline 3 accepted a trigger with an empty tone mask in cycle
+  25322, with bank 0 active and a swap pending (``R_swap`` 48291). Its
+  window's last sample came in cycle 25602 and its result left the front end
+  in cycle 25616. The round condition already held, and nothing else of
+  bank 0 was in flight, so the design completed the swap in
+  cycle 25617, the first cycle with no old-bank window running, as the
+  section "The swap in the ADC build" of the interface specification
+  requires. The model held the bank one cycle longer, as if the window had a
+  record to enter its lane, and completed the swap in cycle 25618.
+* Feedline 2's trigger of round 48041, accepted in cycle 25618, therefore
+  took bank 1 and a window in the design but was swap-late (bank 0, no
+  window) in the model. From there the two disagreed on the class of the
+  trigger in the expander, which the testbench reported as
+  ``trig_ready_o[2]`` high with a full queue in cycles 25619 and 25620, and
+  on the shot tags, statuses and banks of the records that followed. The
+  model now releases the bank of a window with no tone at its result, a
+  model self-test checks that completion cycle, and the line passes.
+* ``adc_model_random_26`` failed on the tagger's assertion ``a_swap_bank``
+  while the model's checks passed. The assertion was too strict, and the
+  design follows the ADC build's rules. The ``SWAP`` write was accepted
+  before cycle 16856 and the request took effect in cycle 16859, with the
+  window base at 13618, so ``R_swap`` was 13634. Feedline 3 accepted a
+  trigger of round 13811 (tone 7) in cycle 16856, before the request took
+  effect. With no swap pending it took the active bank, bank 1, and being
+  far it did not raise the highest round. Its entry was granted in cycle
+  16858 and tagged in cycle 16861, with the swap pending, as an
+  OUT_OF_RANGE record of bank 1, at a round above ``R_swap``.
+* The section "Triggers" of the ADC build fixes a trigger's bank in its
+  acceptance cycle, and the section "Tagging in the ADC build" keeps that
+  bank for the records of a far trigger. The record is counted in bank 1's
+  records in flight, so the swap waits for its read, and it fills no frame
+  position. The assertion checked the rule of the section "Parameter banks
+  and the swap", under which the bank of every record is a function of its
+  round while a swap is pending. It now lets a far entry at or above
+  ``R_swap`` take either bank, and the trigger select's own ``a_swap_bank``
+  still checks every trigger accepted while the swap is pending. The model
+  cannot tell whether such a trigger came before the request took effect,
+  so it leaves that one record's bank open, and the line passes.
+* The specification contradicts itself here. The section "Parameter banks
+  and the swap" lists the round rule among the properties that hold in both
+  builds, and the ADC sections break it for every trigger accepted before a
+  request takes effect that did not raise the highest round, which is a far
+  trigger or one with no enabled tone. Its records report, and if
+  classified read, the old bank at a round at or above ``R_swap``. We
+  propose that the property be stated for the ADC build as follows: while a
+  swap is pending, the records of triggers accepted since the request took
+  effect report and read a bank that is a function of their round, and the
+  records of a trigger accepted before it report and read the bank active at
+  its acceptance. Records of the second kind above ``R_swap`` fill no frame
+  position, and the swap waits for their reads.
+
 Coverage
 ~~~~~~~~
 
@@ -518,9 +574,14 @@ Weaknesses
   seeds 1 to 40 in the simulator only: 240 runs, one failure (the jump
   setting with seed 30, caused by the reference model, now
   ``adc_model_random_30``, which passes).
-  The ADC settings with OVERRUN triggers and swaps (``adc_model_random_4``)
-  and the stress setting (``adc_random_stress_4``) were not swept in the
-  simulator.
+  The stress setting (``adc_random_stress_4``) was not swept in the
+  simulator. A later simulator sweep of the settings with OVERRUN triggers
+  and swaps (``adc_model_random_4``) failed for seeds 14 and 26, now
+  ``adc_model_random_14`` and ``adc_model_random_26`` (see `Failing tests`_).
+  With both fixed, seeds 1 to 40 of that setting pass in the simulator
+  (``make sweep SWEEP_SIMULATORS=sim SWEEP_TESTS=adc_model_random_4``, run
+  in two parts, seeds 1 to 38 and 39 to 40, because the first run was
+  stopped after seed 38).
 * The Verilator half of the sweep (``make sweep SWEEP_SIMULATORS=verilator``)
   has run all eight random settings of both builds over seeds 5 to 11 only,
   not 1 to 40, for lack of time (56 runs, one failure, now
@@ -675,6 +736,11 @@ ADC build
   that cycle sets the highest round only four cycles after its grant, so the
   model leaves it out there. Only the model's self-test places a swap
   request there, and no top-level test does.
+* The tagger's ``a_swap_bank`` lets the record of a far trigger at or above
+  ``R_swap`` take either bank while a swap is pending, because a far trigger
+  accepted before the request keeps the old bank (see `Failing tests`_). For
+  such records the bank is checked only by the trigger select's assertion,
+  for triggers accepted while the swap is pending, and by the model.
 * The model lets an ``OUT_OF_STEP`` read accepted 2 to 7 cycles after the
   grant of a feedline's 16th stray lead entry show the bit or not, and lets
   every stray lead entry granted within 8 cycles of a W1C write's acceptance
