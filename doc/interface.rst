@@ -441,7 +441,9 @@ The rule gives these properties, which hold in both builds:
 
 * While a swap is pending, the bank that a record reports and reads is a
   function of its round alone. No record of a round below ``R_swap`` reads
-  the new bank, and none at or above it reads the old bank.
+  the new bank, and none at or above it reads the old bank. In the ADC build
+  this holds for the records of triggers accepted after the request took
+  effect (see `The swap in the ADC build`_).
 * Every record that fills a frame position of one round reads one bank.
 * Firmware never reaches the active bank, nor a bank that a record or (in the
   ADC build) a window is still to read.
@@ -1461,6 +1463,14 @@ The swap in the ADC build
 Mixture parameters, kernel taps, ``K`` and output shifts form one parameter
 set and swap together. A trigger takes its bank, and is found swap-late or
 not, in its acceptance cycle ``c`` (see `Triggers`_).
+
+A trigger accepted before the request takes effect keeps the bank that was
+active at its acceptance, whatever its round. Most such triggers have rounds
+below ``R_swap``, because an entry that opens a round raises the highest
+round. A far trigger (see `Tagging in the ADC build`_) does not, so its round
+can be at or above ``R_swap``. Its OUT_OF_RANGE records then report and read
+the old bank while the swap is pending. They fill no frame position, and the
+swap waits for them as for any other old-bank record in flight.
 
 A swap-late trigger uses no bank. Its front end treats it as OVERRUN: it has
 no window and leaves ``E`` as it was, also when ``S < E`` would make it

@@ -394,18 +394,14 @@ and 26, which are now lines of their own:
   still checks every trigger accepted while the swap is pending. The model
   cannot tell whether such a trigger came before the request took effect,
   so it leaves that one record's bank open, and the line passes.
-* The specification contradicts itself here. The section "Parameter banks
-  and the swap" lists the round rule among the properties that hold in both
-  builds, and the ADC sections break it for every trigger accepted before a
-  request takes effect that did not raise the highest round, which is a far
-  trigger or one with no enabled tone. Its records report, and if
-  classified read, the old bank at a round at or above ``R_swap``. We
-  propose that the property be stated for the ADC build as follows: while a
-  swap is pending, the records of triggers accepted since the request took
-  effect report and read a bank that is a function of their round, and the
-  records of a trigger accepted before it report and read the bank active at
-  its acceptance. Records of the second kind above ``R_swap`` fill no frame
-  position, and the swap waits for their reads.
+* The specification contradicted itself here. The section "Parameter banks
+  and the swap" listed the round rule among the properties that hold in both
+  builds, and the ADC sections break it for a far trigger accepted before a
+  request takes effect, which does not raise the highest round. Its records
+  report, and read, the old bank at a round at or above ``R_swap``. The
+  section "The swap in the ADC build" now states this case, and the round
+  rule is stated for the ADC build only for triggers accepted after the
+  request took effect. The design was not changed.
 
 Coverage
 ~~~~~~~~
