@@ -117,11 +117,6 @@
     end
   endfunction
 
-  // sampled as the environment's frame monitor samples them
-  always @(posedge clk)
-    if (limits_watch && cycle_valid && model_on && det_req.tvalid && det_rsp.tready)
-      limits_on_beat(det_req.tdata, det_req.tlast);
-
   task automatic depth_16_pass(input int rounds, input bit finals, inout int round);
     logic [31:0] frames_before, gaps_before, dropped_before, value;
     int beats, fit, dropped, kept, first_frame, first_log, gap_rounds, frames, gaps, after_gap;

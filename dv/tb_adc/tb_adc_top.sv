@@ -131,6 +131,8 @@ module tb_adc;
   end
 
   // MONITORS
+  // The tests' own monitors are called from here rather than from processes of their own,
+  // because every added process moves the random streams of the test sequence.
   always @(posedge clk) begin
     total_cycles++;
     if (total_cycles > max_cycles) $fatal(1, "watchdog: test %s still running after %0d cycles",
@@ -138,7 +140,10 @@ module tb_adc;
     if (cycle_valid && model_on) begin
       for (int f = 0; f < ZqFeedlines; f++) on_feedback(f, cycle, fb[f]);
       model_errors(zqs_tick(cycle) == 0 ? 0 : 1, $sformatf("statistics: %s", zqs_last_error()));
-      if (det_req.tvalid && det_rsp.tready) on_beat(cycle, det_req.tdata, det_req.tlast);
+      if (det_req.tvalid && det_rsp.tready) begin
+        on_beat(cycle, det_req.tdata, det_req.tlast);
+        if (limits_watch) limits_on_beat(det_req.tdata, det_req.tlast);
+      end
       for (int f = 0; f < ZqFeedlines; f++)
         if (trig_valid[f] && trig_ready[f] && !may_accept)
           env_fail($sformatf("trigger accepted on feedline %0d while the block is not enabled", f));
