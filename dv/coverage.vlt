@@ -2,3 +2,8 @@
 // coverage counts the synthesizable RTL only
 coverage_off -file "*/dv/*"
 coverage_off -file "*/rtl/macros/*"
+
+// The testbenches keep their shared tasks out of line, and these write the testbench's state
+// and, with non-blocking assignments, the agents' outputs. The note "Verification" (section
+// "The coverage run") gives why Verilator still orders their readers as the copied tasks did.
+lint_off -rule IMPURE -file "*/dv/*"

@@ -26,12 +26,14 @@ module tb_axil_master (
   endfunction
 
   task automatic idle(input int unsigned cycles);
+    /* verilator no_inline_task */
     repeat (cycles) @(posedge clk_i);
   endtask
 
   // WRITE
   task automatic write(input logic [15:0] addr, input logic [31:0] data, output logic [1:0] resp,
                        input logic [3:0] strb = 4'hf);
+    /* verilator no_inline_task */
     logic [63:0] aw_cycle;
     logic [63:0] w_cycle;
     fork
@@ -70,6 +72,7 @@ module tb_axil_master (
 
   // READ
   task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    /* verilator no_inline_task */
     idle(pick_delay());
     req_o.ar_valid <= 1'b1;
     req_o.ar_addr  <= addr;
@@ -89,6 +92,7 @@ module tb_axil_master (
   // CHECKED ACCESSES
   task automatic write_expect(input logic [15:0] addr, input logic [31:0] data,
                               input logic [1:0] expected);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     write(addr, data, resp);
     if (resp !== expected) begin
@@ -98,11 +102,13 @@ module tb_axil_master (
   endtask
 
   task automatic wr(input logic [15:0] addr, input logic [31:0] data);
+    /* verilator no_inline_task */
     write_expect(addr, data, ZqRespOkay);
   endtask
 
   task automatic read_expect(input logic [15:0] addr, output logic [31:0] data,
                              input logic [1:0] expected);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     read(addr, data, resp);
     if (resp !== expected) begin
@@ -112,6 +118,7 @@ module tb_axil_master (
   endtask
 
   task automatic rd(input logic [15:0] addr, output logic [31:0] data);
+    /* verilator no_inline_task */
     read_expect(addr, data, ZqRespOkay);
   endtask
 

@@ -40,6 +40,7 @@
 
   // One counter read, kept with its acceptance cycle for a later check.
   task automatic read_counter_timed(input int index, output logic [31:0] value);
+    /* verilator no_inline_task */
     reg_read(ZqRegCounterBase + 16'(4 * index), value);
     counter_reads.push_back('{index: index, read_at: u_axil.read_accept_cycle, value: value,
                               clear_at: clear_at,
@@ -118,6 +119,7 @@
   //      fill the other cycles.
   //   3. Resynchronisations: two out-of-range points 30 cycles apart.
   task automatic counter_timing_reads(input int targets[$]);
+    /* verilator no_inline_task */
     logic [31:0] value;
     logic [1:0] resp;
     while (u_source.busy()) begin

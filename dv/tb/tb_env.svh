@@ -15,16 +15,19 @@
   // REGISTER ACCESS
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
                            input logic [1:0] expected = ZqRespOkay);
+    /* verilator no_inline_task */
     u_axil.write_expect(addr, data, expected);
   endtask
 
   task automatic reg_read(input logic [15:0] addr, output logic [31:0] data,
                           input logic [1:0] expected = ZqRespOkay);
+    /* verilator no_inline_task */
     u_axil.read_expect(addr, data, expected);
   endtask
 
   task automatic reg_expect(input logic [15:0] addr, input logic [31:0] expected,
                             input logic [31:0] mask = '1);
+    /* verilator no_inline_task */
     logic [31:0] data;
     reg_read(addr, data);
     if ((data & mask) != (expected & mask))
@@ -39,6 +42,7 @@
   // The model checks a pending swap against its deadline once it has the
   // records of every point accepted up to the read.
   task automatic read_status(output logic [31:0] status);
+    /* verilator no_inline_task */
     longint unsigned issued;
     longint unsigned seen;
     issued = cycle;
@@ -99,6 +103,7 @@
   endtask
 
   task automatic wait_cycles(input int unsigned cycles);
+    /* verilator no_inline_task */
     repeat (cycles) @(posedge clk);
   endtask
 
@@ -127,6 +132,7 @@
 
   // The model decides whether the block must accept a map write.
   task automatic write_map(input int channel, input logic [31:0] word);
+    /* verilator no_inline_task */
     int refuse;
     refuse = zqm_write_map(channel, word);
     reg_write(ZqRegMapBase + 16'(4 * channel), word, refuse ? ZqRespSlverr : ZqRespOkay);
@@ -138,6 +144,7 @@
   // Picks distinct random channels for the checks and data qubits and writes
   // the map in random order. Earlier entries are disabled first.
   task automatic plan_map(input int checks, input int data);
+    /* verilator no_inline_task */
     int channels[$];
     int order[$];
     logic [31:0] words[Channels];
@@ -176,6 +183,7 @@
   // STATIC REGISTERS
   task automatic set_static(input int unsigned timeout, input int unsigned depth,
                             input logic [15:0] round_start);
+    /* verilator no_inline_task */
     reg_write(ZqRegTimeout, timeout);
     reg_write(ZqRegDepth, depth);
     reg_write(ZqRegRoundStart, 32'(round_start));
@@ -192,6 +200,7 @@
   int unsigned chan_words[Channels][12];  // last set written for each channel
 
   task automatic load_params(input int channel, input int unsigned words[12]);
+    /* verilator no_inline_task */
     int shadow;
     shadow = 1 - swap_bank;
     for (int s = 0; s < ZqStates; s++) begin
@@ -206,6 +215,7 @@
   // Generated parameter sets for every mapped channel. nstates 0 mixes 2
   // and 3 states; cond 0 draws condition numbers from 1 to 100.
   task automatic load_generated(input longint unsigned seed, input int nstates, input real cond);
+    /* verilator no_inline_task */
     int unsigned words[12];
     int states;
     real c;
@@ -222,6 +232,7 @@
   // Reads back a channel's shadow words and compares them with the model.
   // Only written states can be read, the others are unknown.
   task automatic check_shadow(input int channel, input bit [2:0] states = 3'b111);
+    /* verilator no_inline_task */
     logic [31:0] data;
     int shadow;
     shadow = 1 - swap_bank;
@@ -239,6 +250,7 @@
   // SWAP
   // The model learns of the request in the cycle the write is accepted.
   task automatic request_swap(output logic [1:0] resp, output logic [15:0] r_swap);
+    /* verilator no_inline_task */
     logic [31:0] data;
     r_swap = 'x;
     fork
@@ -265,6 +277,7 @@
   endtask
 
   task automatic wait_swap_done(input int unsigned limit = 100000);
+    /* verilator no_inline_task */
     logic [31:0] status;
     int unsigned start = 32'(cycle);
     do begin
@@ -279,6 +292,7 @@
   endtask
 
   task automatic swap_now(input logic [1:0] expected = ZqRespOkay);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     logic [15:0] r_swap;
     request_swap(resp, r_swap);
@@ -288,6 +302,7 @@
 
   // CONTROL
   task automatic on_restart();
+    /* verilator no_inline_task */
     expected_shot = 0;
     next_round = cfg_round_start;
     erase_prev();
@@ -299,6 +314,7 @@
   // Restart and enable in one write; the model restarts in the cycle the
   // write is accepted.
   task automatic restart_enable(input bit restart = 1);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     logic [1:0] expected;
     expected = (zqm_enable_allowed() != 0) ? ZqRespOkay : ZqRespSlverr;
@@ -323,12 +339,14 @@
   endtask
 
   task automatic disable_block();
+    /* verilator no_inline_task */
     must_accept = 0;
     reg_write(ZqRegCtrl, 32'h0);
     may_accept = 0;
   endtask
 
   task automatic clear_counters();
+    /* verilator no_inline_task */
     reg_write(ZqRegCtrl, {29'd0, 1'b1, 1'b0, may_accept});
     zqm_clear_counters();
     clear_tallies();
@@ -341,6 +359,7 @@
                           input int unsigned depth, input logic [15:0] round_start,
                           input longint unsigned seed, input int nstates = 0,
                           input real cond = 0.0);
+    /* verilator no_inline_task */
     reg_expect(ZqRegId, ZqIdValue);
     reg_expect(ZqRegBuild, {16'(Channels), 8'(ZqCfgIq.lanes), 8'(ZqBuildIq)});
     plan_map(checks, data);
@@ -352,6 +371,7 @@
 
   // END OF TEST
   task automatic wait_output_empty();
+    /* verilator no_inline_task */
     int quiet = 0;
     u_sink.set_mode(SinkAlways);
     while (quiet < 32) begin
@@ -362,6 +382,7 @@
   endtask
 
   task automatic wait_drained(input int unsigned limit = 1_000_000);
+    /* verilator no_inline_task */
     logic [31:0] status;
     int unsigned start = 32'(cycle);
     do begin
@@ -376,6 +397,7 @@
   // Sends what is queued, clears ENABLE, and waits for the drain and for the
   // output FIFO to empty.
   task automatic drain();
+    /* verilator no_inline_task */
     u_source.wait_idle();
     disable_block();
     wait_drained(2 * cfg_timeout + 100000);
@@ -386,6 +408,7 @@
   endtask
 
   task automatic check_counters();
+    /* verilator no_inline_task */
     logic [31:0] value;
     logic [31:0] counter[ZqCounters];
     longint expected;
@@ -438,6 +461,7 @@
 
   // Registers the spec fixes once the block has drained.
   task automatic check_end_state();
+    /* verilator no_inline_task */
     logic [31:0] status;
     read_status(status);
     if (!status[1] || status[0])
@@ -453,6 +477,7 @@
 
   // Drain, end-of-test checks and the model's closing check.
   task automatic finish_run();
+    /* verilator no_inline_task */
     int model_errors;
     longint depth_emitted, depth_dropped;
     drain();
@@ -464,6 +489,7 @@
 
   task automatic expect_activity(input longint unsigned min_records,
                                  input longint unsigned min_frames);
+    /* verilator no_inline_task */
     if (fb_records < min_records)
       fail($sformatf("only %0d feedback records, the test needs %0d", fb_records, min_records));
     if (frames.size() < min_frames)
@@ -471,6 +497,7 @@
   endtask
 
   task automatic report();
+    /* verilator no_inline_task */
     int total;
     total = int'(errors + u_axil.errors + u_source.errors + u_sink.errors) + zqm_errors();
     $display("test %s: %0d records, %0d frames, %0d gap frames, %0d cycles, %0d errors (model %0d)",

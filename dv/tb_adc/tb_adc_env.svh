@@ -239,6 +239,7 @@
   // REGISTER ACCESS
   task automatic ctrl_write(input logic [15:0] addr, input logic [31:0] data,
                             output logic [1:0] resp, input logic [3:0] strb = 4'hf);
+    /* verilator no_inline_task */
     ctrl_busy++;
     u_axil.write(addr, data, resp, strb);
     ctrl_busy--;
@@ -246,6 +247,7 @@
 
   task automatic env_axil_write(input logic [15:0] addr, input logic [31:0] data,
                                 output logic [1:0] resp, input logic [3:0] strb = 4'hf);
+    /* verilator no_inline_task */
     if (addr == ZqRegCtrl || addr == ZqRegSwap) ctrl_write(addr, data, resp, strb);
     else u_axil.write(addr, data, resp, strb);
     if (resp != ZqRespOkay) env_refused_raw++;
@@ -253,17 +255,20 @@
 
   task automatic env_axil_read(input logic [15:0] addr, output logic [31:0] data,
                                output logic [1:0] resp);
+    /* verilator no_inline_task */
     u_axil.read(addr, data, resp);
     if (resp != ZqRespOkay) env_refused_raw++;
   endtask
 
   task automatic env_write_ok(input logic [15:0] addr, input logic [31:0] data);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     u_axil.write(addr, data, resp);
     if (resp != ZqRespOkay) env_fail($sformatf("write 0x%04h <= 0x%08h refused", addr, data));
   endtask
 
   task automatic env_read_ok(input logic [15:0] addr, output logic [31:0] data);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     u_axil.read(addr, data, resp);
     if (resp != ZqRespOkay) env_fail($sformatf("read 0x%04h refused", addr));
@@ -273,6 +278,7 @@
   // does not explain is one of the block's state and is counted.
   task automatic env_checked_write(input logic [15:0] addr, input logic [31:0] data,
                                    input int model_refuses, output logic [1:0] resp);
+    /* verilator no_inline_task */
     u_axil.write(addr, data, resp);
     if (model_refuses != 0 && resp == ZqRespOkay)
       env_fail($sformatf("write 0x%04h <= 0x%08h accepted, the range rules refuse it", addr, data));
@@ -281,6 +287,7 @@
 
   task automatic env_set_feedline(input int f, input int d, input int b, input int align,
                                   output logic [1:0] resp);
+    /* verilator no_inline_task */
     logic [31:0] word;
     int refuse;
     word = 32'(d) | (32'(b) << 8) | (32'(align) << 24);
@@ -297,6 +304,7 @@
 
   task automatic env_set_static(input int unsigned timeout, input int unsigned depth,
                                 input logic [15:0] round_start, output logic [1:0] resp);
+    /* verilator no_inline_task */
     logic [1:0] r;
     int longest;
     longest = 0;
@@ -325,6 +333,7 @@
   endtask
 
   task automatic env_set_map(input int channel, input logic [31:0] word, output logic [1:0] resp);
+    /* verilator no_inline_task */
     int collides;
     collides = zqma_map_collides(channel, word);
     u_axil.write(ZqRegMapBase + 16'(4 * channel), word, resp);
@@ -363,6 +372,7 @@
 
   // Mixtures of one bank from the generator; the generator's traces then follow them.
   task automatic load_mixtures(input longint unsigned seed);
+    /* verilator no_inline_task */
     int unsigned words[12];
     int ns;
     real cond;
@@ -381,6 +391,7 @@
 
   // K, shifts and taps of one bank into the shadow bank.
   task automatic load_kernels(input int bank, input real scale);
+    /* verilator no_inline_task */
     int shift;
     int wi, wq;
     for (int f = 0; f < ZqFeedlines; f++) begin
@@ -407,12 +418,14 @@
   endtask
 
   task automatic load_bank(input int bank, input longint unsigned seed, input real scale);
+    /* verilator no_inline_task */
     load_mixtures(seed);
     load_kernels(bank, scale);
   endtask
 
   // New mixtures and taps into the shadow bank, once no swap is pending.
   task automatic env_load_shadow(input longint unsigned seed);
+    /* verilator no_inline_task */
     int saved;
     env_wait_swap_done(200_000);
     saved = u_axil.max_delay;
@@ -427,6 +440,7 @@
 
   // SWAP
   task automatic env_swap(output bit ok);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     logic [31:0] value;
     // the inner fork is isolated, so that disable fork ends the watcher alone
@@ -461,11 +475,13 @@
   // The model takes SWAP_PENDING as the state of the cycle the answer arrives,
   // which is no earlier than the state the register file sampled.
   task automatic env_read_status(output logic [31:0] status);
+    /* verilator no_inline_task */
     env_read_ok(ZqRegStatus, status);
     model_errors(zqma_swap_seen(cycle, int'(status[2])), "STATUS");
   endtask
 
   task automatic env_wait_swap_done(input int max_cycles);
+    /* verilator no_inline_task */
     logic [31:0] status;
     longint unsigned start;
     start = cycle;
@@ -481,6 +497,7 @@
 
   // CONTROL
   task automatic env_enable(input bit on);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     if (on) may_accept = 1;
     ctrl_write(ZqRegCtrl, 32'(on), resp);
@@ -503,6 +520,7 @@
   endfunction
 
   task automatic env_restart();
+    /* verilator no_inline_task */
     logic [1:0] resp;
     ctrl_write(ZqRegCtrl, 32'h2 | 32'(env_enabled), resp);
     if (resp == ZqRespOkay) env_note_restart();
@@ -510,6 +528,7 @@
   endtask
 
   task automatic env_clear_counters();
+    /* verilator no_inline_task */
     logic [1:0] resp;
     ctrl_write(ZqRegCtrl, 32'h4 | 32'(env_enabled), resp);
     if (resp == ZqRespOkay) zqma_clear_counters();
@@ -519,6 +538,7 @@
   endtask
 
   task automatic env_set_tready(input sink_mode_e mode, input int a = 0, input int b = 0);
+    /* verilator no_inline_task */
     u_sink.set_mode(mode);
     if (mode == SinkRandom) u_sink.ready_percent = a;
     if (mode == SinkBursts) begin
@@ -587,6 +607,7 @@
   // Firmware set-up from reset: static registers, the map, both banks (the
   // first through a swap), the restart and ENABLE. Bank 1 is active after it.
   task automatic env_configure(input zq_adc_setup_t setup);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     bit ok;
     int saved;
@@ -647,6 +668,7 @@
   task automatic env_trigger(input int f, input int lane, input int mask, input int round,
                              input bit final_round, input int prepared,
                              input longint unsigned at_cycle = 0);
+    /* verilator no_inline_task */
     env_pending_t p;
     p.trig = '0;
     p.trig.lane = 2'(lane);
@@ -675,6 +697,7 @@
   endfunction
 
   task automatic env_wait_accepted(input int f);
+    /* verilator no_inline_task */
     bit busy;
     do begin
       @(posedge clk);
@@ -704,6 +727,7 @@
 
   // DRAIN AND END OF TEST
   task automatic env_wait_drained(input int max_cycles);
+    /* verilator no_inline_task */
     logic [31:0] status;
     longint unsigned start;
     start = cycle;
@@ -730,6 +754,7 @@
   // Counters at a quiet point. CNT_REFUSED lies between the refusals the
   // environment made and those plus every refused raw access.
   task automatic env_check_counters();
+    /* verilator no_inline_task */
     logic [31:0] value;
     longint lo, hi;
     for (int index = 0; index < ZqCounters; index++) begin
@@ -756,6 +781,7 @@
 
   // End of a run: counters when drained, and every record and round the model awaits.
   task automatic env_check_run();
+    /* verilator no_inline_task */
     logic [31:0] status;
     logic [31:0] value;
     if (rst_n) begin
@@ -772,6 +798,7 @@
   endtask
 
   task automatic env_finish();
+    /* verilator no_inline_task */
     int total;
     env_check_run();
     zqma_summary();
@@ -805,6 +832,7 @@
   endfunction
 
   task automatic stats_write(input logic [15:0] addr, input logic [31:0] data);
+    /* verilator no_inline_task */
     logic [1:0] resp;
     int counted;
     u_axil.write(addr, data, resp);
@@ -815,6 +843,7 @@
 
   task automatic stats_read(input logic [15:0] addr, output logic [31:0] data,
                             output logic [1:0] resp);
+    /* verilator no_inline_task */
     longint unsigned issued;
     int counted;
     issued = cycle;
@@ -826,17 +855,20 @@
 
   task automatic env_stats_ctrl(input bit freeze, input bit clear_moments = 0,
                                 input bit clear_hist = 0);
+    /* verilator no_inline_task */
     stats_write(ZqRegStatsCtrl, {29'd0, clear_hist, clear_moments, freeze});
   endtask
 
   task automatic env_stats_set_hist(input int channel, input int state, input int offset_i,
                                     input int offset_q, input int shift_i, input int shift_q);
+    /* verilator no_inline_task */
     stats_write(ZqRegHistSelect, 32'(channel) | (32'(state) << 8));
     stats_write(ZqRegHistOffset, {16'(offset_q), 16'(offset_i)});
     stats_write(ZqRegHistShift, 32'(shift_i) | (32'(shift_q) << 8));
   endtask
 
   task automatic env_stats_wait_clears();
+    /* verilator no_inline_task */
     logic [31:0] data;
     logic [1:0] resp;
     int polls;
@@ -854,6 +886,7 @@
   // Moments of the 32 channels and the whole histogram against the model,
   // read while frozen; the freeze is undone when it was not set before.
   task automatic env_stats_compare();
+    /* verilator no_inline_task */
     logic [31:0] data;
     logic [1:0] resp;
     int unsigned counts[StatsBins];
@@ -899,10 +932,12 @@
   endfunction
 
   task automatic env_capture_arm(input bit filter, input int channel);
+    /* verilator no_inline_task */
     stats_write(ZqRegCaptureCtrl, 32'h1 | (32'(filter) << 1) | (32'(channel) << 8));
   endtask
 
   task automatic env_capture_wait_full(input int max_cycles = 200_000);
+    /* verilator no_inline_task */
     logic [31:0] data;
     logic [1:0] resp;
     longint unsigned start;
@@ -919,6 +954,7 @@
   // The stored records against the model's, as a set: the merge may order
   // records of different lanes otherwise than the feedback cycles do.
   task automatic env_capture_read_all();
+    /* verilator no_inline_task */
     logic [31:0] data;
     logic [1:0] resp;
     logic [127:0] seen;
