@@ -5,5 +5,5 @@ coverage_off -file "*/rtl/macros/*"
 
 // The testbenches keep their shared tasks out of line, and these write the testbench's state
 // and, with non-blocking assignments, the agents' outputs. The note "Verification" (section
-// "The coverage run") gives why Verilator still orders their readers as the copied tasks did.
+// "The coverage run") gives what was checked.
 lint_off -rule IMPURE -file "*/dv/*"
