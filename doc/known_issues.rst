@@ -129,11 +129,14 @@ Sign-off
   the 64 cycles checked after a reset from unknown values. Both runs took
   2.6 minutes. Both gate-level targets run with the cell models' timing
   paths off, so they check function and reset, not timing.
-* CI runs lint, elab, the tests, the mutants, the mutant proofs and ``make
-  formal``, but not ``make coverage-ci``. That target fails until the 12
-  cover points below are reached, and with it a run of ``.ci/run`` would
-  cost about 6,400 CPU s more, over the budget of about 10,000 that a
-  two-core CI machine allows (see the coverage items below).
+* CI runs lint, elab, the tests, the mutants, the mutant proofs, ``make
+  formal`` and, last, ``make coverage-ci``. That target fails until the
+  cover points below are reached, so CI fails with it. From a clean clone
+  ``make coverage-ci JOBS=2 NPROC=2`` took 4,613 CPU s on 8 shared cores.
+  With the 4,237 CPU s that CI reported for its other steps, a run of
+  ``.ci/run`` comes to about 8,850 CPU s, under the budget of about 10,000
+  that a two-core CI machine allows. The whole of ``.ci/run`` with coverage
+  was not timed here.
 * The proofs of ``make formal`` (listed in the verification notes, Formal
   proofs) are partial. Round order and drops are proved unbounded by
   k-induction, but only at the proof's size (8 output beats, 2 checks,
@@ -347,17 +350,45 @@ Coverage
   capture read while running, channel-map collision). The IQ build reaches
   those eight in the shared register file. Each needs a test, so ``make
   coverage`` and ``make coverage-ci`` fail on their cover points.
-* The Verilator step of the top-level benches (643 and 800 CPU s) goes to the
-  test sequence, which Verilator inlines with every task of the testbench
-  module into one coroutine of 25 to 28 MB of C++. Putting the sequence's
-  tasks out of line (Verilator's ``no_inline_task``) should shorten both the step
-  and the compile, but Verilator refuses it in a configuration file and warns
-  (``IMPURE``) for tasks that read module variables, so it was not done.
-* ``make coverage-ci`` costs about 6,400 CPU s from a clean tree (5,700 of
-  builds and 680 of runs, measured in parts on 8 shared cores). With the
-  rest of CI at a few thousand CPU s, ``.ci/run`` is close to its 10,000 CPU
-  s budget, and its total was not measured. ``-O1`` was chosen over ``-O0``
-  from the IQ bench alone (two tests); ``-O2`` was not measured.
+* ``make coverage-ci`` on the present tree reaches 39 of the IQ build's 40
+  cover points and 62 of the ADC build's 75. Besides the 12 above, its ADC
+  tests miss the likelihood tie and the access after reset, which they
+  reached when the list was chosen. The ADC model from before the tasks
+  were taken out of line misses the same two with the same tests and seeds.
+  Either the list needs a test that reaches them again, or the tests that
+  reached them need a look.
+* In Verilator the ten ADC tests of the CI list no longer run the same
+  stimulus for a given seed since the ADC environment's tasks are out of
+  line. All pass before and after with the same cover points, but their
+  cycle counts differ by 4 to 4,023 cycles and their records' LLRs differ.
+  The environment's tasks draw most of the random settings of the ADC tests,
+  which points at the order of the random draws, but the cause was not
+  found. The IQ tests compared run the same stimulus, and the simulator runs
+  the testbenches as before.
+* The shared tasks of the top-level testbenches are kept out of line in
+  Verilator (``no_inline_task``), with its ``IMPURE`` warning waived (see the
+  verification notes, The coverage run). The AXI4-Lite master's
+  non-blocking assignments then take effect one scheduling pass later in
+  the same time step, and the register file's combinational handshake terms
+  are evaluated again after them. Four IQ tests run on the models before
+  and after the change with the same seeds gave the same logs and the same
+  counts at every point but the register file's sequence block (lines 457
+  to 501 of ``zq_regfile.sv``), whose combinational lines are now evaluated
+  more often. One of its branches (a response not yet taken) is counted in
+  these tests only through such an evaluation between the two passes. The
+  register file's unit testbenches, which are unchanged, reach that branch
+  themselves (20,091 and 26,571 times), so no figure changes. Still, the
+  counts of combinational lines that read the AXI4-Lite request in the
+  top-level testbenches can include states that the design never held at a
+  clock edge.
+* ``make coverage-ci`` took 4,613 CPU s from a clean clone (3,991 of builds
+  and 613 of runs). The unit benches now take 3,034 CPU s of the builds,
+  the swap testbench of the ADC build 822 of them, because it holds the
+  whole ADC top. The test tasks of the top-level testbenches and the tasks of
+  the detector assembler's unit testbench are still copied by Verilator.
+  ``-O1`` was chosen over ``-O0`` from the IQ bench alone (two tests, before
+  its tasks were out of line). The unit benches at ``-O0`` and ``-O2`` were
+  not measured.
 * The likelihood-tie point reads the LLR unit's clamp register five cycles
   after the unit's input. If the stages of ``zq_llr`` change, the bind must
   follow.

@@ -21,10 +21,10 @@ LLR and spur dumps it leaves, as in the simulator.
 Verilator writes each model in files of at most 20,000 statements and
 functions of at most 2,000 (``--output-split``, ``--output-split-cfuncs``),
 and its make compiles them with ``COV_BUILD_JOBS`` jobs at ``COV_OPT``
-(``-O1``). The test sequence of each top-level testbench stays one coroutine,
-because Verilator inlines every task of the testbench module into the initial
-block that calls it, so that file (28 MB in the IQ build, 25 MB in the ADC
-build) is compiled without optimization, as the slow files are. The objects
+(``-O1``). The test sequence of a top-level testbench is one coroutine that
+no split can cut (6.9 MB of C++ in the IQ build, 10 MB in the ADC build), so
+a file over 4 MB is compiled without optimization, as the slow files are. The
+objects
 of Verilator's own runtime are the same for every testbench and are compiled
 once. Verilator skips its own step, and its make the compiles, when no source
 has changed. Each testbench records the wall and CPU time of both steps in
@@ -49,6 +49,47 @@ The run fails when:
   that none of its top-level tests ran;
 * a line of the coverage data cannot be parsed, or a report is missing;
 * a cover point below is not reached.
+
+Testbench tasks out of line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator copies a task into every place that calls it. Copied, the tasks of
+the testbench environments and of the AXI4-Lite master made the test sequence
+of each top-level testbench one coroutine of 370,000 lines (28 MB of C++ in
+the IQ build, 25 MB in the ADC build), and Verilator's own step took 11 to 16
+CPU minutes on it. These tasks now hold the metacomment ``/* verilator
+no_inline_task */``, and each testbench's notes give the rule for new tasks.
+
+Verilator warns (``IMPURE``) that such a task reads and writes variables
+outside itself, which it may not order as a copied task, and
+``dv/coverage.vlt`` waives the warning for the testbenches. We checked the
+cases it is about:
+
+* The tasks out of line write the testbench's own state, which only
+  procedural code reads, and drive the agents' outputs with non-blocking
+  assignments. Verilator applies those through an event of its own and then
+  evaluates the DUT logic that reads them again (the register file's
+  handshake terms), where the copied tasks had it evaluated in the NBA region.
+  We compared, for every variable that a scheduling region of either IQ
+  model computes, the region and triggers, and found no other difference.
+* A task that writes the reset or an input of the DUT with a blocking
+  assignment stays inline, with its callers (``reset_block``, ``env_reset``).
+  Verilator refuses ``env_reset`` out of line (``BLKANDNBLK``), because the
+  sample process also writes ``trig_valid``.
+* ``top_smoke``, ``top_registers``, ``top_reset_mid_traffic`` and
+  ``top_ties`` ran on the IQ models before and after the change with the
+  same seeds and plusargs. Their logs were the same line for line (records,
+  frames, cycles, statuses), and so were the counts of all 2,075 coverage
+  points but 21 to 25 in the register file's sequence block, whose
+  combinational lines are now evaluated more often (see the known issues).
+* The ten ADC tests of the CI list ran on the ADC models before and after
+  the change with the same seeds. They pass on both and reach the same
+  cover points, but their stimulus is not the same: ``adc_smoke`` took
+  10,687 cycles against 10,675 before, and each of the other nine differs
+  in its cycles and in its records' LLRs. The environment's tasks, now out
+  of line, draw most of the ADC tests' random settings, which points at the
+  order of the random draws, but the cause was not found (see the known
+  issues). The simulator runs the testbench as before.
 
 Exclusions
 ----------
@@ -180,66 +221,99 @@ sets a kernel of 256 taps. These need tests of their own.
 Build and run times
 ~~~~~~~~~~~~~~~~~~~
 
-All times are from one machine of 8 cores that other jobs shared, with three
-jobs of ours at a time (``make coverage JOBS=3 COV_BUILD_JOBS=1
-TEST_TIMEOUT=3600``, the top-level benches built beforehand with 1 and 2
-compile jobs). The load average is given with each step, because
-the wall times depend on it far more than the CPU times do.
+We ran ``make coverage-ci JOBS=2 NPROC=2 COV_BUILD_JOBS=2`` once from a clean
+clone, on a machine of 8 cores that other jobs shared. It took 4,613 CPU s
+(make and its children, user and system) and 2,716 s wall. The load average
+is given with each step, because the wall times depend on it far more than
+the CPU times do. Two benches are built at a time, each with two compile
+jobs.
 
-============================  ===========  ==========  ============  ========
-step                          C++          CPU s       wall s        load
-============================  ===========  ==========  ============  ========
-IQ bench, Verilator's step    58 MB, 117   643         1,235         40
-IQ bench, compile, 1 job      files        about 515   about 1,070   17
-ADC bench, Verilator's step   172 MB, 290  800         1,614         40
-ADC bench, compile, 2 jobs    files        about 880   860           17
-19 unit benches, both steps                about 2,890 about 1,750   17 to 22
-118 test runs, 3 jobs                      3,888       1,620         5 to 20
-============================  ===========  ==========  ============  ========
+==============================  ============  ========  ========  ========
+step                            C++           CPU s     wall s    load
+==============================  ============  ========  ========  ========
+IQ bench, Verilator's step      21 MB, 93     12        16        21
+IQ bench, compile, 2 jobs       files         149       148       19
+ADC bench, Verilator's step     181 MB, 340   139       144       20
+ADC bench, compile, 2 jobs      files         657       347       11
+19 unit benches, both steps                   3,034               20 to 28
+58 test runs, 2 jobs                          613       338       7 to 12
+==============================  ============  ========  ========  ========
 
-The runs took 2,497 CPU s for the 51 IQ top-level tests, 1,228 for the 27
-ADC ones and 163 for the 40 unit tests. The tests of the CI list took 682 CPU
-s, so ``make coverage-ci`` costs about 6,400 CPU s from a clean tree, most of
-it in the builds.
+The runs took 114 CPU s for the 8 IQ top-level tests, 290 for the 10 ADC ones
+and 209 for the 40 unit tests. Of the unit benches, the swap testbench of the
+ADC build, which holds the whole ADC top, took 822 CPU s, the ADC register
+file's 405, the detector assembler's 260 and the IQ register file's 249. The
+other fifteen took 5 to 222 CPU s each.
+
+Before the shared tasks were kept out of line, the build step of ``make
+coverage`` (``run_coverage.sh --build-tops``, one compile job) took 733 CPU s
+in Verilator's step for the IQ bench (963 s wall, load 16, 57 MB of C++ in
+119 files) and 512 CPU s in its compile (1,068 s wall, load 31). For the ADC
+bench Verilator's step took 960 CPU s (966 s wall, load 8, 215 MB of C++ in
+366 files). Its compile time was overwritten before it was read, and an
+earlier full run had measured about 880 CPU s. Four IQ tests run on both IQ
+models with the same seeds (``top_smoke``, ``top_registers``,
+``top_reset_mid_traffic``, ``top_ties``) took 22.7 to 24.7 CPU s each before
+(load about 28) and 10.4 to 11.3 after (load about 10). Run again before the
+change at a load of about 12, ``top_smoke`` and ``top_ties`` took 21.0 and
+20.7 CPU s. The ten ADC tests of the list took 478 CPU s before and 290
+after (loads 7 and 8 to 12). The copied tasks had left 7,700 delayed
+assignments to the AXI4-Lite request in the IQ model, each with a flag that
+the NBA region tests, but we did not profile the runs.
 
 We measured where the build time goes:
 
-* Verilator's own step hardly depends on the RTL. A lint of the IQ RTL alone
-  takes 5 CPU s and of the ADC RTL 56 CPU s, against 643 and 800 CPU s for
-  the benches. The time is spent on the test sequence: Verilator inlines
-  every task of the testbench module, the AXI4-Lite master's forks included,
-  into one coroutine of 370,000 lines (28 MB of C++ in the IQ bench, 25 MB
-  in the ADC bench). For the same reason a hierarchical Verilator step for
-  the feedline, lane and tone was not tried, because it would shorten only
-  the smaller part.
+* Verilator's own step now follows the RTL. For the ADC bench it takes
+  about as long as for the swap testbench of the ADC build (139 against 157
+  CPU s), and its compile likewise (657 against 665). The ADC design is built
+  twice in the list, once in each of these benches.
+* The test sequence is still one coroutine, of 6.9 MB of C++ in the IQ
+  bench and 10 MB in the ADC bench, because the test tasks are copied into
+  ``run_test``. It is compiled without optimization, as the slow files are.
+* The detector assembler's unit testbench copies its phase task into about
+  50 calls, so its sequence is 455,000 lines of C++ in 59 coroutines, of
+  485,000 in the bench. Its tasks drive the DUT's inputs with blocking assignments,
+  so they were not taken out of line (see the testbench notes' rule).
 * Split output does not shorten Verilator's step, but the compile then runs
-  on every job given, and no file but the test sequence takes more than
-  about a minute.
-* The test sequence file compiled without optimization in about 5 minutes
-  at a load of 16. With ``-Os`` it was earlier seen to take over ten, and it
-  was not timed at ``-O1``.
-* We built the IQ bench from the same C++ at both levels, with one job and
-  the test sequence unoptimized in both. Its compile took 349 CPU s at
-  ``-O0`` (load 14) and about 470 at ``-O1`` (load 17, about 40 of them for
-  Verilator's runtime, which the ``-O0`` build took ready-made). ``top_smoke``
-  then ran in 58.7 CPU s at ``-O0`` and 24.4 at ``-O1``, and ``top_registers``
-  in 58.5 and 21.5. At ``-O0`` the IQ tests of the whole list would cost about
-  3,500 CPU s more, against about 120 saved in the compile, so ``-O1`` is the
-  default. ``-O2`` and the ADC bench at ``-O0`` were not measured.
+  on every job given.
+* Earlier, on the IQ bench with its copied tasks, we built the same C++ at
+  both levels, with one job and the test sequence unoptimized in both. Its
+  compile took 349 CPU s at ``-O0`` (load 14) and about 470 at ``-O1`` (load
+  17). ``top_smoke`` then ran in 58.7 CPU s at ``-O0`` and 24.4 at ``-O1``,
+  and ``top_registers`` in 58.5 and 21.5, so ``-O1`` is the default.
+  ``-O2``, the ADC bench at ``-O0`` and the unit benches at ``-O0`` were not
+  measured.
+* A hierarchical Verilator step for the repeated feedline, lane and tone was
+  not tried.
 
 ``make coverage-ci``
 ~~~~~~~~~~~~~~~~~~~~
 
 ``make coverage`` runs the whole of ``dv/tests/tests.list``. ``make
 coverage-ci`` runs the tests of ``dv/tests/coverage_ci.list`` with the
-thresholds of the full run, and is meant for CI. CI does not run it yet,
-because it fails on the 12 cover points above and would take the CI run
-over its budget of about 10,000 CPU s. ``.ci/run`` prints its own CPU time,
-children included, at its end. The
-list holds every unit test and 18 top-level tests (8 of the IQ build, 10 of
+thresholds of the full run. CI runs it as the last step of ``.ci/run``, so
+that its failure hides no result of the other steps. ``.ci/run`` prints its
+own CPU time, children included, at its end. The list holds every unit test and 18 top-level tests (8 of the IQ build, 10 of
 the ADC build), chosen from the full run so that together they reach both
 90% figures of each build and every cover point that the whole list
 reaches. It shares its benches with ``make coverage`` (``COV_BENCH_DIR``).
+
+The clean-clone run of ``make coverage-ci`` above passed all its 58 tests.
+It reached 99.1% of lines and 97.9% of branches in the IQ build, 99.3% and
+98.4% in the ADC build, and 99.3% and 98.4% in the whole of ``rtl/``, on the
+present RTL. It failed on its cover points: the IQ build reached 39 of its
+40 and the ADC build 62 of its 75. Besides the 12 points above, the ADC
+build missed the likelihood tie and the access after reset, which the list
+reached when it was chosen. The ADC model from before the change, run on
+the same ten ADC tests and seeds, misses the same two, so the tasks out of
+line are not the cause.
+
+A run of ``.ci/run`` costs about 8,850 CPU s with it: the 4,613 CPU s of
+``make coverage-ci`` above and the 4,237 that CI reported for its other
+steps (of these, ``make lint`` took 73 CPU s here and ``make elab`` 3). This
+is under the budget of about 10,000 CPU s that lets a two-core machine
+finish within its 120 minutes. The whole of ``.ci/run`` with coverage was
+not timed.
 
 The full run above was made before the fixes of three unit testbenches
 (``lane``, ``regfile_adc`` and ``regfile_adc_2``), which then failed in

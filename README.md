@@ -110,11 +110,14 @@ make gate        # a top-level test and a reset from unknown values on each buil
 
 The test command is `make test`. `bash .ci/run` installs what the checks
 need and runs lint, elab, test, the mutants, the proofs of the equivalent
-mutants and `make formal`, and prints its own CPU time at the end. It does
-not run coverage: `make coverage-ci` fails on 12 cover points that no test
-reaches yet, and it would take a two-core CI run over its budget (see
-`doc/known_issues.rst`). The tools behind each step, their versions and
-their options are listed in `tools/README.rst`.
+mutants, `make formal` and, last, `make coverage-ci`, and prints its own CPU
+time at the end. `make coverage-ci` fails until tests reach the cover points
+listed in `doc/known_issues.rst`, so CI fails on it for now. From a clean
+clone, `make coverage-ci JOBS=2 NPROC=2` took 4,613 CPU s on a shared machine
+of 8 cores (load about 20). With the 4,237 CPU s that CI reported for its
+other steps, a run of `.ci/run` comes to about 8,850 CPU s. Verilator and the
+other EDA tools come with the machine. The tools behind each step, their
+versions and their options are listed in `tools/README.rst`.
 
 ## Measured results
 
