@@ -389,6 +389,10 @@ Coverage
   ``-O1`` was chosen over ``-O0`` from the IQ bench alone (two tests, before
   its tasks were out of line). The unit benches at ``-O0`` and ``-O2`` were
   not measured.
+* A bench's ``times`` file holds the last build only. A later run that finds
+  the bench up to date writes the skipped steps' times (under a second) over
+  the real ones, and two runs that build the same bench folder at once
+  collide. The figures must be read before the next run.
 * The likelihood-tie point reads the LLR unit's clamp register five cycles
   after the unit's input. If the stages of ``zq_llr`` change, the bind must
   follow.
