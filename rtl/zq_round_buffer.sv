@@ -1089,6 +1089,57 @@ module zq_round_buffer #(
           )
       );
   end
+
+  // ARRIVAL MASK OF A SLOT
+  // Each slot keeps a copy of the mask written by its round token, from that write until the
+  // round leaves. A read of the slot in that time must return the copy. A read of the slot
+  // being written in the same cycle returns the old data and is not compared.
+  logic [Positions-1:0] mask_copy_q[Slots];
+  logic [Slots-1:0] mask_kept_q;
+  logic mask_check_q;
+  logic [Positions-1:0] mask_expected_q;
+  logic mask_wrong;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_kept_q  <= '0;
+      mask_check_q <= 1'b0;
+    end else begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (mask_write && mask_slot_q == SlotW'(s)) begin
+          mask_kept_q[s] <= 1'b1;
+        end else if (restart_i || (leave_valid_i && leave_slot_i == SlotW'(s))) begin
+          mask_kept_q[s] <= 1'b0;
+        end
+      end
+      mask_check_q <= mask_read_i && mask_kept_q[mask_slot_i] &&
+          !(mask_write && mask_slot_q == mask_slot_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mask_write) begin
+      mask_copy_q[mask_slot_q] <= mask_q;
+    end
+    if (mask_read_i) begin
+      mask_expected_q <= mask_copy_q[mask_slot_i];
+    end
+  end
+
+  assign mask_wrong = mask_check_q && mask_o != MaskW'(mask_expected_q);
+
+  a_mask_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mask_wrong)
+  else
+    $error(
+        "zq_round_buffer: mask read %h differs from the mask %h handed over with the round",
+        $sampled(
+            mask_o
+        ),
+        $sampled(
+            mask_expected_q
+        )
+    );
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
