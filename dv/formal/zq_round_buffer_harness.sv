@@ -31,8 +31,9 @@ module zq_round_buffer_harness
     input logic      [ ZqCountW-1:0] close_arrived_i,
     input logic      [Positions-1:0] close_mask_i,
 
-    // oldest round leaving the queue
+    // oldest round or skip leaving the queue
     input logic leave_valid_i,
+    input logic skip_leave_i,
 
     // restart, with the new first round
     input logic      restart_i,
@@ -89,8 +90,8 @@ module zq_round_buffer_harness
 
   // TAGGER AND QUEUE MODEL
   // Tokens follow the tagger: each starts at the next round, a round token takes the next slot
-  // and a skip keeps it for the first round after its range. Rounds leave in handover order, and
-  // the next round to emit follows the last round that left.
+  // and a skip keeps it for the first round after its range. Rounds and skips leave in handover
+  // order, and the next round to emit follows the last round or skip range that left.
   zq_gen_t generation_q;
   zq_round_t next_round_q;
   slot_t next_slot_q;
@@ -108,6 +109,16 @@ module zq_round_buffer_harness
   zq_gen_t left_gen_q[Slots];
   logic [1:0] claims_q[Slots];
 
+  // Skips waiting, front first, each with the rounds handed over ahead of it
+  logic [1:0] skip_valid_q;
+  zq_round_t skip_last_q[2];
+  logic [TakenW-1:0] skip_ahead_q[2];
+  logic [1:0] skip_kept_valid;
+  zq_round_t skip_kept_last[2];
+  logic [TakenW-1:0] skip_kept_ahead[2];
+  logic skip_front;
+  logic [TakenW-1:0] taken_left;
+
   logic claim_in;
   logic skip_in;
   zq_close_t close;
@@ -117,6 +128,22 @@ module zq_round_buffer_harness
   assign claim_in = close_valid_i && !close_skip_i;
   assign skip_in = close_valid_i && close_skip_i;
   assign leave_slot = oldest_q;
+  assign skip_front = skip_valid_q[0] && skip_ahead_q[0] == '0;
+  assign taken_left = taken_q - TakenW'(leave_valid_i);
+
+  // skips after this cycle's departures
+  always_comb begin
+    skip_kept_valid = skip_leave_i ? {1'b0, skip_valid_q[1]} : skip_valid_q;
+    skip_kept_last[0] = skip_leave_i ? skip_last_q[1] : skip_last_q[0];
+    skip_kept_last[1] = skip_last_q[1];
+    skip_kept_ahead[0] = skip_leave_i ? skip_ahead_q[1] : skip_ahead_q[0];
+    skip_kept_ahead[1] = skip_ahead_q[1];
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (leave_valid_i && skip_kept_ahead[k] != '0) begin
+        skip_kept_ahead[k] = skip_kept_ahead[k] - TakenW'(1);
+      end
+    end
+  end
 
   always_comb begin
     close = '0;
@@ -140,6 +167,7 @@ module zq_round_buffer_harness
       next_emit_q <= '0;
       owned_q <= '0;
       left_valid_q <= '0;
+      skip_valid_q <= '0;
       for (int unsigned s = 0; s < Slots; s++) begin
         claims_q[s] <= '0;
       end
@@ -152,6 +180,7 @@ module zq_round_buffer_harness
       next_emit_q <= round_start_i;
       owned_q <= '0;
       left_valid_q <= '0;
+      skip_valid_q <= '0;
     end else begin
       if (close_valid_i) begin
         generation_q <= close.generation;
@@ -178,7 +207,19 @@ module zq_round_buffer_harness
           owned_q[leave_slot] <= 1'b0;
         end
       end
-      taken_q <= taken_q + TakenW'(claim_in) - TakenW'(leave_valid_i);
+      if (skip_leave_i) begin
+        next_emit_q <= skip_last_q[0] + zq_round_t'(1);
+      end
+      taken_q <= taken_left + TakenW'(claim_in);
+
+      skip_valid_q <= skip_kept_valid;
+      skip_last_q <= skip_kept_last;
+      skip_ahead_q <= skip_kept_ahead;
+      if (skip_in) begin
+        skip_valid_q[skip_kept_valid[0]] <= 1'b1;
+        skip_last_q[skip_kept_valid[0]] <= close_last_i;
+        skip_ahead_q[skip_kept_valid[0]] <= taken_left;
+      end
     end
   end
 
@@ -281,10 +322,13 @@ module zq_round_buffer_harness
       // a round token finds its slot free, and a skip names its range forward
       assume (!(claim_in && owned_q[next_slot_q] && !(leave_valid_i && leave_slot == next_slot_q)));
       assume (!(skip_in && round_diff(close_last_i, next_round_q) < 0));
+      assume (!(skip_in && skip_kept_valid[1]));
       assume (close_arrived_i <= ZqCountW'(Positions));
 
-      // the oldest round leaves, once the buffer has taken it
-      assume (!(leave_valid_i && (taken_q == '0 || !held[leave_slot])));
+      // the oldest round leaves once the buffer has taken it, and a skip once every round
+      // ahead of it has left
+      assume (!(leave_valid_i && (taken_q == '0 || !held[leave_slot] || skip_front)));
+      assume (!(skip_leave_i && (!skip_front || leave_valid_i)));
 
       // records
       assume (!(record && !(record_owner || record_next || record_late || record_old)));
@@ -493,6 +537,7 @@ module zq_round_buffer_harness
   always_comb begin
     if (rst_ni && Part == 0) begin
       cover (leave_valid_i);
+      cover (skip_leave_i && taken_q != '0);
       cover (discard && pipe_valid_q[1] && !pipe_plain_q[1] && pipe_gen_q[1] != generation_q);
       cover (discard && pipe_valid_q[1] && !pipe_plain_q[1] && pipe_gen_q[1] == generation_q);
       cover (claim_in && claims_q[next_slot_q] == 2'd2);
