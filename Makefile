@@ -271,7 +271,9 @@ FORMAL_PROOFS = \
   dv/formal/zq_round_buffer.sby:slots \
   dv/formal/zq_round_buffer.sby:arrivals \
   dv/formal/zq_round_buffer.sby:abandoned \
-  dv/formal/zq_round_buffer.sby:cover
+  dv/formal/zq_round_buffer.sby:cover \
+  dv/formal/zq_round_buffer.sby:iq \
+  dv/formal/zq_round_buffer.sby:iq_cover
 
 # proofs too slow for CI
 FORMAL_LONG_PROOFS = \

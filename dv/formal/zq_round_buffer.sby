@@ -1,8 +1,11 @@
 [tasks]
-slots
-arrivals
-abandoned
-cover
+slots adc
+arrivals adc
+abandoned adc
+cover adc
+iq iq_build
+iq_span iq_build
+iq_cover iq_build
 
 [options]
 slots: mode bmc
@@ -10,17 +13,31 @@ arrivals: mode bmc
 abandoned: mode bmc
 cover: mode cover
 # The third owner of a slot is handed over by cycle 10.
-depth 12
+adc: depth 12
+iq: mode bmc
+iq: depth 7
+iq_span: mode bmc
+iq_span: depth 6
+iq_cover: mode cover
+iq_cover: depth 8
 
 [engines]
-smtbmc bitwuzla
+adc: smtbmc bitwuzla
+iq: abc bmc3
+iq_span: abc bmc3
+iq_cover: smtbmc bitwuzla
 
 [script]
 slots: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=1 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
 arrivals: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=2 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
 abandoned: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=3 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
 cover: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
-hierarchy -top zq_round_buffer_harness
+iq: read_slang -D SYNTHESIS --top zq_round_buffer_iq_harness -G Part=1 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_iq_harness.sv
+# More than 2^16 rounds in flight alias the buffer's kept range, and this task fails.
+iq_span: read_slang -D SYNTHESIS --top zq_round_buffer_iq_harness -G Part=1 -G SpanLimit=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_iq_harness.sv
+iq_cover: read_slang -D SYNTHESIS --top zq_round_buffer_iq_harness -G Part=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_iq_harness.sv
+adc: hierarchy -top zq_round_buffer_harness
+iq_build: hierarchy -top zq_round_buffer_iq_harness
 proc
 flatten
 memory
@@ -32,3 +49,4 @@ rtl/zq_macro_pkg.sv
 rtl/zq_ram_1r1w.sv
 rtl/zq_round_buffer.sv
 dv/formal/zq_round_buffer_harness.sv
+dv/formal/zq_round_buffer_iq_harness.sv

@@ -1,0 +1,513 @@
+// Round buffer of the IQ build at 4 slots of 2 words, under a model of the tagger and the queue.
+module zq_round_buffer_iq_harness
+  import zq_pkg::*;
+#(
+    parameter int unsigned Slots = 4,
+    parameter int unsigned Positions = 8,
+    // properties (1) or cover points only (0)
+    parameter int unsigned Part = 0,
+    // rounds from the next to emit to the end of the newest handover stay below 2^15
+    parameter bit SpanLimit = 1'b1,
+    localparam int unsigned SlotW = $clog2(Slots),
+    localparam int unsigned PosW = $clog2(Positions)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // record from the lane
+    input logic                  res_valid_i,
+    input logic                  res_in_frame_i,
+    input zq_round_t             res_round_i,
+    input logic      [SlotW-1:0] res_slot_i,
+    input logic      [ PosW-1:0] res_position_i,
+    input logic                  res_leak_i,
+    input logic                  res_erasure_i,
+    input zq_llr_t               res_llr_i,
+
+    // handover or skip of the next rounds
+    input logic                      close_valid_i,
+    input logic                      close_skip_i,
+    input zq_round_t                 close_last_i,   // last skipped round
+    input logic      [Positions-1:0] close_mask_i,
+
+    // oldest round or skip leaving the queue
+    input logic leave_valid_i,
+    input logic skip_leave_i,
+
+    // restart, with the new first round
+    input logic      restart_i,
+    input zq_round_t round_start_i,
+
+    // emitter reads
+    input logic                    word_read_i,
+    input logic [SlotW+ZqPosW-3:0] word_addr_i,
+    input logic                    mask_read_i,
+    input logic [       SlotW-1:0] mask_slot_i
+);
+
+  localparam int unsigned MaskW = 2 ** ZqPosW;
+  localparam int unsigned DataW = 4 * $bits(zq_entry_t);
+  localparam int unsigned CountW = $clog2(Positions + 1);
+  localparam int unsigned TakenW = $clog2(Slots + 1);
+  localparam int unsigned Held = 1;
+  localparam int unsigned Reach = 2 * Held;  // rounds the tagger can still hold
+
+  // Records of a round reach the buffer until 2 cycles after its handover, and the queue takes
+  // the round from 4 cycles after it. In the chip these are 19 and 21 cycles.
+  localparam logic [1:0] LastRecordAge = 2'd1;
+  localparam logic [1:0] WaitAge = 2'd3;
+
+  localparam zq_cfg_t Cfg = '{
+      build: ZqBuildIq,
+      channels: Positions,
+      lanes: ZqCfgIq.lanes,
+      open_rounds: 1,
+      held_rounds: Held,
+      round_slots: Slots,
+      frame_positions: Positions,
+      max_depth: 1,
+      out_fifo_depth: 4
+  };
+
+  typedef logic [SlotW-1:0] slot_t;
+
+  function automatic logic [CountW-1:0] ones(logic [Positions-1:0] bits);
+    logic [CountW-1:0] total;
+    total = '0;
+    for (int unsigned p = 0; p < Positions; p++) begin
+      total = total + CountW'(bits[p]);
+    end
+    return total;
+  endfunction
+
+  // RESET
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_ni == started_q);
+  end
+
+  // TAGGER AND QUEUE MODEL
+  // A round token takes the next slot, and a skip keeps it for the first round after its range.
+  // Rounds and skips leave the queue in handover order, and the next round to emit follows the
+  // last round or skip range that left.
+  zq_round_t next_round_q;
+  slot_t next_slot_q;
+  slot_t oldest_q;
+  logic [TakenW-1:0] taken_q;
+  zq_round_t next_emit_q;
+
+  logic [Slots-1:0] owned_q;
+  zq_round_t owner_round_q[Slots];
+  logic [Positions-1:0] owner_mask_q[Slots];
+  logic [1:0] age_q[Slots];  // cycles since the handover, less one, saturating
+
+  // Skips waiting, front first, each with the rounds handed over ahead of it
+  logic [1:0] skip_valid_q;
+  zq_round_t skip_last_q[2];
+  logic [TakenW-1:0] skip_ahead_q[2];
+  logic [1:0] skip_kept_valid;
+  zq_round_t skip_kept_last[2];
+  logic [TakenW-1:0] skip_kept_ahead[2];
+
+  logic claim_in;
+  logic skip_in;
+  logic leave_head;
+  logic skip_front;
+  logic skip_out;
+  zq_close_t close;
+  logic [MaskW-1:0] close_mask;
+  slot_t leave_slot;
+  logic [TakenW-1:0] taken_left;
+
+  assign claim_in = close_valid_i && !close_skip_i;
+  assign skip_in = close_valid_i && close_skip_i;
+  assign leave_slot = oldest_q;
+  assign skip_front = skip_valid_q[0] && skip_ahead_q[0] == '0;
+  assign leave_head = leave_valid_i;
+  assign skip_out = skip_leave_i;
+  assign taken_left = taken_q - TakenW'(leave_head);
+
+  // skips after this cycle's departures
+  always_comb begin
+    skip_kept_valid = skip_out ? {1'b0, skip_valid_q[1]} : skip_valid_q;
+    skip_kept_last[0] = skip_out ? skip_last_q[1] : skip_last_q[0];
+    skip_kept_last[1] = skip_last_q[1];
+    skip_kept_ahead[0] = skip_out ? skip_ahead_q[1] : skip_ahead_q[0];
+    skip_kept_ahead[1] = skip_ahead_q[1];
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (leave_head && skip_kept_ahead[k] != '0) begin
+        skip_kept_ahead[k] = skip_kept_ahead[k] - TakenW'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    close = '0;
+    close.kind = close_skip_i ? ZqCloseSkip : ZqCloseRound;
+    close.slot = ZqSlotW'(next_slot_q);
+    close.round = next_round_q;
+    close.last = close_skip_i ? close_last_i : next_round_q;
+    close.final_round = 1'b0;
+    close.arrived = close_skip_i ? '0 : ZqCountW'(ones(close_mask_i));
+    close.generation = '0;
+    close_mask = close_skip_i ? '0 : MaskW'(close_mask_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_round_q <= '0;
+      next_slot_q <= '0;
+      oldest_q <= '0;
+      taken_q <= '0;
+      next_emit_q <= '0;
+      owned_q <= '0;
+      skip_valid_q <= '0;
+      for (int unsigned s = 0; s < Slots; s++) begin
+        age_q[s] <= '0;
+      end
+    end else if (restart_i) begin
+      next_round_q <= round_start_i;
+      next_slot_q <= '0;
+      oldest_q <= '0;
+      taken_q <= '0;
+      next_emit_q <= round_start_i;
+      owned_q <= '0;
+      skip_valid_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (owned_q[s] && age_q[s] != WaitAge) begin
+          age_q[s] <= age_q[s] + 2'd1;
+        end
+      end
+
+      if (close_valid_i) begin
+        next_round_q <= close.last + zq_round_t'(1);
+      end
+      if (claim_in) begin
+        next_slot_q <= next_slot_q + slot_t'(1);
+        owned_q[next_slot_q] <= 1'b1;
+        owner_round_q[next_slot_q] <= close.round;
+        owner_mask_q[next_slot_q] <= close_mask_i;
+        age_q[next_slot_q] <= '0;
+      end
+      if (leave_head) begin
+        oldest_q <= oldest_q + slot_t'(1);
+        next_emit_q <= owner_round_q[leave_slot] + zq_round_t'(1);
+        if (!(claim_in && next_slot_q == leave_slot)) begin
+          owned_q[leave_slot] <= 1'b0;
+        end
+      end
+      if (skip_out) begin
+        next_emit_q <= skip_last_q[0] + zq_round_t'(1);
+      end
+      taken_q <= taken_left + TakenW'(claim_in);
+
+      // skips in order, each counting the rounds still ahead of it
+      skip_valid_q <= skip_kept_valid;
+      skip_last_q <= skip_kept_last;
+      skip_ahead_q <= skip_kept_ahead;
+      if (skip_in) begin
+        skip_valid_q[skip_kept_valid[0]] <= 1'b1;
+        skip_last_q[skip_kept_valid[0]] <= close_last_i;
+        skip_ahead_q[skip_kept_valid[0]] <= taken_left;
+      end
+    end
+  end
+
+  // RECORDS
+  // A record fills a position of a round handed over until 2 cycles after its handover, or of a
+  // round the tagger can still hold, at the slot that round will take while it is free. Records
+  // of the rounds that a skip abandoned may still come, before any record of a later round, at
+  // the slots those rounds would have taken. Each position of a round is filled once, and the
+  // arrival mask of a round names exactly the positions its records fill.
+  logic record;
+  logic record_owner;
+  logic record_next;
+  logic record_abandoned;
+  zq_round_t ahead;
+  zq_round_t behind;
+  logic [Slots-1:0][Positions-1:0] sent_q;
+  logic [Positions-1:0] sent_before;
+  logic abandon_open_q;
+  zq_round_t abandon_round_q;
+  slot_t abandon_slot_q;
+  logic [Slots-1:0] fresh_q;  // handed over since the abandoned rounds were opened
+  zq_result_t res;
+
+  assign record = rst_ni && res_valid_i && res_in_frame_i;
+  assign record_owner = owned_q[res_slot_i] && owner_round_q[res_slot_i] == res_round_i &&
+      age_q[res_slot_i] <= LastRecordAge && owner_mask_q[res_slot_i][res_position_i];
+  assign ahead = res_round_i - next_round_q;
+  assign record_next = ahead < zq_round_t'(Reach) && res_slot_i == next_slot_q + slot_t'(ahead) &&
+      !owned_q[res_slot_i];
+  assign behind = res_round_i - abandon_round_q;
+  assign record_abandoned = abandon_open_q && behind < zq_round_t'(Reach) &&
+      res_slot_i == abandon_slot_q + slot_t'(behind) && (!owned_q[res_slot_i] || fresh_q[res_slot_i]);
+  assign sent_before = (leave_head && leave_slot == next_slot_q) ? '0 : sent_q[next_slot_q];
+
+  always_comb begin
+    res = '0;
+    res.rec.round = res_round_i;
+    res.rec.slot = ZqSlotW'(res_slot_i);
+    res.rec.position = ZqPosW'(res_position_i);
+    res.rec.in_frame = res_in_frame_i;
+    res.rec.status = res_in_frame_i ? ZqStNormal : ZqStLate;
+    res.leak = res_leak_i;
+    res.erasure = res_erasure_i;
+    res.llr = res_llr_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+      abandon_open_q <= 1'b0;
+      fresh_q <= '0;
+    end else if (restart_i) begin
+      sent_q <= '0;
+      abandon_open_q <= 1'b0;
+      fresh_q <= '0;
+    end else begin
+      if (record && (record_owner || record_next)) begin
+        sent_q[res_slot_i][res_position_i] <= 1'b1;
+      end
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (skip_in && !owned_q[s]) begin
+          sent_q[s] <= '0;
+        end
+      end
+      if (leave_head) begin
+        sent_q[leave_slot] <= '0;
+      end
+
+      if (claim_in) begin
+        fresh_q[next_slot_q] <= 1'b1;
+      end
+      if (record && (record_next || (record_owner && fresh_q[res_slot_i]))) begin
+        abandon_open_q <= 1'b0;
+      end
+      if (skip_in && !abandon_open_q) begin
+        abandon_open_q <= 1'b1;
+        abandon_round_q <= next_round_q;
+        abandon_slot_q <= next_slot_q;
+        fresh_q <= '0;
+      end
+    end
+  end
+
+  // INPUT RULES
+  logic record_recent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_recent_q <= 1'b0;
+    end else begin
+      record_recent_q <= record;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // A round token finds its slot free and its mask holding the positions filled so far. A
+      // skip covers every round the tagger can hold, and skips wait in the queue two at most.
+      assume (!(claim_in && owned_q[next_slot_q] && !(leave_head && leave_slot == next_slot_q)));
+      assume (!(claim_in && (sent_before & ~close_mask_i) != '0));
+      assume (!(skip_in && int'(round_diff(close_last_i, next_round_q)) < int'(Reach) - 1));
+      assume (!(skip_in && skip_kept_valid[1]));
+      if (SpanLimit) begin
+        assume (!(close_valid_i && zq_round_t'(close.last + zq_round_t'(1) - next_emit_q) >=
+                  zq_round_t'(1 << (ZqRoundW - 1))));
+      end
+
+      // the oldest round leaves once it waits, and a skip once every round ahead of it has left
+      assume (!(leave_head && (taken_q == '0 || !owned_q[leave_slot] ||
+                               age_q[leave_slot] != WaitAge || skip_front)));
+      assume (!(skip_out && (!skip_front || leave_head)));
+
+      // records
+      assume (!(record && !(record_owner || record_next || record_abandoned)));
+      assume (!(record && (record_owner || record_next) && record_abandoned));
+      assume (!(record && (record_owner || record_next) && sent_q[res_slot_i][res_position_i]));
+      assume (!(record && record_next && claim_in && ahead == '0 &&
+                !close_mask_i[res_position_i]));
+      for (int unsigned s = 0; s < Slots; s++) begin
+        assume (!(owned_q[s] && age_q[s] > LastRecordAge && sent_q[s] != owner_mask_q[s]));
+      end
+
+      // a restart only while drained
+      assume (!(restart_i && (close_valid_i || record || record_recent_q)));
+    end
+  end
+
+  // DESIGN
+  logic discard;
+  /* verilator lint_off UNUSEDSIGNAL */
+  zq_inc_t abandoned;
+  logic busy;
+  logic [DataW-1:0] word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MaskW-1:0] mask;
+  logic head_done;
+
+  zq_round_buffer #(
+      .Cfg(Cfg)
+  ) u_buffer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .res_valid_i    (res_valid_i),
+      .res_i          (res),
+      .next_emit_i    (next_emit_q),
+      .discard_o      (discard),
+      .abandoned_o    (abandoned),
+      .busy_o         (busy),
+      .close_valid_i  (close_valid_i),
+      .close_i        (close),
+      .close_mask_i   (close_mask),
+      .word_read_i    (word_read_i),
+      .word_addr_i    (word_addr_i),
+      .word_o         (word),
+      .mask_read_i    (mask_read_i),
+      .mask_slot_i    (mask_slot_i),
+      .mask_o         (mask),
+      .read_round_i   ('0),
+      .read_busy_i    (1'b0),
+      .start_valid_i  (1'b0),
+      .start_round_i  ('0),
+      .start_slot_i   ('0),
+      .start_arrived_i('0),
+      .leave_valid_i  (leave_head),
+      .leave_slot_i   (leave_slot),
+      .head_slot_i    (oldest_q),
+      .head_done_o    (head_done),
+      .restart_i      (restart_i)
+  );
+
+  logic write;
+  slot_t write_slot;
+  logic [PosW-1:0] write_position;
+
+  assign write = u_buffer.write;
+  assign write_slot = u_buffer.write_slot;
+  assign write_position = u_buffer.write_position;
+
+  // RECORDS ON THEIR WAY
+  // A record of a round the tagger could still hold is abandoned when a skip comes before it
+  // is written.
+  logic pipe_valid_q;
+  logic pipe_own_q;
+  logic pipe_abandoned_q;
+  zq_round_t pipe_round_q;
+  slot_t pipe_slot_q;
+  logic [PosW-1:0] pipe_position_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= 1'b0;
+    end else begin
+      pipe_valid_q <= record;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pipe_own_q <= record_owner || record_next;
+    pipe_abandoned_q <= record_abandoned || (record_next && skip_in);
+    pipe_round_q <= res_round_i;
+    pipe_slot_q <= res_slot_i;
+    pipe_position_q <= res_position_i;
+  end
+
+  // ARRIVALS
+  // One bit per slot and position, set by a write of the slot's own round and cleared when the
+  // round leaves, or at a skip while the slot has no owner. A clear wins over a write in the
+  // same cycle.
+  logic [Slots-1:0][Positions-1:0] arrived_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_q <= '0;
+    end else if (restart_i) begin
+      arrived_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if ((leave_head && leave_slot == slot_t'(s)) || (skip_in && !owned_q[s])) begin
+          arrived_q[s] <= '0;
+        end else if (write && write_slot == slot_t'(s) && pipe_own_q && !pipe_abandoned_q) begin
+          arrived_q[s][write_position] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Mask read of a slot whose mask has been written
+  logic mask_check_q;
+  logic [Positions-1:0] mask_expected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_check_q <= 1'b0;
+    end else begin
+      mask_check_q <= mask_read_i && owned_q[mask_slot_i] && age_q[mask_slot_i] != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mask_expected_q <= owner_mask_q[mask_slot_i];
+  end
+
+  logic head_waits;
+
+  assign head_waits = taken_q != '0 && owned_q[oldest_q] && age_q[oldest_q] == WaitAge &&
+      !skip_front;
+
+  // PROPERTIES
+  always_comb begin
+    if (rst_ni && Part == 1) begin
+      // every record is written or discarded, and a written one lands at its own slot and position
+      assert ((write || discard) == pipe_valid_q);
+      assert (!(write && discard));
+      if (write) begin
+        assert (write_slot == pipe_slot_q && write_position == pipe_position_q);
+      end
+
+      // A record of a round that is handed over or still held by the tagger is written, into a
+      // slot that no other round holds. A record of an abandoned round finds no arrival there.
+      if (pipe_valid_q && pipe_own_q && !pipe_abandoned_q) begin
+        assert (write);
+        assert (!arrived_q[pipe_slot_q][pipe_position_q]);
+        if (owned_q[pipe_slot_q]) begin
+          assert (owner_round_q[pipe_slot_q] == pipe_round_q);
+        end
+      end
+      if (write && !(pipe_own_q && !pipe_abandoned_q)) begin
+        assert (!arrived_q[write_slot][write_position]);
+      end
+
+      // the mask read of a slot is the mask handed over with its round
+      if (mask_check_q) begin
+        assert (mask == MaskW'(mask_expected_q));
+      end
+
+      // a waiting head round has every record it counted, and the head flag is raised
+      if (head_waits) begin
+        assert (arrived_q[oldest_q] == owner_mask_q[oldest_q]);
+        assert (head_done);
+      end
+    end
+  end
+
+  // COVER POINTS
+  always_comb begin
+    if (rst_ni && Part == 0) begin
+      cover (leave_head && owner_mask_q[leave_slot] != '0);
+      cover (head_waits && head_done && arrived_q[oldest_q] != '0);
+      cover (discard);
+      cover (skip_out && leave_head == 1'b0 && taken_q != '0);
+      cover (write && pipe_abandoned_q && owned_q[write_slot]);
+    end
+  end
+
+endmodule
