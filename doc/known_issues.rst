@@ -11,9 +11,13 @@ Features not built
 None. Every feature of the requirements is built and tested at the top
 level of its build.
 
-The known-issues list holds no data corruption and no hang. The one test
-that fails, ``adc_model_random_6`` in Verilator only, fails on an assertion
-that Verilator misjudges (see Failing tests).
+The known-issues list holds one data corruption and no hang. A proof of the
+IQ build's round buffer finds a record of a round already handed over
+discarded once 2^16 or more rounds are in flight, which two long
+resynchronisations can bring about while the queue's delay line or a
+stalled decoder holds their skips. The proof task ``iq_span`` fails on it. The one test that fails,
+``adc_model_random_6`` in Verilator only, fails on an assertion that
+Verilator misjudges (see Failing tests).
 
 Sign-off
 --------
@@ -144,13 +148,24 @@ Sign-off
   proved to 43 cycles in ``make formal``, and unbounded only in ``make
   formal-long``, which takes about nine minutes and is not in CI. In the
   queue proofs the head flag and the read data are free inputs.
-* The round buffer is proved in the ADC build only, at 4 slots of 2 words and
-  only to 12 cycles, because each further cycle takes the solver about three
-  times as long. The IQ build's round buffer, whose slots carry no owner, is
-  in no proof. The buffer's proof takes the next round to emit as exactly one
-  past the last round that left, whereas the queue moves it past a merged
-  skip range too, and it checks the arrival masks only through the read port.
-  The arrival-mask rule has no concurrent assertion in the RTL. The RTL's
+* The round buffer's proofs are bounded, at 4 slots of 2 words: the ADC
+  build's to 12 cycles and the IQ build's to 7, because each further cycle
+  takes the solver about three (ADC) or five (IQ) times as long. We tried for
+  unbounded proofs and did not get one. For the IQ build, k-induction with
+  invariants on the queue model's order (rounds and skips ascending from the
+  next round to emit), the buffer's record stage and newest handover, the
+  masks and the records sent against the arrivals did not finish an
+  induction step: yices was stopped after 10 minutes, bitwuzla after 7 and
+  10, and boolector after 2. With the order invariants alone, yices was
+  stopped after 4 minutes and boolector after 2. Those invariants are
+  therefore not in the harness. For the ADC build, abc pdr on the task
+  ``slots`` (before skips left the queue model) proved 21 of its 23
+  assertions within 3 minutes, but not the owner round of a written record or
+  the rule for a write into a free slot within 14 minutes, and abc bmc3 grew
+  as fast as smtbmc. The data words are not the cause, because the entry RAM
+  feeds no property and is removed before the solver runs. The IQ proof
+  limits the rounds in flight to fewer than 2^15 (see Failing tests). Both
+  proofs check the arrival masks through the read port only. The RTL's
   arrival checks are narrower than the proof. They cover owned slots only and
   compare the count of the head and the written slot, because the
   assembler's own testbench sends records outside the tagger's rules that
@@ -331,6 +346,41 @@ found these:
   already holding, is swap-late in the design, while the model, which has
   not resolved the swap yet, expects a window. We have not seen a run meet
   this, and no test aims at it.
+
+The round buffer's proof of the IQ build without the limit on rounds in
+flight (``sby -f dv/formal/zq_round_buffer.sby iq_span``, not in ``make
+formal``) fails in cycle 4, on a fault of the design:
+
+* In its trace a skip of rounds 0 to 32,766 is handed over in cycle 1 and a
+  skip of rounds 32,767 to 65,534 in cycle 2, while the next round to emit
+  stays 0. In the chip it stays there while both skips wait in the queue's
+  21-cycle delay line, or behind a waiting head round while the decoder is
+  stalled. Round 65,535 is handed over to slot 0 in cycle 3, and a record of
+  it for position 4 arrives in the same cycle.
+* In cycle 4 the end of the newest handover has wrapped to 0, the next round
+  to emit, so the buffer keeps only the next 2 rounds and discards the record
+  as stale. It should have been written into slot 0, because its round has
+  been handed over and has not left. The head flag is always raised in the
+  IQ build, so the round's frame would read whatever slot 0 held at that
+  position.
+* The kept range of the specification (Detector frames, Round buffer) is
+  taken modulo 2^16, although the specification says that a record is kept
+  however far a resynchronisation has moved the round number. Once 2^16 or
+  more rounds lie between the next round to emit and the end of the newest
+  handover, a record of a round more than the excess behind that end can be
+  discarded. This trace has exactly 2^16. Two resynchronisations of about
+  2^15 rounds each with a round handed over between them reach it with that
+  round's records still on their way, which the unit testbench's merged
+  long ranges (all skips handed over back to back) do not.
+* The ADC build takes the same stale check before its owner match, so by
+  reading the RTL such a record is discarded and counted there too, and its
+  round waits until a queue-full drop or a restart. No proof covers that
+  case.
+* A fix could count the rounds in flight in the round queue, saturating as
+  the gap count does, and have the tagger hold a resynchronisation while that
+  count could pass 2^15. Another is to keep an IQ record by the round queued
+  at its slot, as the ADC build does with its slot owners. The RTL is
+  unchanged.
 
 Coverage
 ~~~~~~~~

@@ -327,8 +327,11 @@ A model of the tagger and the queue drives the buffer's inputs:
   and a free arrival count and mask. A skip names a free range from the next
   round, keeps the slot and starts the next generation.
 * The oldest round handed over leaves, at any time from the cycle in which
-  the buffer owns its slot. The next round to emit is the one after the last
-  round that left.
+  the buffer owns its slot. A skip leaves once every round handed over before
+  it has left, at any time from the cycle after its handover, and up to 2
+  skips wait at once. The next round to emit is the one after the last round
+  that left, or after the last round of the skip range that left, as in the
+  round queue.
 * A record is free in round, generation, slot and position within the
   configured sizes, but one of the current generation belongs to a round that
   is handed over and has not left, to the last round that left its slot, or
@@ -346,8 +349,6 @@ restart (``a_record_fields``, ``a_close_fields``, ``a_token_generation``,
 asserted in the core (``a_record_ahead`` and ``a_record_behind``), because
 the testbench of the assembler alone sends records that no tagger would.
 The round queue checks that rounds leave in order (``a_head_in_order``).
-The next round to emit is taken as exactly one past the last round that
-left, although the queue also moves it past a skipped range.
 
 The harness keeps one arrival bit per slot and position, set when the buffer
 writes the position and cleared when the slot's round leaves, at a restart,
@@ -356,13 +357,57 @@ compared with the buffer's own registers.
 
 The proof is bounded to 12 cycles. A slot can take its third round from
 cycle 7 on, and by cycle 11 three of the four slots can have done so. The
-solver's time grows about threefold with each further cycle. The cover task
-reaches a round leaving its slot, a record discarded for an older generation
-and one discarded as a late record of a round that has left, a slot taken by
-its third round, all four slots owned, abandoned records counted at a skip,
-and the head flag raised for a round with arrivals, within 12 cycles. An
-unreached cover point fails the task. The cover task took 7 s in ``make
-formal``.
+solver's time grows about threefold with each further cycle. The entry RAM
+feeds no property and is removed before the solver sees the model, so
+abstracting the data words would not make the proof deeper. The cover task
+reaches a round leaving its slot, a skip range leaving ahead of a round
+handed over, a record discarded for an older generation and one discarded as
+a late record of a round that has left, a slot taken by its third round, all
+four slots owned, abandoned records counted at a skip, and the head flag
+raised for a round with arrivals, within 12 cycles. An unreached cover point
+fails the task. The cover task took 5 s in ``make formal``.
+
+Round buffer of the IQ build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``zq_round_buffer_iq_harness`` holds the round buffer of the IQ
+build, unchanged, at the same size. Its slots carry no owner, so the harness
+keeps the round of each slot itself. Its model of the tagger and the queue:
+
+* A round token takes the next slot, which must be free or leaving in that
+  cycle, with an arrival mask that holds every position already filled for
+  the round. A skip covers at least the 2 rounds that the tagger can hold and
+  keeps the slot.
+* Records of a round arrive until 2 cycles after its handover, and the queue
+  takes the round from 4 cycles after it, in place of 19 and 21 cycles in the
+  chip. By then the records have filled exactly the positions of the mask,
+  each once.
+* A record belongs to a round handed over (within those 2 cycles), to one of
+  the next 2 rounds at the slot it will take while that slot is free, or to a
+  round abandoned by a skip, at the slot it would have taken. Records of
+  abandoned rounds come before any record of a later round and never land on
+  the slot of a round handed over before the skip.
+* Rounds and skips leave as in the ADC harness, and the next round to emit
+  follows them in the same way.
+* Fewer than 2^15 rounds lie between the next round to emit and the end of
+  the newest handover (see the known issues).
+* A restart comes only with no record or handover on its way.
+
+The slot rules are asserted in the round buffer (``a_record_slot``,
+``a_mask_slot``, ``a_leave_queued`` and ``a_start_count``) and the token
+order in the tagger's handover. The limit on rounds in flight has no
+assertion. The harness keeps arrival bits as above, set only by records of
+the slot's own round.
+
+The proof is bounded to 7 cycles, and the first round can leave in cycle 5.
+Each further cycle takes the solver about five times as long. The task
+``iq_span`` drops the limit on rounds in flight and fails, which is a fault
+of the design listed in the known issues. It is not in ``make formal``. The
+cover task ``iq_cover`` reaches a round leaving with arrivals, a waiting head
+round with arrivals, a discarded record (one of an abandoned round after its
+skip range left), a skip range leaving ahead of a round handed over, and a
+record of an abandoned round written into the slot of a later round, within 5
+cycles. It took 3 s in ``make formal``.
 
 Proof list
 ~~~~~~~~~~
@@ -388,12 +433,12 @@ that task alone with ``sby``, as ``make formal-long`` does.
      - ``zq_queue.sby`` ``order``
      - unbounded (k-induction, 1 step)
      - smtbmc bitwuzla
-     - pass, 111 s
+     - pass, 141 s
    * - No job, frame or drop names a round that has not been handed over.
      - ``zq_queue.sby`` ``order_reach``
      - 27 cycles
      - abc bmc3
-     - pass, 16 s
+     - pass, 18 s
    * - Every job has a gap or a frame, and waits at most 2 cycles for the
        emitter once offered. A waiting round at the head leaves within
        ``O + 12`` cycles (20) while the decoder is ready. The output FIFO
@@ -403,7 +448,7 @@ that task alone with ``sby``, as ``make formal-long`` does.
      - ``zq_queue.sby`` ``frame``, and ``frame_pdr`` in ``make formal-long``
      - 43 cycles, and unbounded
      - abc bmc3, and abc pdr
-     - pass, 20 s, and pass, 561 s
+     - pass, 21 s, and pass, 561 s
    * - While a swap is pending, the bank of a record is a function of its
        round: the old bank below ``R_swap``, the new one at or above it. No
        swap-late record reads a bank. With no swap pending the shadow bank is
@@ -432,7 +477,7 @@ that task alone with ``sby``, as ``make formal-long`` does.
      - ADC build, 4 slots of 2 words
      - 12 cycles
      - smtbmc bitwuzla
-     - pass, 92 s
+     - pass, 105 s
    * - Each arrival bit is set once, every slot count equals its arrival
        bits, so it is cleared when its round leaves, and the head flag is
        raised exactly when the head slot, owned a cycle earlier, held as many
@@ -441,14 +486,34 @@ that task alone with ``sby``, as ``make formal-long`` does.
      - as above
      - 12 cycles
      - smtbmc bitwuzla
-     - pass, 148 s
+     - pass, 158 s
    * - The records counted as abandoned at a skip are the arrivals held in
        slots without an owner, and none are counted otherwise.
        (``zq_round_buffer.sby``, task ``abandoned``)
      - as above
      - 12 cycles
      - smtbmc bitwuzla
-     - pass, 130 s
+     - pass, 99 s
+   * - In the IQ build, every record that fills a frame position is written
+       or discarded one cycle after it arrives, never both, and a written
+       record goes to its own position in its own slot. A record of a round
+       that is handed over or still held by the tagger is written, onto a
+       position not yet filled. A slot whose round is handed over takes no
+       record of another round, except one of an abandoned round on a
+       position its round has not filled. A read of a slot's arrival mask
+       returns the mask handed over with its round. A waiting head round has
+       arrivals at exactly the positions of its mask, and the head flag is
+       raised. (``zq_round_buffer.sby``, task ``iq``)
+     - IQ build, 4 slots of 2 words, fewer than 2^15 rounds in flight
+     - 7 cycles
+     - abc bmc3
+     - pass, 21 s
+   * - The same properties with any number of rounds in flight.
+       (``zq_round_buffer.sby``, task ``iq_span``, not in ``make formal``)
+     - IQ build, 4 slots of 2 words
+     - 6 cycles
+     - abc bmc3
+     - fails in cycle 4 (see the known issues)
 
 The bound of the specification (Detector frames, Round buffer) for a round
 behind others, ``31 + DEPTH * (O + 12)`` cycles, follows from the head bound,
@@ -459,10 +524,11 @@ Covers
 ~~~~~~
 
 Each cover task runs SymbiYosys's cover mode on the same harness and
-assumptions as the proofs, the queue's to 96 cycles (85 s) and the swap's to
+assumptions as the proofs, the queue's to 96 cycles (115 s) and the swap's to
 24 cycles (1 s each). All covers below were reached, in the step given. The
 queue is first full at step 52, and its FIFO has wrapped twice at step 85.
-``make formal`` took 235 s in all.
+``make formal`` took 702 s in all, while the build machine was shared with
+other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -591,8 +657,9 @@ Concurrent assertions in the RTL
    * - round buffer slot keeps its round until it leaves
      - ``a_owner_kept``, ``a_claim_free`` and ``a_leave_owned`` (round buffer,
        ADC build)
-   * - arrival mask of an owned slot
-     - none, the mask is written only by a round token
+   * - arrival mask of a slot, from its round token until the round leaves
+     - ``a_mask_kept`` (round buffer, both builds), against a copy of each
+       slot's mask
    * - every record written or discarded, into its own round's slot
      - ``a_record_outcome``, ``a_put_owner`` and ``a_record_ahead`` (round
        buffer, ADC build)
@@ -602,3 +669,9 @@ Concurrent assertions in the RTL
        buffer, ADC build)
    * - abandoned records counted at a skip
      - ``a_abandoned_count`` (round buffer, ADC build)
+   * - records into their own round's slot, slots free at a handover, the
+       head round complete when its frame starts (IQ build)
+     - ``a_record_slot``, ``a_mask_slot``, ``a_leave_queued`` and
+       ``a_start_count`` (round buffer, IQ build)
+   * - fewer than 2^15 rounds in flight (IQ build proof)
+     - none
