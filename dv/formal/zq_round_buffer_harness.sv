@@ -217,7 +217,7 @@ module zq_round_buffer_harness
       skip_ahead_q <= skip_kept_ahead;
       if (skip_in) begin
         skip_valid_q[skip_kept_valid[0]] <= 1'b1;
-        skip_last_q[skip_kept_valid[0]] <= close_last_i;
+        skip_last_q[skip_kept_valid[0]]  <= close_last_i;
         skip_ahead_q[skip_kept_valid[0]] <= taken_left;
       end
     end

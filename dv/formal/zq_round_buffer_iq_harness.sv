@@ -213,7 +213,7 @@ module zq_round_buffer_iq_harness
       skip_ahead_q <= skip_kept_ahead;
       if (skip_in) begin
         skip_valid_q[skip_kept_valid[0]] <= 1'b1;
-        skip_last_q[skip_kept_valid[0]] <= close_last_i;
+        skip_last_q[skip_kept_valid[0]]  <= close_last_i;
         skip_ahead_q[skip_kept_valid[0]] <= taken_left;
       end
     end
@@ -332,8 +332,7 @@ module zq_round_buffer_iq_harness
       assume (!(record && !(record_owner || record_next || record_abandoned)));
       assume (!(record && (record_owner || record_next) && record_abandoned));
       assume (!(record && (record_owner || record_next) && sent_q[res_slot_i][res_position_i]));
-      assume (!(record && record_next && claim_in && ahead == '0 &&
-                !close_mask_i[res_position_i]));
+      assume (!(record && record_next && claim_in && ahead == '0 && !close_mask_i[res_position_i]));
       for (int unsigned s = 0; s < Slots; s++) begin
         assume (!(owned_q[s] && age_q[s] > LastRecordAge && sent_q[s] != owner_mask_q[s]));
       end
