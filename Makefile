@@ -269,6 +269,7 @@ FORMAL_PROOFS = \
   dv/formal/zq_swap.sby:cover_iq \
   dv/formal/zq_swap.sby:cover_adc \
   dv/formal/zq_round_buffer.sby:slots \
+  dv/formal/zq_round_buffer.sby:writes \
   dv/formal/zq_round_buffer.sby:arrivals \
   dv/formal/zq_round_buffer.sby:abandoned \
   dv/formal/zq_round_buffer.sby:cover \
@@ -277,7 +278,11 @@ FORMAL_PROOFS = \
 
 # proofs too slow for CI
 FORMAL_LONG_PROOFS = \
-  dv/formal/zq_queue.sby:frame_pdr
+  dv/formal/zq_queue.sby:frame_pdr \
+  dv/formal/zq_round_buffer.sby:writes_long \
+  dv/formal/zq_round_buffer.sby:arrivals_long \
+  dv/formal/zq_round_buffer.sby:abandoned_long \
+  dv/formal/zq_round_buffer.sby:iq_long
 
 FORMAL_TIMEOUT ?= 900
 

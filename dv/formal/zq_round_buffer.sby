@@ -1,21 +1,30 @@
 [tasks]
-slots adc
-arrivals adc
-abandoned adc
-cover adc
-iq iq_build
+slots
+writes adc part4 short
+arrivals adc part2 short
+abandoned adc part3 short
+cover adc part0 short
+writes_long adc part4 long
+arrivals_long adc part2 long
+abandoned_long adc part3 long
+iq iq_build iq_part1
+iq_long iq_build iq_part1
 iq_span iq_build
 iq_cover iq_build
 
 [options]
-slots: mode bmc
-arrivals: mode bmc
-abandoned: mode bmc
-cover: mode cover
+slots: mode prove
+part4: mode bmc
+part2: mode bmc
+part3: mode bmc
+part0: mode cover
 # The third owner of a slot is handed over by cycle 10.
-adc: depth 12
+short: depth 12
+long: depth 13
 iq: mode bmc
 iq: depth 7
+iq_long: mode bmc
+iq_long: depth 8
 iq_span: mode bmc
 iq_span: depth 6
 iq_cover: mode cover
@@ -23,20 +32,23 @@ iq_cover: depth 8
 
 [engines]
 adc: smtbmc bitwuzla
-iq: abc bmc3
+slots: abc pdr
+iq_part1: abc bmc3
 iq_span: abc bmc3
 iq_cover: smtbmc bitwuzla
 
 [script]
 slots: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=1 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
-arrivals: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=2 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
-abandoned: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=3 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
-cover: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
-iq: read_slang -D SYNTHESIS --top zq_round_buffer_iq_harness -G Part=1 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_iq_harness.sv
+part2: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=2 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
+part4: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=4 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
+part3: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=3 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
+part0: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
+iq_part1: read_slang -D SYNTHESIS --top zq_round_buffer_iq_harness -G Part=1 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_iq_harness.sv
 # More than 2^16 rounds in flight alias the buffer's kept range, and this task fails.
 iq_span: read_slang -D SYNTHESIS --top zq_round_buffer_iq_harness -G Part=1 -G SpanLimit=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_iq_harness.sv
 iq_cover: read_slang -D SYNTHESIS --top zq_round_buffer_iq_harness -G Part=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_iq_harness.sv
 adc: hierarchy -top zq_round_buffer_harness
+slots: hierarchy -top zq_round_buffer_harness
 iq_build: hierarchy -top zq_round_buffer_iq_harness
 proc
 flatten

@@ -4,8 +4,9 @@ module zq_round_buffer_harness
 #(
     parameter int unsigned Slots = 4,
     parameter int unsigned Positions = 8,
-    // properties of the slots and records (1), arrivals and counts (2), abandoned records (3),
-    // or cover points only (0)
+    // properties of the slots and records (1), the owner round of a written record and the rule
+    // for writes into free slots (4), arrivals and counts (2), abandoned records (3), or cover
+    // points only (0)
     parameter int unsigned Part = 0,
     localparam int unsigned SlotW = $clog2(Slots),
     localparam int unsigned PosW = $clog2(Positions)
@@ -503,17 +504,24 @@ module zq_round_buffer_harness
         assert (mask == MaskW'(mask_expected_q));
       end
 
-      // every record is written or discarded, into its own round's slot
+      // every record is written or discarded, at its own slot and position
       assert ((write || discard) == pipe_valid_q[1]);
       assert (!(write && discard));
       if (write) begin
         assert (write_slot == pipe_slot_q[1] && write_position == pipe_position_q[1]);
         if (owned_q[write_slot]) begin
-          assert (owner_round_q[write_slot] == pipe_round_q[1]);
           assert (owner_gen_q[write_slot] == pipe_gen_q[1]);
-        end else begin
-          assert (pipe_next_q[1]);
         end
+      end
+    end
+
+    // A written record belongs to its slot's owner, or the slot has no owner and the record
+    // belongs to the next round to take it. Bounded only, as abc pdr did not finish these two.
+    if (rst_ni && Part == 4 && write) begin
+      if (owned_q[write_slot]) begin
+        assert (owner_round_q[write_slot] == pipe_round_q[1]);
+      end else begin
+        assert (pipe_next_q[1]);
       end
     end
 
