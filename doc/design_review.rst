@@ -28,8 +28,8 @@ Faults found in the plan
        only rounds that have been handed over and whose records have all
        reached their slots.
      - ``lagging_channel``; slot-tag assertion in the assembler; round buffer
-       proofs ``zq_round_buffer.sby`` ``iq`` (IQ build, 7 cycles) and
-       ``slots`` (ADC build, 12 cycles)
+       proofs ``zq_round_buffer.sby`` ``iq`` (IQ build, 7 cycles), ``slots``
+       (ADC build, unbounded) and ``writes`` (ADC build, 12 cycles)
    * - DEPTH 4 with a bursty decoder. A drop, an accepted round and a second
        drop cannot be kept in one dropped range, so a round is swallowed or
        half dropped and the emitter hangs.
@@ -57,7 +57,7 @@ Faults found in the plan
      - ``lagging_channel``, ``random`` (IQ build); ``adc_silent_feedline``
        (ADC build, with merge FIFO overflow assertions); ``a_mask_kept``;
        round buffer proofs ``zq_round_buffer.sby`` ``iq`` and ``slots``
-       (arrival mask read back, 7 and 12 cycles)
+       (arrival mask read back, 7 cycles and unbounded)
    * - D 4, B 60. Window A ends at lane 0 of a word and window B starts at lane
        2 or 3, so one split lane puts a gap sample into a window.
      - medium
@@ -172,8 +172,8 @@ specification.
        expander, record, lane and merge FIFOs, and every handed-over round
        waiting or gone. RESTART advances a generation that records carry, so
        records from before it never match a slot.
-     - ``adc_drain_restart``; round buffer proof ``zq_round_buffer.sby``
-       ``slots`` (12 cycles)
+     - ``adc_drain_restart``; round buffer proofs ``zq_round_buffer.sby``
+       ``slots`` (unbounded) and ``writes`` (12 cycles)
    * - Stalled decoder, DEPTH 1. Round r's window records are still inside a
        1,200-cycle window while rounds r+1 and r+2 complete from OVERRUN
        erasures, so r+1 is dropped and its gap frame leaves before frame r.
@@ -230,7 +230,8 @@ from the block model's random tests and from questions on the specification.
        records that match neither the owner nor the current generation are
        discarded and counted.
      - ``tb_zq_assembler_adc``; ``adc_model_random_2``; round buffer proofs
-       ``zq_round_buffer.sby`` ``slots`` and ``abandoned`` (12 cycles)
+       ``zq_round_buffer.sby`` ``slots`` (unbounded), ``writes`` and
+       ``abandoned`` (12 cycles)
    * - A far trigger's entry tagged after another resynchronisation moved the
        window base past its round would resynchronise backwards over about
        65,000 rounds.
@@ -417,7 +418,7 @@ long random runs were added on further seeds.
        buffer counts the record that finds its slot leaving.
      - ``tb_zq_assembler_adc`` (capacity drop while the missing records
        arrive, exact count and drop cycle); round buffer proof
-       ``zq_round_buffer.sby`` ``slots`` (12 cycles)
+       ``zq_round_buffer.sby`` ``slots`` (unbounded)
 
 Review of the swap progress rule
 --------------------------------

@@ -146,24 +146,29 @@ Sign-off
   induction needs the rounds in flight summed over the queue and did not
   finish within ten minutes. The frame properties and the head bound are
   proved to 43 cycles in ``make formal``, and unbounded only in ``make
-  formal-long``, which takes about nine minutes and is not in CI. In the
+  formal-long``, which is not in CI. Its tasks take about 25 minutes
+  together by the times in the proof list, and the target has not been run
+  as a whole since the round buffer's deeper tasks were added. In the
   queue proofs the head flag and the read data are free inputs.
-* The round buffer's proofs are bounded, at 4 slots of 2 words: the ADC
-  build's to 12 cycles and the IQ build's to 7, because each further cycle
-  takes the solver about three (ADC) or five (IQ) times as long. We tried for
-  unbounded proofs and did not get one. For the IQ build, k-induction with
-  invariants on the queue model's order (rounds and skips ascending from the
-  next round to emit), the buffer's record stage and newest handover, the
-  masks and the records sent against the arrivals did not finish an
-  induction step: yices was stopped after 10 minutes, bitwuzla after 7 and
-  10, and boolector after 2. With the order invariants alone, yices was
-  stopped after 4 minutes and boolector after 2. Those invariants are
-  therefore not in the harness. For the ADC build, abc pdr on the task
-  ``slots`` (before skips left the queue model) proved 21 of its 23
-  assertions within 3 minutes, but not the owner round of a written record or
-  the rule for a write into a free slot within 14 minutes, and abc bmc3 grew
-  as fast as smtbmc. The data words are not the cause, because the entry RAM
-  feeds no property and is removed before the solver runs. The IQ proof
+* The round buffer's proofs are bounded in part, at 4 slots of 2 words. The
+  ADC build's slot properties (task ``slots``) are proved unbounded by abc
+  pdr. The owner round of a written record and the rule for writes into free
+  slots (task ``writes``), the arrivals and the abandoned records are bounded
+  to 12 cycles (13 in ``make formal-long``), and the IQ build's proof to 7
+  (8), because each further cycle takes the solver about three (ADC) or five
+  (IQ) times as long. On the harness before skips left the queue model, the
+  abc pdr engine did not finish the two write rules within 14 minutes and
+  proved none of the arrival properties within 7. On the present harness it
+  gave no answer for the abandoned records within 10 minutes. For the IQ
+  build, k-induction with invariants on the queue model's order (rounds and
+  skips ascending from the next round to emit), the buffer's record stage
+  and newest handover, the masks and the records sent against the arrivals
+  did not finish an induction step: yices was stopped after 10 minutes,
+  bitwuzla after 7 and 10, and boolector after 2. With the order invariants
+  alone, yices was stopped after 4 minutes and boolector after 2. Those
+  invariants are therefore not in the harness. abc bmc3 grew as fast as
+  smtbmc. The data words are not the cause, because the entry RAM feeds no
+  property and is removed before the solver runs. The IQ proof
   limits the rounds in flight to fewer than 2^15 (see Failing tests). Both
   proofs check the arrival masks through the read port only. The RTL's
   arrival checks are narrower than the proof. They cover owned slots only and

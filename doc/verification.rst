@@ -355,7 +355,11 @@ writes the position and cleared when the slot's round leaves, at a restart,
 or at a skip while the slot has no owner. Rounds, slots and arrivals are
 compared with the buffer's own registers.
 
-The proof is bounded to 12 cycles. A slot can take its third round from
+The slot properties (task ``slots``) are proved unbounded by abc pdr. The
+owner round of a written record and the rule for writes into free slots
+(task ``writes``), the arrivals and the abandoned records are bounded to 12
+cycles in ``make formal`` and 13 in ``make formal-long``, because abc pdr did
+not finish them (see the known issues). A slot can take its third round from
 cycle 7 on, and by cycle 11 three of the four slots can have done so. The
 solver's time grows about threefold with each further cycle. The entry RAM
 feeds no property and is removed before the solver sees the model, so
@@ -365,7 +369,7 @@ handed over, a record discarded for an older generation and one discarded as
 a late record of a round that has left, a slot taken by its third round, all
 four slots owned, abandoned records counted at a skip, and the head flag
 raised for a round with arrivals, within 12 cycles. An unreached cover point
-fails the task. The cover task took 5 s in ``make formal``.
+fails the task. The cover task took 6 s in ``make formal``.
 
 Round buffer of the IQ build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -399,7 +403,8 @@ order in the tagger's handover. The limit on rounds in flight has no
 assertion. The harness keeps arrival bits as above, set only by records of
 the slot's own round.
 
-The proof is bounded to 7 cycles, and the first round can leave in cycle 5.
+The proof is bounded to 7 cycles in ``make formal`` and 8 in ``make
+formal-long``, and the first round can leave in cycle 5.
 Each further cycle takes the solver about five times as long. The task
 ``iq_span`` drops the limit on rounds in flight and fails, which is a fault
 of the design listed in the known issues. It is not in ``make formal``. The
@@ -414,7 +419,9 @@ Proof list
 
 The times are wall-clock times of ``make formal`` on the shared build
 machine, one task at a time. The time of ``frame_pdr`` was measured by running
-that task alone with ``sby``, as ``make formal-long`` does.
+that task alone with ``sby``, as ``make formal-long`` does. The round buffer's
+tasks of ``make formal-long`` were timed by that target with
+``FORMAL_LONG_PROOFS`` cut to them.
 
 .. list-table::
    :header-rows: 1
@@ -433,12 +440,12 @@ that task alone with ``sby``, as ``make formal-long`` does.
      - ``zq_queue.sby`` ``order``
      - unbounded (k-induction, 1 step)
      - smtbmc bitwuzla
-     - pass, 141 s
+     - pass, 86 s
    * - No job, frame or drop names a round that has not been handed over.
      - ``zq_queue.sby`` ``order_reach``
      - 27 cycles
      - abc bmc3
-     - pass, 18 s
+     - pass, 11 s
    * - Every job has a gap or a frame, and waits at most 2 cycles for the
        emitter once offered. A waiting round at the head leaves within
        ``O + 12`` cycles (20) while the decoder is ready. The output FIFO
@@ -448,7 +455,7 @@ that task alone with ``sby``, as ``make formal-long`` does.
      - ``zq_queue.sby`` ``frame``, and ``frame_pdr`` in ``make formal-long``
      - 43 cycles, and unbounded
      - abc bmc3, and abc pdr
-     - pass, 21 s, and pass, 561 s
+     - pass, 11 s, and pass, 561 s
    * - While a swap is pending, the bank of a record is a function of its
        round: the old bank below ``R_swap``, the new one at or above it. No
        swap-late record reads a bank. With no swap pending the shadow bank is
@@ -458,42 +465,49 @@ that task alone with ``sby``, as ``make formal-long`` does.
      - ``zq_swap.sby`` ``iq``
      - unbounded (k-induction, 4 steps)
      - smtbmc yices
-     - pass, 1 s
+     - pass, under 1 s
    * - The same properties, with the swap completing within ``X + 6`` for
        triggers that hold their bank 6 cycles at most.
      - ``zq_swap.sby`` ``adc``
      - unbounded (k-induction, 4 steps)
      - smtbmc yices
-     - pass, 1 s
+     - pass, under 1 s
    * - A round token takes a free slot, and the slot keeps that round, its
        generation and its arrival count until the round leaves. A read of
        the slot's arrival mask in that time returns the mask handed over with
        the round. Every record that fills a frame position is written or
        discarded two cycles after it arrives, never both, and a written
-       record goes to its own position in its own slot: the slot's owner is
-       its round and generation, or the slot has no owner and the record
-       belongs to the next round to take it. (``zq_round_buffer.sby``, task
-       ``slots``)
+       record goes to its own position in its own slot, which, if owned, has
+       the record's generation. (``zq_round_buffer.sby``, task ``slots``)
      - ADC build, 4 slots of 2 words
-     - 12 cycles
+     - unbounded
+     - abc pdr
+     - pass, 58 s
+   * - The owner of a slot that a record is written into is the record's
+       round, or the slot has no owner and the record belongs to the next
+       round to take it. (``zq_round_buffer.sby``, task ``writes``, and
+       ``writes_long`` in ``make formal-long``)
+     - as above
+     - 12 cycles, and 13
      - smtbmc bitwuzla
-     - pass, 105 s
+     - pass, 39 s, and pass, 135 s
    * - Each arrival bit is set once, every slot count equals its arrival
        bits, so it is cleared when its round leaves, and the head flag is
        raised exactly when the head slot, owned a cycle earlier, held as many
        arrivals as its round's arrival count. (``zq_round_buffer.sby``, task
-       ``arrivals``)
+       ``arrivals``, and ``arrivals_long`` in ``make formal-long``)
      - as above
-     - 12 cycles
+     - 12 cycles, and 13
      - smtbmc bitwuzla
-     - pass, 158 s
+     - pass, 117 s, and pass, 414 s
    * - The records counted as abandoned at a skip are the arrivals held in
        slots without an owner, and none are counted otherwise.
-       (``zq_round_buffer.sby``, task ``abandoned``)
+       (``zq_round_buffer.sby``, task ``abandoned``, and ``abandoned_long``
+       in ``make formal-long``)
      - as above
-     - 12 cycles
+     - 12 cycles, and 13
      - smtbmc bitwuzla
-     - pass, 99 s
+     - pass, 105 s, and pass, 283 s
    * - In the IQ build, every record that fills a frame position is written
        or discarded one cycle after it arrives, never both, and a written
        record goes to its own position in its own slot. A record of a round
@@ -503,11 +517,12 @@ that task alone with ``sby``, as ``make formal-long`` does.
        position its round has not filled. A read of a slot's arrival mask
        returns the mask handed over with its round. A waiting head round has
        arrivals at exactly the positions of its mask, and the head flag is
-       raised. (``zq_round_buffer.sby``, task ``iq``)
+       raised. (``zq_round_buffer.sby``, task ``iq``, and ``iq_long`` in
+       ``make formal-long``)
      - IQ build, 4 slots of 2 words, fewer than 2^15 rounds in flight
-     - 7 cycles
+     - 7 cycles, and 8
      - abc bmc3
-     - pass, 21 s
+     - pass, 27 s, and pass, 120 s
    * - The same properties with any number of rounds in flight.
        (``zq_round_buffer.sby``, task ``iq_span``, not in ``make formal``)
      - IQ build, 4 slots of 2 words
@@ -524,10 +539,10 @@ Covers
 ~~~~~~
 
 Each cover task runs SymbiYosys's cover mode on the same harness and
-assumptions as the proofs, the queue's to 96 cycles (115 s) and the swap's to
-24 cycles (1 s each). All covers below were reached, in the step given. The
+assumptions as the proofs, the queue's to 96 cycles (74 s) and the swap's to
+24 cycles (under 1 s each). All covers below were reached, in the step given. The
 queue is first full at step 52, and its FIFO has wrapped twice at step 85.
-``make formal`` took 702 s in all, while the build machine was shared with
+``make formal`` took 550 s in all, while the build machine was shared with
 other jobs.
 
 .. list-table::
