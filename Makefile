@@ -274,6 +274,7 @@ FORMAL_PROOFS = \
   dv/formal/zq_round_buffer.sby:abandoned \
   dv/formal/zq_round_buffer.sby:cover \
   dv/formal/zq_round_buffer.sby:iq \
+  dv/formal/zq_round_buffer.sby:iq_kept \
   dv/formal/zq_round_buffer.sby:iq_cover
 
 # proofs too slow for CI
@@ -282,7 +283,7 @@ FORMAL_LONG_PROOFS = \
   dv/formal/zq_round_buffer.sby:writes_long \
   dv/formal/zq_round_buffer.sby:arrivals_long \
   dv/formal/zq_round_buffer.sby:abandoned_long \
-  dv/formal/zq_round_buffer.sby:iq_long
+  dv/formal/zq_round_buffer.sby:iq_kept_long
 
 FORMAL_TIMEOUT ?= 900
 

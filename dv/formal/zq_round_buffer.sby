@@ -7,8 +7,9 @@ cover adc part0 short
 writes_long adc part4 long
 arrivals_long adc part2 long
 abandoned_long adc part3 long
-iq iq_build iq_part1
-iq_long iq_build iq_part1
+iq iq_build
+iq_kept iq_build iq_part2
+iq_kept_long iq_build iq_part2
 iq_span iq_build
 iq_cover iq_build
 
@@ -21,10 +22,11 @@ part0: mode cover
 # The third owner of a slot is handed over by cycle 10.
 short: depth 12
 long: depth 13
-iq: mode bmc
-iq: depth 7
-iq_long: mode bmc
-iq_long: depth 8
+iq: mode prove
+iq_kept: mode bmc
+iq_kept: depth 7
+iq_kept_long: mode bmc
+iq_kept_long: depth 8
 iq_span: mode bmc
 iq_span: depth 6
 iq_cover: mode cover
@@ -33,7 +35,8 @@ iq_cover: depth 8
 [engines]
 adc: smtbmc bitwuzla
 slots: abc pdr
-iq_part1: abc bmc3
+iq: abc pdr
+iq_part2: abc bmc3
 iq_span: abc bmc3
 iq_cover: smtbmc bitwuzla
 
@@ -43,9 +46,10 @@ part2: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=2 zq_pkg.sv
 part4: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=4 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
 part3: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=3 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
 part0: read_slang -D SYNTHESIS --top zq_round_buffer_harness -G Part=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_harness.sv
-iq_part1: read_slang -D SYNTHESIS --top zq_round_buffer_iq_harness -G Part=1 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_iq_harness.sv
+iq: read_slang -D SYNTHESIS --top zq_round_buffer_iq_harness -G Part=1 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_iq_harness.sv
+iq_part2: read_slang -D SYNTHESIS --top zq_round_buffer_iq_harness -G Part=2 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_iq_harness.sv
 # More than 2^16 rounds in flight alias the buffer's kept range, and this task fails.
-iq_span: read_slang -D SYNTHESIS --top zq_round_buffer_iq_harness -G Part=1 -G SpanLimit=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_iq_harness.sv
+iq_span: read_slang -D SYNTHESIS --top zq_round_buffer_iq_harness -G Part=2 -G SpanLimit=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_iq_harness.sv
 iq_cover: read_slang -D SYNTHESIS --top zq_round_buffer_iq_harness -G Part=0 zq_pkg.sv zq_macro_pkg.sv zq_ram_1r1w.sv zq_round_buffer.sv zq_round_buffer_iq_harness.sv
 adc: hierarchy -top zq_round_buffer_harness
 slots: hierarchy -top zq_round_buffer_harness

@@ -4,7 +4,8 @@ module zq_round_buffer_iq_harness
 #(
     parameter int unsigned Slots = 4,
     parameter int unsigned Positions = 8,
-    // properties (1) or cover points only (0)
+    // properties of the slots, records and masks (1), the records kept and the waiting head
+    // round (2), or cover points only (0)
     parameter int unsigned Part = 0,
     // rounds from the next to emit to the end of the newest handover stay below 2^15
     parameter bit SpanLimit = 1'b1,
@@ -472,10 +473,9 @@ module zq_round_buffer_iq_harness
         assert (write_slot == pipe_slot_q && write_position == pipe_position_q);
       end
 
-      // A record of a round that is handed over or still held by the tagger is written, into a
-      // slot that no other round holds. A record of an abandoned round finds no arrival there.
+      // A record of a round that is handed over or still held by the tagger lands on no arrival,
+      // in a slot that no other round holds. A record of an abandoned round finds no arrival there.
       if (pipe_valid_q && pipe_own_q && !pipe_abandoned_q) begin
-        assert (write);
         assert (!arrived_q[pipe_slot_q][pipe_position_q]);
         if (owned_q[pipe_slot_q]) begin
           assert (owner_round_q[pipe_slot_q] == pipe_round_q);
@@ -489,11 +489,20 @@ module zq_round_buffer_iq_harness
       if (mask_check_q) begin
         assert (mask == MaskW'(mask_expected_q));
       end
+      if (head_waits) begin
+        assert (head_done);
+      end
+    end
 
-      // a waiting head round has every record it counted, and the head flag is raised
+    // A record of a round that is handed over or still held by the tagger is written, and a
+    // waiting head round has every record it counted. Bounded only, as abc pdr did not finish
+    // these two.
+    if (rst_ni && Part == 2) begin
+      if (pipe_valid_q && pipe_own_q && !pipe_abandoned_q) begin
+        assert (write);
+      end
       if (head_waits) begin
         assert (arrived_q[oldest_q] == owner_mask_q[oldest_q]);
-        assert (head_done);
       end
     end
   end
