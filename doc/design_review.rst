@@ -28,8 +28,9 @@ Faults found in the plan
        only rounds that have been handed over and whose records have all
        reached their slots.
      - ``lagging_channel``; slot-tag assertion in the assembler; round buffer
-       proofs ``zq_round_buffer.sby`` ``iq`` (IQ build, 7 cycles), ``slots``
-       (ADC build, unbounded) and ``writes`` (ADC build, 12 cycles)
+       proofs ``zq_round_buffer.sby`` ``iq`` (IQ build, unbounded),
+       ``iq_kept`` (IQ build, 7 cycles), ``slots`` (ADC build, unbounded) and
+       ``writes`` (ADC build, 12 cycles)
    * - DEPTH 4 with a bursty decoder. A drop, an accepted round and a second
        drop cannot be kept in one dropped range, so a round is swallowed or
        half dropped and the emitter hangs.
@@ -57,7 +58,7 @@ Faults found in the plan
      - ``lagging_channel``, ``random`` (IQ build); ``adc_silent_feedline``
        (ADC build, with merge FIFO overflow assertions); ``a_mask_kept``;
        round buffer proofs ``zq_round_buffer.sby`` ``iq`` and ``slots``
-       (arrival mask read back, 7 cycles and unbounded)
+       (arrival mask read back, unbounded)
    * - D 4, B 60. Window A ends at lane 0 of a word and window B starts at lane
        2 or 3, so one split lane puts a gap sample into a window.
      - medium

@@ -151,15 +151,19 @@ Sign-off
   as a whole since the round buffer's deeper tasks were added. In the
   queue proofs the head flag and the read data are free inputs.
 * The round buffer's proofs are bounded in part, at 4 slots of 2 words. The
-  ADC build's slot properties (task ``slots``) are proved unbounded by abc
-  pdr. The owner round of a written record and the rule for writes into free
-  slots (task ``writes``), the arrivals and the abandoned records are bounded
-  to 12 cycles (13 in ``make formal-long``), and the IQ build's proof to 7
-  (8), because each further cycle takes the solver about three (ADC) or five
-  (IQ) times as long. On the harness before skips left the queue model, the
+  slot properties of both builds (tasks ``slots`` and ``iq``) are proved
+  unbounded by abc pdr. The ADC build's owner round of a written record and
+  rule for writes into free slots (task ``writes``), its arrivals and its
+  abandoned records are bounded to 12 cycles (13 in ``make formal-long``).
+  The IQ build's rules that a kept record is written and that a waiting head
+  round has all its records (task ``iq_kept``) are bounded to 7 cycles (8).
+  Each further cycle takes the solver about three (ADC) or five (IQ) times
+  as long. On the harness before skips left the queue model, the
   abc pdr engine did not finish the two write rules within 14 minutes and
   proved none of the arrival properties within 7. On the present harness it
-  gave no answer for the abandoned records within 10 minutes. For the IQ
+  gave no answer for the abandoned records within 10 minutes, and it proved
+  the IQ build's other properties within 70 seconds but not those two within
+  2.5 minutes. For the IQ
   build, k-induction with invariants on the queue model's order (rounds and
   skips ascending from the next round to emit), the buffer's record stage
   and newest handover, the masks and the records sent against the arrivals
@@ -356,12 +360,12 @@ The round buffer's proof of the IQ build without the limit on rounds in
 flight (``sby -f dv/formal/zq_round_buffer.sby iq_span``, not in ``make
 formal``) fails in cycle 4, on a fault of the design:
 
-* In its trace a skip of rounds 0 to 32,766 is handed over in cycle 1 and a
-  skip of rounds 32,767 to 65,534 in cycle 2, while the next round to emit
+* In its trace a skip of rounds 0 to 32,767 is handed over in cycle 1 and a
+  skip of rounds 32,768 to 65,534 in cycle 2, while the next round to emit
   stays 0. In the chip it stays there while both skips wait in the queue's
   21-cycle delay line, or behind a waiting head round while the decoder is
   stalled. Round 65,535 is handed over to slot 0 in cycle 3, and a record of
-  it for position 4 arrives in the same cycle.
+  it for position 1 arrives in the same cycle.
 * In cycle 4 the end of the newest handover has wrapped to 0, the next round
   to emit, so the buffer keeps only the next 2 rounds and discards the record
   as stale. It should have been written into slot 0, because its round has

@@ -403,11 +403,14 @@ order in the tagger's handover. The limit on rounds in flight has no
 assertion. The harness keeps arrival bits as above, set only by records of
 the slot's own round.
 
-The proof is bounded to 7 cycles in ``make formal`` and 8 in ``make
-formal-long``, and the first round can leave in cycle 5.
-Each further cycle takes the solver about five times as long. The task
-``iq_span`` drops the limit on rounds in flight and fails, which is a fault
-of the design listed in the known issues. It is not in ``make formal``. The
+The slot, record and mask properties (task ``iq``) are proved unbounded by
+abc pdr. That a kept record is written and that a waiting head round has
+all its records (task ``iq_kept``) are bounded to 7 cycles in ``make
+formal`` and 8 in ``make formal-long``, because abc pdr did not finish them.
+The first round can leave in cycle 5, and each further cycle takes the
+solver about five times as long. The task ``iq_span`` drops the limit on
+rounds in flight from ``iq_kept`` and fails, which is a fault of the design
+listed in the known issues. It is not in ``make formal``. The
 cover task ``iq_cover`` reaches a round leaving with arrivals, a waiting head
 round with arrivals, a discarded record (one of an abandoned round after its
 skip range left), a skip range leaving ahead of a round handed over, and a
@@ -440,12 +443,12 @@ tasks of ``make formal-long`` were timed by that target with
      - ``zq_queue.sby`` ``order``
      - unbounded (k-induction, 1 step)
      - smtbmc bitwuzla
-     - pass, 86 s
+     - pass, 115 s
    * - No job, frame or drop names a round that has not been handed over.
      - ``zq_queue.sby`` ``order_reach``
      - 27 cycles
      - abc bmc3
-     - pass, 11 s
+     - pass, 16 s
    * - Every job has a gap or a frame, and waits at most 2 cycles for the
        emitter once offered. A waiting round at the head leaves within
        ``O + 12`` cycles (20) while the decoder is ready. The output FIFO
@@ -455,7 +458,7 @@ tasks of ``make formal-long`` were timed by that target with
      - ``zq_queue.sby`` ``frame``, and ``frame_pdr`` in ``make formal-long``
      - 43 cycles, and unbounded
      - abc bmc3, and abc pdr
-     - pass, 11 s, and pass, 561 s
+     - pass, 16 s, and pass, 561 s
    * - While a swap is pending, the bank of a record is a function of its
        round: the old bank below ``R_swap``, the new one at or above it. No
        swap-late record reads a bank. With no swap pending the shadow bank is
@@ -465,13 +468,13 @@ tasks of ``make formal-long`` were timed by that target with
      - ``zq_swap.sby`` ``iq``
      - unbounded (k-induction, 4 steps)
      - smtbmc yices
-     - pass, under 1 s
+     - pass, 1 s
    * - The same properties, with the swap completing within ``X + 6`` for
        triggers that hold their bank 6 cycles at most.
      - ``zq_swap.sby`` ``adc``
      - unbounded (k-induction, 4 steps)
      - smtbmc yices
-     - pass, under 1 s
+     - pass, 1 s
    * - A round token takes a free slot, and the slot keeps that round, its
        generation and its arrival count until the round leaves. A read of
        the slot's arrival mask in that time returns the mask handed over with
@@ -482,7 +485,7 @@ tasks of ``make formal-long`` were timed by that target with
      - ADC build, 4 slots of 2 words
      - unbounded
      - abc pdr
-     - pass, 58 s
+     - pass, 117 s
    * - The owner of a slot that a record is written into is the record's
        round, or the slot has no owner and the record belongs to the next
        round to take it. (``zq_round_buffer.sby``, task ``writes``, and
@@ -490,7 +493,7 @@ tasks of ``make formal-long`` were timed by that target with
      - as above
      - 12 cycles, and 13
      - smtbmc bitwuzla
-     - pass, 39 s, and pass, 135 s
+     - pass, 69 s, and pass, 135 s
    * - Each arrival bit is set once, every slot count equals its arrival
        bits, so it is cleared when its round leaves, and the head flag is
        raised exactly when the head slot, owned a cycle earlier, held as many
@@ -499,7 +502,7 @@ tasks of ``make formal-long`` were timed by that target with
      - as above
      - 12 cycles, and 13
      - smtbmc bitwuzla
-     - pass, 117 s, and pass, 414 s
+     - pass, 161 s, and pass, 414 s
    * - The records counted as abandoned at a skip are the arrivals held in
        slots without an owner, and none are counted otherwise.
        (``zq_round_buffer.sby``, task ``abandoned``, and ``abandoned_long``
@@ -507,23 +510,29 @@ tasks of ``make formal-long`` were timed by that target with
      - as above
      - 12 cycles, and 13
      - smtbmc bitwuzla
-     - pass, 105 s, and pass, 283 s
+     - pass, 120 s, and pass, 283 s
    * - In the IQ build, every record that fills a frame position is written
        or discarded one cycle after it arrives, never both, and a written
        record goes to its own position in its own slot. A record of a round
-       that is handed over or still held by the tagger is written, onto a
-       position not yet filled. A slot whose round is handed over takes no
-       record of another round, except one of an abandoned round on a
-       position its round has not filled. A read of a slot's arrival mask
-       returns the mask handed over with its round. A waiting head round has
-       arrivals at exactly the positions of its mask, and the head flag is
-       raised. (``zq_round_buffer.sby``, task ``iq``, and ``iq_long`` in
-       ``make formal-long``)
+       that is handed over or still held by the tagger finds its position not
+       yet filled. A slot whose round is handed over takes no record of
+       another round, except one of an abandoned round on a position its
+       round has not filled. A read of a slot's arrival mask returns the mask
+       handed over with its round, and the head flag is raised for a waiting
+       head round. (``zq_round_buffer.sby``, task ``iq``)
      - IQ build, 4 slots of 2 words, fewer than 2^15 rounds in flight
+     - unbounded
+     - abc pdr
+     - pass, 15 s
+   * - In the IQ build, a record of a round that is handed over or still held
+       by the tagger is written, and a waiting head round has arrivals at
+       exactly the positions of its mask. (``zq_round_buffer.sby``, task
+       ``iq_kept``, and ``iq_kept_long`` in ``make formal-long``)
+     - as above
      - 7 cycles, and 8
      - abc bmc3
-     - pass, 27 s, and pass, 120 s
-   * - The same properties with any number of rounds in flight.
+     - pass, 32 s, and pass, 124 s
+   * - The same two properties with any number of rounds in flight.
        (``zq_round_buffer.sby``, task ``iq_span``, not in ``make formal``)
      - IQ build, 4 slots of 2 words
      - 6 cycles
@@ -539,11 +548,13 @@ Covers
 ~~~~~~
 
 Each cover task runs SymbiYosys's cover mode on the same harness and
-assumptions as the proofs, the queue's to 96 cycles (74 s) and the swap's to
-24 cycles (under 1 s each). All covers below were reached, in the step given. The
+assumptions as the proofs, the queue's to 96 cycles (110 s) and the swap's to
+24 cycles (1 s at most each). All covers below were reached, in the step given. The
 queue is first full at step 52, and its FIFO has wrapped twice at step 85.
-``make formal`` took 550 s in all, while the build machine was shared with
-other jobs.
+``make formal`` took 797 s in all, while the build machine was shared with
+other jobs (a load of 9 to 12 on its 8 cores). An earlier run of the target on
+a less loaded machine, with the IQ build's proof still one bounded task of 7
+cycles, took 550 s.
 
 .. list-table::
    :header-rows: 1
