@@ -414,8 +414,11 @@ A model of the tagger and the queue drives the buffer's inputs:
   and a free arrival count and mask. A skip names a free range from the next
   round, keeps the slot and starts the next generation.
 * The oldest round handed over leaves, at any time from the cycle in which
-  the buffer owns its slot. The next round to emit is the one after the last
-  round that left.
+  the buffer owns its slot. A skip leaves once every round handed over before
+  it has left, at any time from the cycle after its handover, and up to 2
+  skips wait at once. The next round to emit is the one after the last round
+  that left, or after the last round of the skip range that left, as in the
+  round queue.
 * A record is free in round, generation, slot and position within the
   configured sizes, but one of the current generation belongs to a round that
   is handed over and has not left, to the last round that left its slot, or
@@ -433,30 +436,82 @@ restart (``a_record_fields``, ``a_close_fields``, ``a_token_generation``,
 asserted in the core (``a_record_ahead`` and ``a_record_behind``), because
 the testbench of the assembler alone sends records that no tagger would.
 The round queue checks that rounds leave in order (``a_head_in_order``).
-The next round to emit is taken as exactly one past the last round that
-left, although the queue also moves it past a skipped range.
 
 The harness keeps one arrival bit per slot and position, set when the buffer
 writes the position and cleared when the slot's round leaves, at a restart,
 or at a skip while the slot has no owner. Rounds, slots and arrivals are
 compared with the buffer's own registers.
 
-The proof is bounded to 12 cycles. A slot can take its third round from
+The slot properties (task ``slots``) are proved unbounded by abc pdr. The
+owner round of a written record and the rule for writes into free slots
+(task ``writes``), the arrivals and the abandoned records are bounded to 12
+cycles in ``make formal`` and 13 in ``make formal-long``, because abc pdr did
+not finish them (see the known issues). A slot can take its third round from
 cycle 7 on, and by cycle 11 three of the four slots can have done so. The
-solver's time grows about threefold with each further cycle. The cover task
-reaches a round leaving its slot, a record discarded for an older generation
-and one discarded as a late record of a round that has left, a slot taken by
-its third round, all four slots owned, abandoned records counted at a skip,
-and the head flag raised for a round with arrivals, within 12 cycles. An
-unreached cover point fails the task. The cover task took 7 s in ``make
-formal``.
+solver's time grows about threefold with each further cycle. The entry RAM
+feeds no property and is removed before the solver sees the model, so
+abstracting the data words would not make the proof deeper. The cover task
+reaches a round leaving its slot, a skip range leaving ahead of a round
+handed over, a record discarded for an older generation and one discarded as
+a late record of a round that has left, a slot taken by its third round, all
+four slots owned, abandoned records counted at a skip, and the head flag
+raised for a round with arrivals, within 12 cycles. An unreached cover point
+fails the task. The cover task took 6 s in ``make formal``.
+
+Round buffer of the IQ build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``zq_round_buffer_iq_harness`` holds the round buffer of the IQ
+build, unchanged, at the same size. Its slots carry no owner, so the harness
+keeps the round of each slot itself. Its model of the tagger and the queue:
+
+* A round token takes the next slot, which must be free or leaving in that
+  cycle, with an arrival mask that holds every position already filled for
+  the round. A skip covers at least the 2 rounds that the tagger can hold and
+  keeps the slot.
+* Records of a round arrive until 2 cycles after its handover, and the queue
+  takes the round from 4 cycles after it, in place of 19 and 21 cycles in the
+  chip. By then the records have filled exactly the positions of the mask,
+  each once.
+* A record belongs to a round handed over (within those 2 cycles), to one of
+  the next 2 rounds at the slot it will take while that slot is free, or to a
+  round abandoned by a skip, at the slot it would have taken. Records of
+  abandoned rounds come before any record of a later round and never land on
+  the slot of a round handed over before the skip.
+* Rounds and skips leave as in the ADC harness, and the next round to emit
+  follows them in the same way.
+* Fewer than 2^15 rounds lie between the next round to emit and the end of
+  the newest handover (see the known issues).
+* A restart comes only with no record or handover on its way.
+
+The slot rules are asserted in the round buffer (``a_record_slot``,
+``a_mask_slot``, ``a_leave_queued`` and ``a_start_count``) and the token
+order in the tagger's handover. The limit on rounds in flight has no
+assertion. The harness keeps arrival bits as above, set only by records of
+the slot's own round.
+
+The slot, record and mask properties (task ``iq``) are proved unbounded by
+abc pdr. That a kept record is written and that a waiting head round has
+all its records (task ``iq_kept``) are bounded to 7 cycles in ``make
+formal`` and 8 in ``make formal-long``, because abc pdr did not finish them.
+The first round can leave in cycle 5, and each further cycle takes the
+solver about five times as long. The task ``iq_span`` drops the limit on
+rounds in flight from ``iq_kept`` and fails, which is a fault of the design
+listed in the known issues. It is not in ``make formal``. The
+cover task ``iq_cover`` reaches a round leaving with arrivals, a waiting head
+round with arrivals, a discarded record (one of an abandoned round after its
+skip range left), a skip range leaving ahead of a round handed over, and a
+record of an abandoned round written into the slot of a later round, within 5
+cycles. It took 3 s in ``make formal``.
 
 Proof list
 ~~~~~~~~~~
 
 The times are wall-clock times of ``make formal`` on the shared build
 machine, one task at a time. The time of ``frame_pdr`` was measured by running
-that task alone with ``sby``, as ``make formal-long`` does.
+that task alone with ``sby``, as ``make formal-long`` does. The round buffer's
+tasks of ``make formal-long`` were timed by that target with
+``FORMAL_LONG_PROOFS`` cut to them.
 
 .. list-table::
    :header-rows: 1
@@ -475,7 +530,7 @@ that task alone with ``sby``, as ``make formal-long`` does.
      - ``zq_queue.sby`` ``order``
      - unbounded (k-induction, 1 step)
      - smtbmc bitwuzla
-     - pass, 111 s
+     - pass, 115 s
    * - No job, frame or drop names a round that has not been handed over.
      - ``zq_queue.sby`` ``order_reach``
      - 27 cycles
@@ -490,7 +545,7 @@ that task alone with ``sby``, as ``make formal-long`` does.
      - ``zq_queue.sby`` ``frame``, and ``frame_pdr`` in ``make formal-long``
      - 43 cycles, and unbounded
      - abc bmc3, and abc pdr
-     - pass, 20 s, and pass, 561 s
+     - pass, 16 s, and pass, 561 s
    * - While a swap is pending, the bank of a record is a function of its
        round: the old bank below ``R_swap``, the new one at or above it. No
        swap-late record reads a bank. With no swap pending the shadow bank is
@@ -512,30 +567,64 @@ that task alone with ``sby``, as ``make formal-long`` does.
        the slot's arrival mask in that time returns the mask handed over with
        the round. Every record that fills a frame position is written or
        discarded two cycles after it arrives, never both, and a written
-       record goes to its own position in its own slot: the slot's owner is
-       its round and generation, or the slot has no owner and the record
-       belongs to the next round to take it. (``zq_round_buffer.sby``, task
-       ``slots``)
+       record goes to its own position in its own slot, which, if owned, has
+       the record's generation. (``zq_round_buffer.sby``, task ``slots``)
      - ADC build, 4 slots of 2 words
-     - 12 cycles
+     - unbounded
+     - abc pdr
+     - pass, 117 s
+   * - The owner of a slot that a record is written into is the record's
+       round, or the slot has no owner and the record belongs to the next
+       round to take it. (``zq_round_buffer.sby``, task ``writes``, and
+       ``writes_long`` in ``make formal-long``)
+     - as above
+     - 12 cycles, and 13
      - smtbmc bitwuzla
-     - pass, 92 s
+     - pass, 69 s, and pass, 135 s
    * - Each arrival bit is set once, every slot count equals its arrival
        bits, so it is cleared when its round leaves, and the head flag is
        raised exactly when the head slot, owned a cycle earlier, held as many
        arrivals as its round's arrival count. (``zq_round_buffer.sby``, task
-       ``arrivals``)
+       ``arrivals``, and ``arrivals_long`` in ``make formal-long``)
      - as above
-     - 12 cycles
+     - 12 cycles, and 13
      - smtbmc bitwuzla
-     - pass, 148 s
+     - pass, 161 s, and pass, 414 s
    * - The records counted as abandoned at a skip are the arrivals held in
        slots without an owner, and none are counted otherwise.
-       (``zq_round_buffer.sby``, task ``abandoned``)
+       (``zq_round_buffer.sby``, task ``abandoned``, and ``abandoned_long``
+       in ``make formal-long``)
      - as above
-     - 12 cycles
+     - 12 cycles, and 13
      - smtbmc bitwuzla
-     - pass, 130 s
+     - pass, 120 s, and pass, 283 s
+   * - In the IQ build, every record that fills a frame position is written
+       or discarded one cycle after it arrives, never both, and a written
+       record goes to its own position in its own slot. A record of a round
+       that is handed over or still held by the tagger finds its position not
+       yet filled. A slot whose round is handed over takes no record of
+       another round, except one of an abandoned round on a position its
+       round has not filled. A read of a slot's arrival mask returns the mask
+       handed over with its round, and the head flag is raised for a waiting
+       head round. (``zq_round_buffer.sby``, task ``iq``)
+     - IQ build, 4 slots of 2 words, fewer than 2^15 rounds in flight
+     - unbounded
+     - abc pdr
+     - pass, 15 s
+   * - In the IQ build, a record of a round that is handed over or still held
+       by the tagger is written, and a waiting head round has arrivals at
+       exactly the positions of its mask. (``zq_round_buffer.sby``, task
+       ``iq_kept``, and ``iq_kept_long`` in ``make formal-long``)
+     - as above
+     - 7 cycles, and 8
+     - abc bmc3
+     - pass, 32 s, and pass, 124 s
+   * - The same two properties with any number of rounds in flight.
+       (``zq_round_buffer.sby``, task ``iq_span``, not in ``make formal``)
+     - IQ build, 4 slots of 2 words
+     - 6 cycles
+     - abc bmc3
+     - fails in cycle 4 (see the known issues)
 
 The bound of the specification (Detector frames, Round buffer) for a round
 behind others, ``31 + DEPTH * (O + 12)`` cycles, follows from the head bound,
@@ -546,10 +635,13 @@ Covers
 ~~~~~~
 
 Each cover task runs SymbiYosys's cover mode on the same harness and
-assumptions as the proofs, the queue's to 96 cycles (85 s) and the swap's to
-24 cycles (1 s each). All covers below were reached, in the step given. The
+assumptions as the proofs, the queue's to 96 cycles (110 s) and the swap's to
+24 cycles (1 s at most each). All covers below were reached, in the step given. The
 queue is first full at step 52, and its FIFO has wrapped twice at step 85.
-``make formal`` took 235 s in all.
+``make formal`` took 797 s in all, while the build machine was shared with
+other jobs (a load of 9 to 12 on its 8 cores). An earlier run of the target on
+a less loaded machine, with the IQ build's proof still one bounded task of 7
+cycles, took 550 s.
 
 .. list-table::
    :header-rows: 1
@@ -678,8 +770,9 @@ Concurrent assertions in the RTL
    * - round buffer slot keeps its round until it leaves
      - ``a_owner_kept``, ``a_claim_free`` and ``a_leave_owned`` (round buffer,
        ADC build)
-   * - arrival mask of an owned slot
-     - none, the mask is written only by a round token
+   * - arrival mask of a slot, from its round token until the round leaves
+     - ``a_mask_kept`` (round buffer, both builds), against a copy of each
+       slot's mask
    * - every record written or discarded, into its own round's slot
      - ``a_record_outcome``, ``a_put_owner`` and ``a_record_ahead`` (round
        buffer, ADC build)
@@ -689,3 +782,9 @@ Concurrent assertions in the RTL
        buffer, ADC build)
    * - abandoned records counted at a skip
      - ``a_abandoned_count`` (round buffer, ADC build)
+   * - records into their own round's slot, slots free at a handover, the
+       head round complete when its frame starts (IQ build)
+     - ``a_record_slot``, ``a_mask_slot``, ``a_leave_queued`` and
+       ``a_start_count`` (round buffer, IQ build)
+   * - fewer than 2^15 rounds in flight (IQ build proof)
+     - none
