@@ -11,9 +11,11 @@ Features not built
 None. Every feature of the requirements is built and tested at the top
 level of its build.
 
-The known-issues list holds no data corruption and no hang. The one test
-that fails, ``adc_model_random_6`` in Verilator only, fails on an assertion
-that Verilator misjudges (see Failing tests).
+The known-issues list holds no data corruption and no hang. Three tests
+fail. ``adc_model_random_6`` fails in Verilator only, on an assertion that
+Verilator misjudges. ``adc_model_random_2`` and ``adc_model_random_3`` fail
+in the simulator because the reference model takes the earliest timer
+expiry, where the design's later expiry is allowed (see Failing tests).
 
 Sign-off
 --------
@@ -403,6 +405,68 @@ and 26, which are now lines of their own:
   rule is stated for the ADC build only for triggers accepted after the
   request took effect. The design was not changed.
 
+The testbench's random streams changed when a further ``always`` block was
+added to the ADC testbench module, so ``adc_model_random_2`` and
+``adc_model_random_3`` now run new stimulus. Both fail in the simulator, and
+both for one reason: the reference model takes every round's timer to expire
+exactly ``TIMEOUT`` cycles after its opening, the earliest cycle of the
+interval that the section "Rounds" of the interface specification allows. In
+both runs the design's timer expired one cycle later, inside the interval.
+The design is right in both, and the model is not. We traced both runs in
+the simulator (``make test TESTS="adc_model_random_2 adc_model_random_3"``,
+with a trace of the model's tags, closes and window base, and a probe of the
+trigger select's window base and swap-late flags for the second).
+
+* ``adc_model_random_2`` (``TIMEOUT`` 4096): round 38321 was opened by the
+  grant of feedline 0's entry of channel 0 in cycle 13049, so its timer may
+  expire from cycle 17145 to 17169. Feedline 2 accepted a trigger of round
+  38321 (mask 0xBF) in cycle 17138. Its entries of channels 16 to 20 were
+  granted in cycles 17140 to 17144 and are NORMAL in both. The entry of
+  channel 21 was granted in cycle 17145, the first cycle of the interval. The
+  model had closed the round in cycle 17144 and expected LATE. The design
+  found the round open and gave NORMAL (feedback in cycle 17382), and the
+  entry of channel 23, granted in cycle 17146, LATE, so its expiry was cycle
+  17146. The frame of round 38321 then carries channel 21's measurement
+  (0x0079) where the model expected a timeout erasure (0x0100), and at the
+  end ``CNT_LATE`` reads 180 and ``CNT_TIMEOUT`` 259 against the model's 181
+  and 260. Record, frame and counters agree with the round found open, as
+  the specification requires.
+* ``adc_model_random_3`` (``TIMEOUT`` 4096): a swap was pending with
+  ``R_swap`` 44038 (effect cycle 25258). Round 44037, the last below
+  ``R_swap``, was opened in cycle 22072 and closed by its timer. The model
+  closed it in cycle 26167 and handed it over in 26172, so its window base
+  reached 44038, and the round condition held, in cycle 26172. In the design
+  the base reached 44038 in cycle 26173, which is the handover that follows
+  an expiry in cycle 26169, inside the interval. Feedline 1 accepted a
+  trigger of round 44013 (mask 0xFF, first sample 104708) in cycle 26172. The
+  design saw the round condition not yet holding and gave the trigger a
+  window on the old bank, as the section "Triggers" of the ADC build
+  requires for that base. The model took it as swap-late, with no window and
+  its entries in the OVERRUN queue. The next trigger of feedline 1 (round
+  44014, first sample 104714, cycle 26174) then lay inside that window, and
+  both sides took it as swap-late. The model expected round 44013's
+  swap-late records on ``fb_o[1]`` from cycle 26205, and the design gave
+  round 44014's from cycle 26207, so every later record of that feedline,
+  and its expander queues (``trig_ready_o[1]`` low with room in the model's
+  view in cycle 26279), differ from the model's.
+* The model's check for the first case names it (an entry that met its round
+  within the timer's interval). The second is the case listed under ADC
+  build below, a swap-late trigger judged by the model's own window base
+  after a round closed by its timer.
+* The fix belongs in the model and was not made. The model must hold a
+  round's expiry as a set of cycles from ``TIMEOUT`` to ``TIMEOUT + 24``
+  after its opening, take an entry that meets the round inside it, and a
+  trigger accepted while the window base may or may not have passed such a
+  round, under every outcome the set leaves, and drop the outcomes that a
+  feedback record, a frame or a counter contradicts, as it already does for
+  ``OUT_OF_STEP``. The second case forks the trigger's class (window or
+  swap-late), which moves the feedline's window end and the class of the
+  triggers after it, so the change is large. Setting the model's timer delay
+  to one cycle would pass both lines but would follow the design rather
+  than the specification, and rounds opened together expire on consecutive
+  cycles in the design. Both lines are listed in
+  ``dv/tests/known_failing.list``.
+
 Coverage
 ~~~~~~~~
 
@@ -676,10 +740,12 @@ ADC build
   that one stray far trigger cannot move the window. After an outage the
   rounds of the first two triggers of the feedline that pairs first are both
   lost, one round more than pairing entries would lose.
-* No test sends an entry that meets its round inside the timer interval
-  (``TIMEOUT`` to ``TIMEOUT + 24`` cycles after opening), because the model
-  takes the earliest expiry. That part of the tagger is tested in the IQ
-  build only.
+* The model takes the earliest expiry of a round's timer, so an entry that
+  meets its round inside the timer interval (``TIMEOUT`` to ``TIMEOUT + 24``
+  cycles after opening) fails the test whenever the design's expiry is later.
+  The tests were meant to avoid such entries, but the feedlines of the random
+  model test run apart, and ``adc_model_random_2`` sends one (see `Failing
+  tests`_). That part of the tagger is checked in the IQ build only.
 * Where the specification leaves a choice the ADC tests check invariants:
   the cycle of a DEPTH drop only through round order and once-only, the
   capture as a set within 160 records of the feedback order (the merge order
@@ -724,7 +790,8 @@ ADC build
   cycles after the model (the model takes the earliest expiry). The model
   then allows ``STATUS`` that much later but still judges swap-late triggers
   by its own window base, so a trigger accepted in those cycles could be
-  judged wrongly. No test places one there.
+  judged wrongly. ``adc_model_random_3`` places one there and fails (see
+  `Failing tests`_).
 * The one-bank check of every test groups records by reset and by the
   generation in which the model tagged them, which the ports do not show.
 * The model takes ``R_swap`` in the cycle the request takes effect (see
