@@ -1,5 +1,5 @@
 Known issues
-============
+=====
 
 This list holds every failing test, missed target and feature not yet built,
 and the weaknesses we know of, each with its reason. Work lands with these
@@ -429,7 +429,6 @@ and 26, which are now lines of their own:
   rule is stated for the ADC build only for triggers accepted after the
   request took effect. The design was not changed.
 
-<<<<<<< HEAD
 The round buffer's proof of the IQ build without the limit on rounds in
 flight (``sby -f dv/formal/zq_round_buffer.sby iq_span``, not in ``make
 formal``) fails in cycle 4, on a fault of the design:
@@ -529,7 +528,6 @@ trigger select's window base and swap-late flags for the second).
   run their former stimulus again and pass. No line of the test list
   reproduces the two runs, and any new seed can meet the same fault of the
   model.
->>>>>>> diag2
 
 Coverage
 ~~~~~~~~
