@@ -1,5 +1,5 @@
 Known issues
-=====
+============
 
 This list holds every failing test, missed target and feature not yet built,
 and the weaknesses we know of, each with its reason. Work lands with these
@@ -463,7 +463,7 @@ formal``) fails in cycle 4, on a fault of the design:
   count could pass 2^15. Another is to keep an IQ record by the round queued
   at its slot, as the ADC build does with its slot owners. The RTL is
   unchanged.
-=======
+
 While a further ``always`` block stood in the ADC testbench module, the
 random streams of the test sequence moved, so ``adc_model_random_2`` and
 ``adc_model_random_3`` ran new stimulus. Both failed in the simulator, and
