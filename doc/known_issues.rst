@@ -16,7 +16,8 @@ IQ build's round buffer finds a record of a round already handed over
 discarded once 2^16 or more rounds are in flight, which two long
 resynchronisations can bring about while the queue's delay line or a stalled
 decoder holds their skips. The proof task ``iq_span`` fails on it, and the
-release is held by it. ADC_VERILATOR_STATUS
+release is held by it. Every test passes in the simulator. In Verilator,
+``adc_out_of_step`` fails (see Failing tests).
 
 Sign-off
 --------
@@ -335,7 +336,6 @@ found these:
   changes the stimulus from the first swap on, because the testbench reads
   ``STATUS`` only while the model has a swap pending, so a rerun on the
   present tree does not meet this trigger again.
-  ``adc_model_random_6`` stays in ``dv/tests/known_failing_verilator.list``.
 * Rebuilt from the present tree (``make coverage
   COV_TESTS=adc_model_random_6 JOBS=2 COV_BUILD_JOBS=2``), the line fails in
   Verilator on another check: the round buffer's assertion ``a_owner_kept``
@@ -348,8 +348,13 @@ found these:
   antecedent was false for each of them. Only slot 0's antecedent was true,
   so Verilator evaluated the per-slot property of this generate loop with
   another instance's antecedent. The simulator evaluates it correctly in
-  every test, and the line stays in the Verilator failing list until the
-  assertion is written in a form that Verilator evaluates per instance.
+  every test. The assertion now compares each slot's owner with flops of
+  its own loop instance within one cycle, and the out-of-step counts'
+  assertions are written the same way. On a bench of the earlier model and
+  testbench, so with the stimulus of the failing run, seed 6 of that setting
+  passes in Verilator (``make sweep SWEEP_SIMULATORS=verilator``), and the
+  line has left the Verilator failing list. It passes in the full ``make
+  coverage`` run too.
 * The model had one more gap of the same kind. A request takes effect in
   the cycle the block holds ``trig_ready_o`` low, and the write response
   comes at least one cycle later (more when the testbench's bus master
@@ -723,19 +728,22 @@ Weaknesses
   where a queue-full drop takes only the oldest waiting round, and a round
   waits only once every record the tagger counted for it has reached its
   slot.
-* ``make sweep`` has run six of the eight random settings (the IQ build's
-  three, and the ADC build's random, model-random and jump settings) over
-  seeds 1 to 40 in the simulator only: 240 runs, one failure (the jump
-  setting with seed 30, caused by the reference model, now
-  ``adc_model_random_30``, which passes).
-  The stress setting (``adc_random_stress_4``) was not swept in the
-  simulator. A later simulator sweep of the settings with OVERRUN triggers
-  and swaps (``adc_model_random_4``) failed for seeds 14 and 26, now
-  ``adc_model_random_14`` and ``adc_model_random_26`` (see `Failing tests`_).
-  With both fixed, seeds 1 to 40 of that setting pass in the simulator
-  (``make sweep SWEEP_SIMULATORS=sim SWEEP_TESTS=adc_model_random_4``, run
-  in two parts, seeds 1 to 38 and 39 to 40, because the first run was
-  stopped after seed 38).
+* ``make sweep`` has run all eight random settings over seeds 1 to 40 in
+  the simulator (320 runs). Six settings (the IQ build's three, and the ADC
+  build's random, model-random and jump settings) ran on an earlier model
+  and gave one failure, the jump setting with seed 30, a fault of the
+  reference model, now ``adc_model_random_30``. The settings with OVERRUN
+  triggers and swaps and the stress setting (``make sweep
+  SWEEP_SIMULATORS=sim SWEEP_TESTS="adc_model_random_4 adc_random_stress_4"``,
+  80 runs, 4,424 s on two jobs) failed for seeds 14, 26, 38 and 40 of the
+  first. Seeds 14 and 26 are now ``adc_model_random_14`` and
+  ``adc_model_random_26`` (see `Failing tests`_). With both fixes, seeds 1 to
+  40 of that setting pass in the simulator (``make sweep SWEEP_SIMULATORS=sim
+  SWEEP_TESTS=adc_model_random_4``, run in two parts, seeds 1 to 38 and 39
+  to 40, because the first run was stopped after seed 38), and seeds 4, 6,
+  14, 26, 38 and 40 pass again on the present model. The six settings of the
+  first run were not swept again on the present model, which has changed
+  since in its swap, queue-full, ``OUT_OF_STEP`` and bank rules.
 * The Verilator half of the sweep (``make sweep SWEEP_SIMULATORS=verilator``)
   has run all eight random settings of both builds over seeds 5 to 11 only,
   not 1 to 40, for lack of time (56 runs, one failure, now

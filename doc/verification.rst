@@ -183,44 +183,31 @@ signals of one instance. The units with several instances in the ADC build
 Results
 -------
 
-``make coverage`` ran over the whole test list on the branch's present RTL,
-testbenches and model (118 test lines, 40 unit and 78 top-level). All pass
-but the three listed in ``dv/tests/known_failing_verilator.list`` (``lane``,
-``regfile_adc``, ``regfile_adc_2``). The run's own summary stopped, because
-its script was edited while it ran, so the figures were summed up by
-``--report`` from its runs. ``adc_model_random_6`` was added to the list
-later, from the seed sweep, and fails in Verilator (see the known issues).
-``adc_stray_clear`` was added after that and has not been run in Verilator.
+``make coverage JOBS=4 COV_BUILD_JOBS=4`` ran over the whole test list (133
+lines, 40 unit and 93 top-level) on the present RTL, testbenches and model.
+All pass but ``adc_out_of_step``, which fails in Verilator only and is listed
+in the known issues. Its data are not merged. Every cover point of both
+builds is reached: 40 of 40 in the IQ build and 75 of 75 in the ADC build.
+Nothing is excluded beyond ``dv/coverage.vlt``.
 
-========================  ===================  ===================  ==================
+========================  ===================  ===================  =====================
 scope                     lines                branches             make target
-========================  ===================  ===================  ==================
-IQ build                  99.2% (1,377/1,388)  98.4% (659/670)      ``make coverage``
-ADC build                 99.4% (1,814/1,825)  98.8% (887/898)      ``make coverage``
-whole ``rtl/``            99.4% (1,818/1,829)  98.8% (895/906)      ``make coverage``
-IQ build                  99.1% (1,375/1,388)  97.9% (656/670)      ``make coverage-ci``
-ADC build                 99.3% (1,812/1,825)  98.4% (884/898)      ``make coverage-ci``
-whole ``rtl/``            99.3% (1,816/1,829)  98.5% (892/906)      ``make coverage-ci``
-========================  ===================  ===================  ==================
+========================  ===================  ===================  =====================
+IQ build                  99.2% (1,429/1,440)  98.3% (700/712)      ``make coverage``
+ADC build                 99.4% (1,864/1,875)  98.7% (924/936)      ``make coverage``
+whole ``rtl/``            99.4% (1,868/1,879)  98.7% (932/944)      ``make coverage``
+========================  ===================  ===================  =====================
 
-The ``make coverage-ci`` rows were summed up by ``--report`` from the same
-runs, for the tests of its list only.
+The run took 1,051 s of wall time for its builds and 1,018 s for its runs on
+4 jobs, with a seed sweep in Verilator sharing the 8 cores (load 8 to 14).
+The builds took 4,720 CPU s and the runs 3,649.
 
-Of the IQ build's 40 cover points 39 were reached, and of the ADC build's 75
-were 64, so the run fails on its cover points. These were not reached:
-
-* IQ build: the queue-full drop.
-* ADC build: a kernel of 256 taps, the DEPTH drop with ``DEPTH`` 16, a swap
-  request accepted while the tagger holds a round, and the SLVERR causes
-  ``TIMEOUT`` of 0, ``MOMENT_SELECT`` value, clear while that clear runs,
-  histogram setting and ``MOMENT_SELECT`` while not frozen, histogram read
-  while not frozen, capture read while running, and channel-map collision.
-
-Each of them can be reached, so none is excluded. Tests were added after
-this run for every one: ``top_queue_full`` reaches the IQ build's queue-full
-drop, ``adc_refusals`` makes the accesses of the eight SLVERR causes in the
-ADC build, and ``adc_kernel_256``, ``adc_depth_16`` and
-``adc_swap_mid_round`` reach the ADC build's other three points. The decode
+The earlier run on the RTL before the version register, ``OUT_OF_STEP``, the
+round buffer's sizing and the row product reached 39 of the IQ build's 40
+cover points and 64 of the ADC build's 75. The tests added since for the
+points it missed are ``top_queue_full`` (the IQ build's queue-full drop),
+``adc_refusals`` (eight SLVERR causes in the ADC build), and
+``adc_kernel_256``, ``adc_depth_16`` and ``adc_swap_mid_round``. The decode
 now takes a ``TIMEOUT`` of 0 (which ``adc_registers`` already wrote) as such
 rather than as an ADC register value. In that run the ADC build's bind of the
 swap mid-round point read the tagger's held flag by a name that the ADC top
@@ -308,18 +295,34 @@ and the top-level tests that were chosen from the full run so that together
 they reach both 90% figures of each build and every cover point that the
 whole list reached, with the tests added since for the points that run
 missed (``top_queue_full``, ``adc_refusals``, ``adc_kernel_256``,
-``adc_depth_16`` and ``adc_swap_mid_round``). It shares its benches with
-``make coverage`` (``COV_BENCH_DIR``).
+``adc_depth_16`` and ``adc_swap_mid_round``). ``adc_zero_gap`` and
+``adc_accuracy_2`` are in it for the likelihood tie of the ADC build, which
+each reaches once in the full run. It shares its benches with ``make
+coverage`` (``COV_BENCH_DIR``).
 
 The clean-clone run of ``make coverage-ci`` above passed all its 58 tests.
 It reached 99.1% of lines and 97.9% of branches in the IQ build, 99.3% and
-98.4% in the ADC build, and 99.3% and 98.4% in the whole of ``rtl/``, on the
-present RTL. It failed on its cover points: the IQ build reached 39 of its
-40 and the ADC build 62 of its 75. Besides the 12 points above, the ADC
-build missed the likelihood tie and the access after reset, which the list
-reached when it was chosen. The ADC model from before the change, run on
+98.4% in the ADC build, and 99.3% and 98.4% in the whole of ``rtl/``. It
+failed on its cover points, because the tests for the 12 points that the
+earlier full run missed had not landed. The ADC build also missed the
+likelihood tie and the access after reset, which the list reached when it
+was chosen. The ADC model from before the tasks were out of line, run on
 the same ten ADC tests and seeds, misses the same two, so the tasks out of
 line are not the cause.
+
+On the present tree, with the benches of the full run, ``make coverage-ci
+JOBS=6`` passed all its tests and reached the figures below, and every cover
+point but the ADC build's likelihood tie, for which ``adc_zero_gap`` and
+``adc_accuracy_2`` were then added to the list. Their data in the full run
+reach it.
+
+========================  ===================  ===================  =====================
+scope                     lines                branches             make target
+========================  ===================  ===================  =====================
+IQ build                  99.1% (1,427/1,440)  97.9% (697/712)      ``make coverage-ci``
+ADC build                 99.3% (1,862/1,875)  98.4% (921/936)      ``make coverage-ci``
+whole ``rtl/``            99.3% (1,866/1,879)  98.4% (929/944)      ``make coverage-ci``
+========================  ===================  ===================  =====================
 
 A run of ``.ci/run`` costs about 8,850 CPU s with it: the 4,613 CPU s of
 ``make coverage-ci`` above and the 4,237 that CI reported for its other

@@ -1,6 +1,6 @@
 # Zapateado-QRD
 
-Release 1.0. Zapateado-QRD is a multiplexed qubit readout discriminator for ASAP7 at
+Release 1.0 candidate. Zapateado-QRD is a multiplexed qubit readout discriminator for ASAP7 at
 600 MHz. It turns integrated IQ points, or raw ADC samples, into 8-bit
 log-likelihood ratios (LSB 1/8 nat), hard decisions on fixed-latency feedback
 ports, and soft detector frames for a belief-propagation decoder, and it
@@ -81,6 +81,13 @@ of the configuration struct picks its lane section.
 - AXI4-Lite register file with a C header (`sw/zq_regs.h`). `VERSION`
   (0x0030) reads 0x0000_0100, release 1.0.
 
+The release is held by one fault that a proof of the IQ build's round buffer
+found: once 2^16 or more rounds are in flight, which two long
+resynchronisations behind a stalled decoder can bring about, a record of a
+round already handed over can be discarded, and that round's frame then reads
+what its slot held before. The fix is not made. `doc/known_issues.rst` gives
+the trace and the fixes considered.
+
 The ports, registers and rules are specified in `doc/interface.rst`. The
 review of the plan is in `doc/design_review.rst`, the verification notes and
 proof list in `doc/verification.rst`, and the open items in
@@ -111,18 +118,21 @@ make gate        # a top-level test and a reset from unknown values on each buil
 The test command is `make test`. `bash .ci/run` installs what the checks
 need and runs lint, elab, test, the mutants, the proofs of the equivalent
 mutants, `make formal` and, last, `make coverage-ci`, and prints its own CPU
-time at the end. `make coverage-ci` fails until tests reach the cover points
-listed in `doc/known_issues.rst`, so CI fails on it for now. From a clean
-clone, `make coverage-ci JOBS=2 NPROC=2` took 4,613 CPU s on a shared machine
-of 8 cores (load about 20). With the 4,237 CPU s that CI reported for its
-other steps, a run of `.ci/run` comes to about 8,850 CPU s. Verilator and the
-other EDA tools come with the machine. The tools behind each step, their
-versions and their options are listed in `tools/README.rst`.
+time at the end. `make coverage` runs the whole test list in Verilator and is
+not in CI. `make coverage-ci` runs every unit test and a shorter list of
+top-level tests (`dv/tests/coverage_ci.list`) with the same thresholds. From
+a clean clone it took 4,613 CPU s on a shared machine of 8 cores, before five
+tests were added to its list. Verilator and the other EDA tools come with the
+machine. The tools behind each step, their versions and their options are
+listed in `tools/README.rst`.
 
 ## Measured results
 
 Every figure below was measured on the release RTL unless its row says
-otherwise.
+otherwise. The RTL has changed since the synthesis, layout, equivalence and
+gate-level runs only inside its simulation-only sections (assertions and
+their registers), which synthesis does not read, so those runs stand for the
+present RTL.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -135,18 +145,19 @@ otherwise.
 | hard decision against LLR sign | always agrees | agrees on every record | `make test` |
 | ADC build LLRs against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB, 100,000 shots per seed | worst 0.551 LSB, no miss, in four runs of 102,400 classified records (2 and 3 states, two seeds each), on the RTL before the package row product; on the release RTL no miss in the CI-sized `adc_accuracy_2` and `adc_accuracy_3` (19,200 records each) | `make accuracy-adc`, `make test` |
 | calibration statistics (moments, histogram bins, capture) against the model | exact | exact at the end of every IQ top-level test and of the ADC statistics and model tests | `make test` |
-| unit and top-level tests | all pass | 124 passed, 0 failed, with the model self-tests | `make test` |
+| unit and top-level tests | all pass | 133 passed, 0 failed, with the model self-tests | `make test` |
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
-| random top-level settings over 40 seeds, simulator | all pass | 240 runs of six of the eight settings, one failure (a reference-model fault, fixed, now `adc_model_random_30`) | `make sweep` |
+| random top-level settings over 40 seeds, simulator | all pass | all eight settings over seeds 1 to 40 (320 runs), six of them on the model before the day's changes; 5 failures: two faults of the reference model (seeds 30 and 14, and seeds 38 and 40 pass with the second fix) and one assertion too strict (seed 26), all fixed, with seeds 14, 26 and 30 kept as fixed lines | `make sweep` |
 | random top-level settings, Verilator | all pass | seeds 5 to 11 of all eight settings (56 runs, on the RTL and model before the day's changes), one failure, a reference-model fault fixed since; rebuilt on the release tree, `adc_model_random_6` fails in Verilator only, on a slot-owner assertion that Verilator misjudges while the slots are right (see known issues) | `make sweep` |
 | mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 65 rows, 3 removed as their lines are gone: 51 killed, 3 proved equivalent, 2 waived over the first 56 active rows; the 6 rows added since, run alone: 5 killed, 1 proved equivalent | `make mutants`, `make mutants-equiv` |
-| formal proofs, bounded depths stated | proved at small sizes | 12 tasks pass: round order and drops unbounded, frame checks and head bound to 43 cycles, no round named before its handover to 27, the round buffer at 4 slots of 2 words to 12 cycles, the swap unbounded in both builds; every cover of the four cover tasks reached (queue full and wrapped twice) | `make formal` |
-| frame checks and head bound, unbounded | proved | pass in 561 s | `make formal-long` |
-| line and branch coverage, IQ build | 90% each | 99.2% of lines, 98.4% of branches, on the RTL before the version register, `OUT_OF_STEP`, the round buffer's sizing and the row product | `make coverage` |
-| line and branch coverage, ADC build | 90% each | 99.4% of lines, 98.8% of branches, the same RTL | `make coverage` |
-| line and branch coverage, whole of rtl/ | 90% each | 99.4% of lines, 98.8% of branches, the same RTL | `make coverage` |
-| cover points of the test plan | every one reached | missed: IQ 39 of 40, ADC 64 of 75 (see known issues) | `make coverage` |
+| formal proofs, bounded depths stated | proved at small sizes | 16 tasks pass: round order and drops unbounded, frame checks and head bound to 43 cycles, no round named before its handover to 27; the round buffer at 4 slots of 2 words, its slot rules unbounded in both builds, its write, arrival and abandoned-record rules to 12 cycles (ADC) and 7 (IQ, with fewer than 2^15 rounds in flight); the swap unbounded in both builds; every cover of the five cover tasks reached | `make formal` |
+| the same without the limit on rounds in flight (IQ round buffer) | proved | fails in cycle 4 on the fault above (`iq_span`, not in a target) | `sby` on `dv/formal/zq_round_buffer.sby` |
+| frame checks and head bound unbounded, round buffer rules one cycle deeper | proved | frame proof passes in 561 s; round buffer tasks pass at 13 cycles (ADC) and 8 (IQ) | `make formal-long` |
+| line and branch coverage, IQ build | 90% each | 99.2% of lines, 98.3% of branches, over the whole test list (`adc_out_of_step` fails in Verilator and is not counted) | `make coverage` |
+| line and branch coverage, ADC build | 90% each | 99.4% of lines, 98.7% of branches, the same run | `make coverage` |
+| line and branch coverage, whole of rtl/ | 90% each | 99.4% of lines, 98.7% of branches, the same run | `make coverage` |
+| cover points of the test plan | every one reached | IQ 40 of 40, ADC 75 of 75 | `make coverage` |
 | IQ build setup slack at 600 MHz, slow corner | no negative slack | +51.8 ps with an ideal clock, +155 ps by the layout estimate | `make synth` |
 | IQ build cells, area | none set | 156,799 cells, 73,975.0 um2 | `make synth` |
 | ADC build setup slack, the same corner | no negative slack | +6.9 ps with an ideal clock, +155 ps by the layout estimate | `make synth-adc` |
