@@ -818,7 +818,11 @@ Weaknesses
   synchronizer and core hook-up, which each build needs. Of what the release
   added, the round buffer's formal harness restates the buffer's slot rules
   as its model of the inputs, and the new assertion helpers of the round
-  buffer and the out-of-step counts read like counter code elsewhere.
+  buffer and the out-of-step counts read like counter code elsewhere. The
+  IQ build's round buffer harness repeats about 40 lines of the ADC build's
+  harness (its input rules and mask checks) and several shorter runs, and
+  the model self-test repeats its stray-entry sequences. A shared include
+  for the two harnesses was not written.
 * The package's row product works at the widest parts in use (10 rows, 20
   bits), and each caller keeps the low bits it needs. Synthesis then merges
   the rows into the following sum only where the cut comes after that sum. A
