@@ -340,9 +340,24 @@
   task automatic out_of_step_windows(input int test_f, input int offset, input int count,
                                      inout int round, output logic [31:0] value);
     for (int k = 0; k < count; k++) begin
-      for (int f = 0; f < Feedlines; f++)
-        window_after(f, $urandom_range(12, 0), tone_mask(f, 1'b0),
-                     (f == test_f) ? round + offset : round, 1'b0, $urandom_range(3, 0));
+      // A test feedline ahead of the window has each window accepted between
+      // those of the others. Two of its far lead entries with no in-range
+      // entry between them would pair and resynchronise the block to its
+      // rounds, and the others would then be out of step.
+      if (offset > 0) begin
+        for (int f = 0; f < Feedlines; f++)
+          if (f != test_f)
+            window_after(f, $urandom_range(12, 0), tone_mask(f, 1'b0), round, 1'b0,
+                         $urandom_range(3, 0));
+        env_wait_accepted(-1);
+        window_after(test_f, $urandom_range(12, 0), tone_mask(test_f, 1'b0), round + offset,
+                     1'b0, $urandom_range(3, 0));
+        env_wait_accepted(-1);
+      end else begin
+        for (int f = 0; f < Feedlines; f++)
+          window_after(f, $urandom_range(12, 0), tone_mask(f, 1'b0),
+                       (f == test_f) ? round + offset : round, 1'b0, $urandom_range(3, 0));
+      end
       round++;
       pace();
       out_of_step_read(value);
