@@ -16,8 +16,8 @@ IQ build's round buffer finds a record of a round already handed over
 discarded once 2^16 or more rounds are in flight, which two long
 resynchronisations can bring about while the queue's delay line or a stalled
 decoder holds their skips. The proof task ``iq_span`` fails on it, and the
-release is held by it. Every test passes in the simulator. In Verilator,
-``adc_out_of_step`` fails (see Failing tests).
+release is held by it. Every test passes in the simulator and, in the
+full ``make coverage`` run or on a bench of its own, in Verilator.
 
 Sign-off
 --------
@@ -468,6 +468,22 @@ formal``) fails in cycle 4, on a fault of the design:
   count could pass 2^15. Another is to keep an IQ record by the round queued
   at its slot, as the ADC build does with its slot owners. The RTL is
   unchanged.
+
+In the full ``make coverage`` run ``adc_out_of_step`` failed in Verilator
+only: ``OUT_OF_STEP`` read 0x7 where the test expected no bit of the three
+feedlines in step. The testbench was wrong. In the phase where the test
+feedline runs 40 rounds ahead, the feedline with the longest window drifted
+one window behind the others, so two of its far triggers (rounds 43876 and
+43877, accepted in cycles 18631 and 18715) had no in-range entry between
+them. Their lead entries pair, and the block resynchronised to that
+feedline's rounds in cycle 18717, as the section "Tagging in the ADC build"
+of the interface specification requires, and the model did the same. The
+other three feedlines then were out of step, and their 16th stray lead
+entries set their bits. The test now places the other feedlines' windows
+before each far window of the test feedline, so in-range entries lie
+between its far lead entries. It passes in the simulator and in Verilator
+(seeds 1 to 4 on a bench built from the fixed tree). The simulator's random
+streams had never placed two far windows back to back.
 
 While a further ``always`` block stood in the ADC testbench module, the
 random streams of the test sequence moved, so ``adc_model_random_2`` and

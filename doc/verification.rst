@@ -185,8 +185,9 @@ Results
 
 ``make coverage JOBS=4 COV_BUILD_JOBS=4`` ran over the whole test list (133
 lines, 40 unit and 93 top-level) on the present RTL, testbenches and model.
-All pass but ``adc_out_of_step``, which fails in Verilator only and is listed
-in the known issues. Its data are not merged. Every cover point of both
+All pass but ``adc_out_of_step``, which failed in Verilator only on a fault
+of its testbench, fixed since (see the known issues). Its data are not
+merged. Every cover point of both
 builds is reached: 40 of 40 in the IQ build and 75 of 75 in the ADC build.
 Nothing is excluded beyond ``dv/coverage.vlt``.
 

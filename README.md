@@ -154,7 +154,7 @@ present RTL.
 | formal proofs, bounded depths stated | proved at small sizes | 16 tasks pass: round order and drops unbounded, frame checks and head bound to 43 cycles, no round named before its handover to 27; the round buffer at 4 slots of 2 words, its slot rules unbounded in both builds, its write, arrival and abandoned-record rules to 12 cycles (ADC) and 7 (IQ, with fewer than 2^15 rounds in flight); the swap unbounded in both builds; every cover of the five cover tasks reached | `make formal` |
 | the same without the limit on rounds in flight (IQ round buffer) | proved | fails in cycle 4 on the fault above (`iq_span`, not in a target) | `sby` on `dv/formal/zq_round_buffer.sby` |
 | frame checks and head bound unbounded, round buffer rules one cycle deeper | proved | frame proof passes in 561 s; round buffer tasks pass at 13 cycles (ADC) and 8 (IQ) | `make formal-long` |
-| line and branch coverage, IQ build | 90% each | 99.2% of lines, 98.3% of branches, over the whole test list (`adc_out_of_step` fails in Verilator and is not counted) | `make coverage` |
+| line and branch coverage, IQ build | 90% each | 99.2% of lines, 98.3% of branches, over the whole test list but `adc_out_of_step`, which failed there on a fault of its testbench, fixed since | `make coverage` |
 | line and branch coverage, ADC build | 90% each | 99.4% of lines, 98.7% of branches, the same run | `make coverage` |
 | line and branch coverage, whole of rtl/ | 90% each | 99.4% of lines, 98.7% of branches, the same run | `make coverage` |
 | cover points of the test plan | every one reached | IQ 40 of 40, ADC 75 of 75 | `make coverage` |
