@@ -667,9 +667,8 @@ Mutants
   counts that are 0 in the cycle after reset. It survived its test and is
   proved equivalent by k-induction in SymbiYosys from reset with the reset
   free (``m065.sby``, which ``make mutants-equiv`` passes with the other
-  three proofs). With these rows ``make mutants`` should give 56
-  killed, 4 proved equivalent and 2 waived, but a run over every row has not
-  been made since they were added.
+  three proofs). With these rows ``make mutants`` gives 56 killed, 4 proved
+  equivalent and 2 waived, in a clean-clone run of ``.ci/run``.
 
 Weaknesses
 ----------
