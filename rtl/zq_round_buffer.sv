@@ -124,11 +124,41 @@ module zq_round_buffer #(
     end
   end
 
+  // HANDOVERS
+  // The arrival mask, slot and round of a round token, one cycle after the handover
+  logic mask_write;
+  logic [SlotW-1:0] mask_slot_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  zq_round_t mask_round_q;  // IQ build only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Positions-1:0] mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_write <= 1'b0;
+    end else begin
+      mask_write <= close_valid_i && (close_i.kind == ZqCloseRound);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (close_valid_i) begin
+      mask_slot_q <= close_i.slot[SlotW-1:0];
+      mask_round_q <= close_i.round;
+      mask_q <= close_mask_i[Positions-1:0];
+    end
+  end
+
   // DISCARD AND WRITE
   // Rounds from next_emit_i to the end of the newest handover are pending, in queue order, and
   // the held rounds of the tagger follow them. A record is stale when its round lies outside
   // that reach. The distances are unsigned, so the reach follows the queue across a
-  // resynchronisation that jumps more than half the round range.
+  // resynchronisation that jumps more than half the round range. Once 2^16 or more rounds are
+  // in flight, which long resynchronisations behind a stalled decoder can bring about, the
+  // distances wrap and the reach no longer holds every pending round. A record of the round
+  // that owns its slot, from the handover until the round leaves the queue, is therefore kept
+  // whatever the reach says. The rounds the tagger holds follow the newest handover and stay
+  // within the reach at any span.
   localparam int unsigned FutureReach = 2 * Cfg.held_rounds;
 
   logic handed_valid_q;
@@ -245,11 +275,15 @@ module zq_round_buffer #(
       end
     end
 
+    logic claim_match;
+
     assign owned = seen_owned_q;
     assign owner_match = seen_round_q == record_round_q && seen_gen_q == record_gen_q;
-    assign keep = !stale && (owned ? owner_match : record_gen_q == generation_q);
     assign leaving = leave_valid_i && leave_slot_i == record_slot_q;
     assign claimed = claim && token_slot == record_slot_q;
+    assign claim_match = token_q.round == record_round_q && token_q.generation == record_gen_q;
+    assign keep = owned ? owner_match :
+        (claimed && claim_match) || (!stale && record_gen_q == generation_q);
 
     // A record for a slot without an owner, checked in the cycle that a skip clears those
     // slots, would be counted after the clear. Its round was abandoned, so it is discarded.
@@ -373,11 +407,62 @@ module zq_round_buffer #(
     assign head_done_o = done_q[head_slot_i];
     assign busy_o = record_valid_q || put_valid_q;
   end else begin : g_iq
-    assign write = record_valid_q && !stale;
+    // Records of a round arrive before its handover, and after it only while the queue's delay
+    // line holds the round. The owner of the record's slot is read as the record arrives. A
+    // handover of that slot in the same cycle, or in the cycle the record is checked, is
+    // forwarded.
+    logic [Slots-1:0] owned_q;
+    zq_round_t owner_round_q[Slots];
+    logic look_claim;
+    logic look_leave;
+    logic seen_owned_q;
+    zq_round_t seen_round_q;
+    logic claim_match;
+    logic owner_match;
+    logic keep;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owned_q <= '0;
+      end else if (restart_i) begin
+        owned_q <= '0;
+      end else begin
+        for (int unsigned s = 0; s < Slots; s++) begin
+          if (mask_write && mask_slot_q == SlotW'(s)) begin
+            owned_q[s] <= 1'b1;
+          end else if (leave_valid_i && leave_slot_i == SlotW'(s)) begin
+            owned_q[s] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (mask_write) begin
+        owner_round_q[mask_slot_q] <= mask_round_q;
+      end
+    end
+
+    assign look_claim = mask_write && mask_slot_q == res_i.rec.slot[SlotW-1:0];
+    assign look_leave = leave_valid_i && leave_slot_i == res_i.rec.slot[SlotW-1:0];
+
+    always_ff @(posedge clk_i) begin
+      if (in_frame) begin
+        seen_owned_q <= look_claim || (owned_q[res_i.rec.slot[SlotW-1:0]] && !look_leave);
+        seen_round_q <= look_claim ? mask_round_q : owner_round_q[res_i.rec.slot[SlotW-1:0]];
+      end
+    end
+
+    assign claim_match = mask_write && mask_slot_q == record_slot_q &&
+        mask_round_q == record_round_q;
+    assign owner_match = (seen_owned_q && seen_round_q == record_round_q) || claim_match;
+    assign keep = owner_match || !stale;
+
+    assign write = record_valid_q && keep;
     assign write_slot = record_slot_q;
     assign write_position = record_position_q;
     assign write_entry = record_entry_q;
-    assign discard_o = record_valid_q && stale;
+    assign discard_o = record_valid_q && !keep;
     assign abandoned_o = '0;
     assign head_done_o = 1'b1;
     assign busy_o = record_valid_q;
@@ -410,25 +495,7 @@ module zq_round_buffer #(
   );
 
   // ARRIVAL MASKS
-  logic mask_write;
-  logic [SlotW-1:0] mask_slot_q;
-  logic [Positions-1:0] mask_q;
   logic [Positions-1:0] mask_rdata;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mask_write <= 1'b0;
-    end else begin
-      mask_write <= close_valid_i && (close_i.kind == ZqCloseRound);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (close_valid_i) begin
-      mask_slot_q <= close_i.slot[SlotW-1:0];
-      mask_q <= close_mask_i[Positions-1:0];
-    end
-  end
 
   zq_ram_1r1w #(
       .Depth(Slots),
