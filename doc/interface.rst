@@ -497,9 +497,16 @@ dropped or skipped is discarded and counted in ``CNT_DISCARDED``. The rounds
 that are kept run, in queue order, from the next round to emit to the end of
 the newest handover and 64 rounds beyond it, which covers every round the
 tagger can still hold. The distance is taken as an unsigned 16-bit difference,
-so a record of a round that has not been emitted is kept however far a
-resynchronisation has moved the round number. Records of abandoned rounds are
-written and then hidden, as above, and are not counted. The queue of waiting rounds and
+so it follows a resynchronisation that moves the round number by half the
+round range or more. Once 2^16 or more rounds are in flight, which several
+long resynchronisations behind a stalled decoder can bring about, that range
+no longer holds every pending round. A record of the round that owns its
+slot, from the round's handover until it leaves the queue, is therefore
+always kept, so a record of a round that has not been emitted is kept
+however far the round number has moved. Records of abandoned rounds are
+written and then hidden, as above, and are not counted. While 2^16 or more
+rounds are in flight, such a record can instead lie outside the range, and it
+is then discarded and counted. The queue of waiting rounds and
 skipped ranges holds 32 entries. When repeated resynchronisations fill 31 of
 them behind a stalled decoder, the oldest waiting round is dropped as under
 the DEPTH rule. The IQ build drops only waiting rounds, whose counted records
@@ -1434,11 +1441,12 @@ last records exist. The assembler therefore tracks every round by its records:
 * When 31 of the queue's 32 entries are filled, the head is dropped at once,
   waiting or not. This happens only when many rounds close within one window
   behind a stalled decoder.
-* A record reaching the assembler is discarded and counted in
+* A record that matches a round that has been handed over and has not yet
+  left the queue (same round, slot and generation) is written. Any other
+  record reaching the assembler is discarded and counted in
   ``CNT_DISCARDED`` when its round lies outside the kept rounds (as in the IQ
-  build), or when it matches neither a round that has been handed over and
-  has not yet left the queue (same round, slot and generation) nor the
-  generation of the latest handover or skip. Every record of a round
+  build), or when its generation is not that of the latest handover or
+  skip. Every record of a round
   abandoned by a resynchronisation is discarded and counted exactly once:
   one that reaches the assembler after the skip report when it arrives, and
   an earlier one, which is written and then hidden by the new round's arrival
