@@ -197,15 +197,10 @@ Sign-off
 Missed targets
 --------------
 
-* The test plan's cover points: ``make coverage`` reaches 39 of the IQ
-  build's 40 and 64 of the ADC build's 75 (see Coverage below), so it fails.
-  Lines and branches are above 90% in both builds and in the whole of
-  ``rtl/``. The run was made on the RTL before the version register,
-  ``OUT_OF_STEP``, the round buffer's sizing and the row product, and has not
-  been repeated on the release RTL.
+No coverage target is missed (see Coverage below).
 
-No synthesis target is missed. The three runs meet 600 MHz by both figures. The ADC build's margin with an
-ideal clock is small, on the accumulator of one feedline's integrator. With
+No synthesis target is missed. The three runs meet 600 MHz by both figures.
+The ADC build's margin with an ideal clock is small, on the accumulator of one feedline's integrator. With
 the per-tone window control, the written-out partial products and their
 operand copies, the moments' select copies, a tap copy for every box part of
 each kernel tone, and synthesis aiming at 92% of the period, the three runs
@@ -553,16 +548,15 @@ trigger select's window base and swap-late flags for the second).
 Coverage
 ~~~~~~~~
 
-* ``make coverage`` over the whole list gives 99.2% of lines and 98.4% of
-  branches in the IQ build, 99.4% and 98.8% in the ADC build, and 99.4% and
-  98.8% in the whole of ``rtl/``. Of the cover points, 39 of 40 in the IQ
-  build and 64 of 75 in the ADC build are reached. Tests were added since
-  for every missed point: ``top_queue_full`` for the IQ build's queue-full
-  drop, ``adc_refusals`` for the eight SLVERR causes of the ADC build, and
-  ``adc_kernel_256``, ``adc_depth_16`` and ``adc_swap_mid_round`` for the
-  kernel of 256 taps, the DEPTH drop with ``DEPTH`` 16 and the swap
-  mid-round point. They have run in the simulator only until ``make
-  coverage`` is repeated.
+* ``make coverage JOBS=4`` over the whole list of 133 tests gives 99.2% of
+  lines and 98.3% of branches in the IQ build, 99.4% and 98.7% in the ADC
+  build, and 99.4% and 98.7% in the whole of ``rtl/``, and reaches every cover
+  point (40 of the IQ build, 75 of the ADC build). Its builds took 4,720 CPU s
+  (1,051 s wall) and its runs 3,649 CPU s (1,018 s wall) on a shared machine
+  of 8 cores. Only ``adc_out_of_step`` failed there, on a fault of its
+  testbench fixed since (see `Failing tests`_). The run was made on the RTL
+  before the round buffer's owner rule for the IQ build, which adds lines
+  that only the tests of more than 2^16 rounds in flight reach.
 * In the coverage run the ADC build's bind of the swap mid-round point read
   the tagger's held flag by a name that the ADC top does not declare. The
   simulator took it as an implicit net that nothing drives (unknown in every
@@ -570,13 +564,11 @@ Coverage
   coverage model with it, so the point could not be reached whatever the
   test. The bind now reads the flag in the core. No check catches a bind
   that names an undeclared signal.
-* ``make coverage-ci`` on the present tree reaches 39 of the IQ build's 40
-  cover points and 62 of the ADC build's 75. Besides the 12 that the tests
-  added since aim at, its ADC tests miss the likelihood tie and the access
-  after reset, which they reached when the list was chosen. The ADC model from before the tasks
-  were taken out of line misses the same two with the same tests and seeds.
-  Either the list needs a test that reaches them again, or the tests that
-  reached them need a look.
+* Before ``adc_zero_gap`` and ``adc_accuracy_2`` joined its list, ``make
+  coverage-ci`` passed every test and gave 99.1% of lines and 97.9% of
+  branches in the IQ build, 99.3% and 98.4% in the ADC build and in the whole
+  of ``rtl/``, and missed one cover point, the ADC build's likelihood tie. The
+  two tests reach it in the full run, which is why they were added.
 * In Verilator the ten ADC tests of the CI list no longer run the same
   stimulus for a given seed since the ADC environment's tasks are out of
   line. All pass before and after with the same cover points, but their
