@@ -63,15 +63,16 @@ Sign-off
   NUM_CORES=2`` (the lane and the assembler with one core each), by ``make
   pnr-unit PNR_UNIT=UNIT``. Every unit routed every net with no router
   violation, met setup and hold at both corners, and was proved equal to its
-  RTL in both steps (exit 0). The reduced feedline ran after the kernel
-  tone's tap copies were merged, and the other units, which hold no kernel
-  tone, before. Slacks are in ps and check times in seconds.
+  RTL in both steps (exit 0). The reduced IQ build and the assembler ran on
+  the round buffer with its owner rule, the reduced feedline after the kernel
+  tone's tap copies were merged, and the other units, which hold neither,
+  before both. Slacks are in ps and check times in seconds.
 
   ============================  ========  ======  ======  ======  =====  =====  =====  =====  =====
   unit                          routed    macros  setup   setup   hold   hold   check  check  flow
                                 cells             WC      BC      WC     BC     1 (s)  2 (s)  (min)
   ============================  ========  ======  ======  ======  =====  =====  =====  =====  =====
-  ``zq_iq_top_reduced``         218,606   111     +214.6  +756.1  +47.5  +12.4  504    31     21.6
+  ``zq_iq_top_reduced``         226,663   111     +263.1  +756.1  +42.0  +15.5  501    28     22.9
   ``zq_adc_feedline_reduced``   40,396    2       +317.9  +624.8  +48.0  +18.5  219    6      3.0
   ``zq_trig_select``            1,718     0       +139.9  +415.5  +61.9  +44.6  8      2      1.4
   ``zq_trig_expander``          17,104    0       +190.7  +439.7  +31.8  +33.3  9      2      1.9
@@ -80,59 +81,68 @@ Sign-off
   ``zq_lane_merge``             26,002    20      +483.0  +597.5  +46.8  +26.2  9      3      3.2
   ``zq_regfile_adc``            14,703    0       +239.9  +464.7  +50.7  +29.7  8      3      1.9
   ``zq_lane``                   44,976    0       +179.0  +540.2  +43.8  +18.2  103    8      4.6
-  ``zq_detector_assembler``     36,546    70      +315.8  +535.6  +48.8  +13.6  28     6      9.9
+  ``zq_detector_assembler``     45,010    70      +286.3  +502.3  +48.0  +13.2  28     6      10.4
   ============================  ========  ======  ======  ======  =====  =====  =====  =====  =====
 
   The synthesized netlists of the reduced IQ build and the reduced feedline
-  have 194,572 and 101,803 cells, and the IQ build's synchronizer cell took
-  1 s against its RTL. The IQ flow on two cores reached the GDS, whose merge
-  took 74 s, where the earlier run on one core was stopped in the merge at
-  the 2,400 s limit. The first step of the reduced IQ build, the reduced
+  have 203,012 and 101,803 cells, and the IQ build's synchronizer cell took
+  2 s against its RTL. The IQ flow on two cores reached the GDS, whose merge
+  took 61 s. Before repair after clock-tree synthesis, the reduced IQ build's
+  worst path was -122.9 ps, at the round buffer's write enables, and repair
+  brought it to +232 ps. The first step of the reduced IQ build, the reduced
   feedline and the assembler lets an unknown value of the RTL take any
   value, because the reference holds unknown values, which were not traced
   to their lines.
-* ``make equiv-iq NPROC=1`` proved the IQ build (``zq_iq_top``, 157,123
-  cells, 143 boxes with the synchronizer cell) in 338 s after 112 s of
-  synthesis, and the synchronizer cell in 3 s, both exit 0. The top's check
+* ``make equiv-iq NPROC=1`` proved the IQ build (``zq_iq_top``, 165,738
+  cells, 143 boxes with the synchronizer cell) in 237 s after 89 s of
+  synthesis, and the synchronizer cell in 1 s, both exit 0. The top's check
   also takes unknown values of the RTL as any value.
-* Of ``make equiv-adc``, ``make equiv-unit EQUIV_BUILD=adc NPROC=1`` proved
-  these units (exit 0). The netlists proved are those of the units, not the
-  flat netlist of ``make synth-adc``.
+* ``make equiv-adc NPROC=2`` proved every unit of the ADC build's list as one
+  target in 19.8 minutes (exit 0 for each). The netlists proved are those of
+  the units, not the flat netlist of ``make synth-adc``, and each unit's
+  check takes the others as boxes compared at their pins only. The ADC top's
+  part and the feedline take unknown values of the RTL as any value.
 
-  ====================  =======  ===============  ===========
-  unit                  cells    synthesis (s)    check (s)
-  ====================  =======  ===============  ===========
-  ``zq_trig_select``    1,444    1                13
-  ``zq_trig_expander``  14,831   7                27
-  ``zq_record_join``    20,489   9                36
-  ``zq_param_flops``    26,978   9                32
-  ``zq_lane_merge``     9,975    5                9
-  ``zq_lane``           40,723   12               99
-  ``zq_sync_cell``      5        0                2
-  ====================  =======  ===============  ===========
+  ======================  =======  ===============  ===========
+  unit                    cells    synthesis (s)    check (s)
+  ======================  =======  ===============  ===========
+  ``zq_adc_top``          107,445  57               115
+  ``zq_adc_feedline``     254,260  127              657
+  ``zq_trig_select``      1,444    1                13
+  ``zq_trig_expander``    14,831   7                20
+  ``zq_record_join``      20,489   8                28
+  ``zq_param_flops``      26,978   9                29
+  ``zq_lane``             40,723   15               77
+  ``zq_lane_merge``       9,975    4                13
+  ``zq_sync_cell``        5        0                4
+  ======================  =======  ===============  ===========
 
-* After the kernel tone's tap copies were merged, ``make equiv-unit
-  EQUIV_BUILD=adc`` proved the ADC top's part (``zq_adc_top``, 107,234 cells
-  with the core and the lane group, 131 boxes with the synchronizer cell) in
-  147 s after 60 s of synthesis with ``NPROC=1``, and the feedline
-  (``zq_adc_feedline``, 254,260 cells, 2 boxes) in 432 s after 118 s with
-  ``NPROC=2``, both exit 0. Both take unknown values of the RTL as any
-  value. The units of the table above hold no kernel tone and were run
-  before that merge. Every unit of both lists is therefore proved, each with
-  the others as boxes compared at their pins only, but ``make equiv`` has not
-  been run as one target.
-* ``make gate-iq`` passes on the netlist of ``make synth NPROC=2`` (156,799
-  cells, +51.8 ps with an ideal clock): ``top_smoke`` runs on it with the
+* The netlists that the equivalence targets synthesize are not the sign-off
+  netlists, and two of them miss the clock with an ideal clock on the
+  tagger. In ``make equiv-iq`` the path from the window base (``base_q``) to
+  the handover's close mask misses by 195.0 ps (184 endpoints, all
+  ``close_mask_q`` bits), where ``make synth`` builds that register with a
+  synchronous clear and the endpoint has +335 ps. Synthesized the same way
+  from the RTL before the owner rule, which does not touch the tagger, the
+  IQ top had +52.8 ps. In the ADC top's part of ``make equiv-adc`` the path
+  from the window base to the tagger's read stage register ``read_q`` misses by
+  15.8 ps, where ``make synth-adc`` gives that endpoint +226 ps. Both meet
+  by the layout estimate (+171 ps and +138 ps). The close mask is a select
+  of 256 bits from the held rounds' masks by the low bits of the window
+  base, so its margin depends on how synthesis spreads that select's
+  fan-out.
+* ``make gate-iq`` passes on the netlist of ``make synth NPROC=2`` (165,772
+  cells, +23.9 ps with an ideal clock): ``top_smoke`` runs on it with the
   cell models (328 records, 40 frames, 113,271 cycles, no error), and the
   shared reset harness leaves all 8 control outputs known within the 64
   cycles checked after a reset from unknown values.
-* ``make gate-adc`` passes on the netlist of ``make synth-adc NPROC=1`` with
-  the kernel tone's tap copies (1,474,024 cells): ``adc_smoke`` runs on it
-  with the cell models (512 records, 20 frames, 10,689 cycles, no error),
-  and the shared reset harness leaves all 14 control outputs known within
-  the 64 cycles checked after a reset from unknown values. Both runs took
-  2.6 minutes. Both gate-level targets run with the cell models' timing
-  paths off, so they check function and reset, not timing.
+* ``make gate-adc`` passes on the netlist of ``make synth-adc NPROC=1``
+  (1,475,387 cells): ``adc_smoke`` runs on it with the cell models (512
+  records, 20 frames, 10,689 cycles, no error), and the shared reset harness
+  leaves all 14 control outputs known within the 64 cycles checked after a
+  reset from unknown values. The run took 4.1 minutes on a loaded machine.
+  Both gate-level targets run with the cell models' timing paths off, so
+  they check function and reset, not timing.
 * CI runs lint, elab, the tests, the mutants, the mutant proofs, ``make
   formal`` and, last, ``make coverage-ci``. That target fails until the
   cover points below are reached, so CI fails with it. From a clean clone
@@ -200,8 +210,7 @@ Missed targets
 No coverage target is missed (see Coverage below).
 
 No synthesis target is missed. The three runs meet 600 MHz by both figures.
-The ADC build's margin with an ideal clock is small, on the accumulator of one feedline's integrator. With
-the per-tone window control, the written-out partial products and their
+With the per-tone window control, the written-out partial products and their
 operand copies, the moments' select copies, a tap copy for every box part of
 each kernel tone, and synthesis aiming at 92% of the period, the three runs
 give:
@@ -209,34 +218,41 @@ give:
 =====================  ===================  ===============  ===========
 run                    ideal clock          layout estimate  area (um2)
 =====================  ===================  ===============  ===========
-``make synth``         +51.8 ps             +155 ps          73,975.0
-``make synth-adc``     +6.9 ps              +155 ps          264,878.6
+``make synth``         +23.9 ps             +135 ps          75,211.1
+``make synth-adc``     +62.6 ps             +187 ps          264,942.4
 ``make synth-fe``      +43.4 ps             +138 ps          39,402.0
 =====================  ===================  ===============  ===========
 
-The IQ build's figures are from the run of the release RTL whose netlist
-``make gate-iq`` takes. On the RTL with the package's row product function
-but before the round buffer's sizing and the new registers it had given
-+38.8 ps and +146 ps in 74,008.4 um2, the same as before that function. The feedline's first run with the function, where the kernel tone cut each part product to the piece width before adding the two,
-had +26.8 ps with an ideal clock against +45.5 ps before the change, so the
-tone now adds at the function's width and cuts after the sum. The ADC build
-had +42.8 ps on the merged RTL just before the moments' select copies, and
--2.4 ps on the same path in the first run with the function. Before those
-copies the IQ build missed by 7.4 ps and, in another run, by 16.2 ps with an
-ideal clock on the moments' add and product stages. The margins are smaller
-than the run-to-run spread of the ideal-clock figure.
+The IQ build's and the ADC build's figures are from the runs on the round
+buffer with its owner rule, whose netlists ``make gate-iq`` and ``make
+gate-adc`` take. The IQ build's worst path with an ideal clock is now in the
+tagger, from ``last_resync_q`` to the window's ``closed_q``, and the round
+buffer's worst endpoint has +118.5 ps. The ADC build's worst path is in a
+lane's likelihood. The earlier runs gave +51.8 ps and +155 ps for the IQ
+build in 73,975.0 um2, and +6.9 ps and +155 ps for the ADC build, on the
+accumulator of one feedline's integrator, which the owner rule does not
+touch.
+
+On the RTL with the package's row product function but before the round
+buffer's sizing and the new registers the IQ build had given +38.8 ps and
++146 ps in 74,008.4 um2, the same as before that function. The feedline's
+first run with the function, where the kernel tone cut each part product to
+the piece width before adding the two, had +26.8 ps with an ideal clock
+against +45.5 ps before the change, so the tone now adds at the function's
+width and cuts after the sum. The ADC build had +42.8 ps on the merged RTL
+just before the moments' select copies, and -2.4 ps on the same path in the
+first run with the function. Before those copies the IQ build missed by
+7.4 ps and, in another run, by 16.2 ps with an ideal clock on the moments'
+add and product stages. The margins are smaller than the run-to-run spread
+of the ideal-clock figure.
 
 Before the tap copies, ``make synth-adc`` gave -4.5 ps with an ideal clock
 and +137 ps by the layout estimate, in 263,530.5 um2. The path was in stage 2
 of one kernel tone, where bit 14 of the tap copy ``wq_qq_q`` drove about 23
-loads toward the real-part pieces. Every box part of a tone now reads a tap copy of its own, which adds
-128 registers a tone. A trial ``make synth-adc`` run with these copies on a
-copy of the RTL gave +50.1 ps and +181 ps in 264,813.2 um2. The run on the
-RTL gave the figures in the table, 1,474,024 cells and 238,548 registers,
-and the kernel tone's worst path there has +37.8 ps. The worst paths of this
-run and of ``make synth-fe`` (+43.4 ps against +73.0 ps before) are in the
-integrator, which the change does not touch. These differences are within
-the run-to-run spread of the ideal-clock figure.
+loads toward the real-part pieces. Every box part of a tone now reads a tap
+copy of its own, which adds 128 registers a tone. The worst path of ``make
+synth-fe`` (+43.4 ps against +73.0 ps before) is in the integrator, which
+that change does not touch.
 
 Failing tests
 -------------
@@ -779,11 +795,13 @@ Weaknesses
   firmware reaches.
 * A firmware access to a kernel bank in use is caught only by an assertion in
   the feedline. No test drives it, because a test cannot expect a failure.
-* The ADC build's margin with an ideal clock is small, 6.9 ps by
-  ``make synth-adc`` (see Missed targets). Its worst path is the accumulator
-  of one feedline's integrator. Stage 2 of a kernel tone, the worst path
-  before, now has a tap copy for every box part, 128 more flops per tone,
-  and 37.8 ps to spare.
+* The IQ build's margin with an ideal clock is 23.9 ps by ``make synth``
+  (see Missed targets), on the tagger, and the equivalence targets'
+  own netlists miss on the tagger's window base (see Sign-off).
+* The IQ build keeps its slot owners' rounds in 2,048 flops (about 9,000
+  cells), read by a 128-way select as a record arrives. A register-file
+  macro behind the RAM wrapper would hold them in less area, with the
+  handovers in the read cycle forwarded as now.
 * The integrator decodes the window control a cycle ahead and takes it from
   32 registered copies (one for each half of every tone's I and Q sums). Like
   the other register copies in the mixer, the oscillator, the kernel tone and

@@ -129,10 +129,12 @@ listed in `tools/README.rst`.
 ## Measured results
 
 Every figure below was measured on the release RTL unless its row says
-otherwise. The RTL has changed since the synthesis, layout, equivalence and
-gate-level runs only inside its simulation-only sections (assertions and
-their registers), which synthesis does not read, so those runs stand for the
-present RTL.
+otherwise. After the round buffer's owner rule, the synthesis, layout,
+equivalence and gate-level runs of everything that holds the round buffer
+(both builds, the reduced IQ build and the assembler) were made again. The
+feedline and the ADC build's other units hold none of it, so their earlier
+runs stand. Since then the RTL has changed only inside its simulation-only
+sections (assertions and their registers), which synthesis does not read.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -158,13 +160,13 @@ present RTL.
 | line and branch coverage, ADC build | 90% each | 99.4% of lines, 98.7% of branches, the same run | `make coverage` |
 | line and branch coverage, whole of rtl/ | 90% each | 99.4% of lines, 98.7% of branches, the same run | `make coverage` |
 | cover points of the test plan | every one reached | IQ 40 of 40, ADC 75 of 75 | `make coverage` |
-| IQ build setup slack at 600 MHz, slow corner | no negative slack | +51.8 ps with an ideal clock, +155 ps by the layout estimate | `make synth` |
-| IQ build cells, area | none set | 156,799 cells, 73,975.0 um2 | `make synth` |
-| ADC build setup slack, the same corner | no negative slack | +6.9 ps with an ideal clock, +155 ps by the layout estimate | `make synth-adc` |
-| ADC build cells, registers, area | none set | 1,474,024 cells, 238,548 registers, 264,878.6 um2 | `make synth-adc` |
+| IQ build setup slack at 600 MHz, slow corner | no negative slack | +23.9 ps with an ideal clock, +135 ps by the layout estimate | `make synth` |
+| IQ build cells, registers, area | none set | 165,772 cells, 40,529 registers, 75,211.1 um2 | `make synth` |
+| ADC build setup slack, the same corner | no negative slack | +62.6 ps with an ideal clock, +187 ps by the layout estimate | `make synth-adc` |
+| ADC build cells, registers, area | none set | 1,475,387 cells, 238,548 registers, 264,942.4 um2 | `make synth-adc` |
 | feedline setup slack, the same corner | no negative slack | +43.4 ps with an ideal clock, +138 ps by the layout estimate | `make synth-fe` |
 | feedline cells, registers, area | none set | 254,260 cells, 29,887 registers, 39,402.0 um2 | `make synth-fe` |
-| synthesized netlists equal to the RTL | proved | every unit of both builds proved (exit 0), the ADC build cut into 9 units and the IQ build into its top and the reset synchronizer's cell; `make equiv` was not run as one target | `make equiv-iq`, `make equiv-unit` |
+| synthesized netlists equal to the RTL | proved | every unit of both builds proved (exit 0), the ADC build cut into 9 units and the IQ build into its top and the reset synchronizer's cell; each build's list run as one target | `make equiv-iq`, `make equiv-adc` |
 | synthesized IQ netlist | one top-level test passes; every control output known after reset | `top_smoke` passes (328 records, 40 frames); all 8 control outputs known 64 cycles after reset from unknown values | `make gate-iq` |
 | synthesized ADC netlist | the same | `adc_smoke` passes (512 records, 20 frames); all 14 control outputs known | `make gate-adc` |
 
@@ -184,7 +186,7 @@ and the routed netlist against the synthesized one.
 
 | unit (`make pnr-unit PNR_UNIT=...`) | cells | macros | setup WC / BC | hold WC / BC | router | equal to RTL |
 |---|---|---|---|---|---|---|
-| `zq_iq_top_reduced` (IQ build, 32 channels) | 218,606 | 111 | +214.6 / +756.1 ps | +47.5 / +12.4 ps | 0 violations, 0 unrouted | proved |
+| `zq_iq_top_reduced` (IQ build, 32 channels) | 226,663 | 111 | +263.1 / +756.1 ps | +42.0 / +15.5 ps | 0 violations, 0 unrouted | proved |
 | `zq_adc_feedline_reduced` (one feedline, first tone) | 40,396 | 2 | +317.9 / +624.8 ps | +48.0 / +18.5 ps | 0, 0 | proved |
 | `zq_trig_select` | 1,718 | 0 | +139.9 / +415.5 ps | +61.9 / +44.6 ps | 0, 0 | proved |
 | `zq_trig_expander` | 17,104 | 0 | +190.7 / +439.7 ps | +31.8 / +33.3 ps | 0, 0 | proved |
@@ -193,7 +195,7 @@ and the routed netlist against the synthesized one.
 | `zq_lane_merge` | 26,002 | 20 | +483.0 / +597.5 ps | +46.8 / +26.2 ps | 0, 0 | proved |
 | `zq_regfile_adc` | 14,703 | 0 | +239.9 / +464.7 ps | +50.7 / +29.7 ps | 0, 0 | proved |
 | `zq_lane` | 44,976 | 0 | +179.0 / +540.2 ps | +43.8 / +18.2 ps | 0, 0 | proved |
-| `zq_detector_assembler` | 36,546 | 70 | +315.8 / +535.6 ps | +48.8 / +13.6 ps | 0, 0 | proved |
+| `zq_detector_assembler` | 45,010 | 70 | +286.3 / +502.3 ps | +48.0 / +13.2 ps | 0, 0 | proved |
 
 The reset synchronizer's cell is kept whole by synthesis and proved as a unit
 of its own, and it is a black box in the check of every part that holds it.
