@@ -224,6 +224,30 @@ module zq_round_buffer_harness
     end
   end
 
+  // ROUNDS IN FLIGHT
+  // From the next round to emit to the end of the newest handover, counted without wrapping. A
+  // skip covers at most 2^15 rounds, so each step fits the round width.
+  localparam int unsigned SpanW = ZqRoundW + 2;
+  localparam logic [SpanW-1:0] Wrap = SpanW'(1) << ZqRoundW;
+
+  zq_round_t span_in;
+  zq_round_t span_out;
+  logic [SpanW-1:0] span_q;
+
+  assign span_in = close_valid_i ? close.last + zq_round_t'(1) - next_round_q : '0;
+  assign span_out = skip_leave_i ? skip_last_q[0] + zq_round_t'(1) - next_emit_q :
+      zq_round_t'(leave_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_q <= '0;
+    end else if (restart_i) begin
+      span_q <= '0;
+    end else begin
+      span_q <= span_q + SpanW'(span_in) - SpanW'(span_out);
+    end
+  end
+
   // Handover as the buffer takes it, one cycle later
   logic token_valid_q;
   logic token_skip_q;
@@ -397,6 +421,9 @@ module zq_round_buffer_harness
   logic [1:0] pipe_valid_q;
   logic [1:0] pipe_next_q;
   logic [1:0] pipe_plain_q;  // neither old nor late
+  logic pipe_owner_q;  // of its slot's owner in its check cycle, which it does not leave in
+  logic pipe_stale_q;
+  logic pipe_wide_q;  // 2^16 or more rounds in flight in its check cycle
   zq_round_t pipe_round_q[2];
   zq_gen_t pipe_gen_q[2];
   slot_t pipe_slot_q[2];
@@ -421,6 +448,21 @@ module zq_round_buffer_harness
     pipe_gen_q[0] <= res_gen_i;
     pipe_slot_q[0] <= res_slot_i;
     pipe_position_q[0] <= res_position_i;
+  end
+
+  // A record is checked in the cycle after it arrives, against the owner the buffer sees then,
+  // which includes a round handed over as the record arrived.
+  logic check_owner;
+
+  assign check_owner = owned_q[pipe_slot_q[0]] &&
+      owner_round_q[pipe_slot_q[0]] == pipe_round_q[0] &&
+      owner_gen_q[pipe_slot_q[0]] == pipe_gen_q[0] &&
+      !(leave_valid_i && leave_slot == pipe_slot_q[0]);
+
+  always_ff @(posedge clk_i) begin
+    pipe_owner_q <= check_owner;
+    pipe_stale_q <= u_buffer.stale;
+    pipe_wide_q  <= span_q >= Wrap;
   end
 
   // ARRIVALS
@@ -513,6 +555,11 @@ module zq_round_buffer_harness
           assert (owner_gen_q[write_slot] == pipe_gen_q[1]);
         end
       end
+
+      // a record of its slot's owner is written, unless the round leaves in its check cycle
+      if (pipe_valid_q[1] && pipe_owner_q) begin
+        assert (write);
+      end
     end
 
     // A written record belongs to its slot's owner, or the slot has no owner and the record
@@ -552,6 +599,10 @@ module zq_round_buffer_harness
       cover (held == '1);
       cover (skip_q && abandoned != '0);
       cover (head_done && held[head_slot_i] && owner_expected_q[head_slot_i] != '0);
+
+      // 2^16 or more rounds in flight, and a record of a round handed over is kept though
+      // the buffer's range calls it stale
+      cover (write && pipe_owner_q && pipe_stale_q && pipe_wide_q);
     end
   end
 

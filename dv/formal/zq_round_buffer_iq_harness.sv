@@ -7,8 +7,6 @@ module zq_round_buffer_iq_harness
     // properties of the slots, records and masks (1), the records kept and the waiting head
     // round (2), or cover points only (0)
     parameter int unsigned Part = 0,
-    // rounds from the next to emit to the end of the newest handover stay below 2^15
-    parameter bit SpanLimit = 1'b1,
     localparam int unsigned SlotW = $clog2(Slots),
     localparam int unsigned PosW = $clog2(Positions)
 ) (
@@ -220,6 +218,30 @@ module zq_round_buffer_iq_harness
     end
   end
 
+  // ROUNDS IN FLIGHT
+  // From the next round to emit to the end of the newest handover, counted without wrapping. A
+  // skip covers at most 2^15 rounds, so each step fits the round width.
+  localparam int unsigned SpanW = ZqRoundW + 2;
+  localparam logic [SpanW-1:0] Wrap = SpanW'(1) << ZqRoundW;
+
+  zq_round_t span_in;
+  zq_round_t span_out;
+  logic [SpanW-1:0] span_q;
+
+  assign span_in = close_valid_i ? close.last + zq_round_t'(1) - next_round_q : '0;
+  assign span_out = skip_out ? skip_last_q[0] + zq_round_t'(1) - next_emit_q :
+      zq_round_t'(leave_head);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_q <= '0;
+    end else if (restart_i) begin
+      span_q <= '0;
+    end else begin
+      span_q <= span_q + SpanW'(span_in) - SpanW'(span_out);
+    end
+  end
+
   // RECORDS
   // A record fills a position of a round handed over until 2 cycles after its handover, or of a
   // round the tagger can still hold, at the slot that round will take while it is free. Records
@@ -319,10 +341,6 @@ module zq_round_buffer_iq_harness
       assume (!(claim_in && (sent_before & ~close_mask_i) != '0));
       assume (!(skip_in && int'(round_diff(close_last_i, next_round_q)) < int'(Reach) - 1));
       assume (!(skip_in && skip_kept_valid[1]));
-      if (SpanLimit) begin
-        assume (!(close_valid_i && zq_round_t'(close.last + zq_round_t'(1) - next_emit_q) >=
-                  zq_round_t'(1 << (ZqRoundW - 1))));
-      end
 
       // the oldest round leaves once it waits, and a skip once every round ahead of it has left
       assume (!(leave_head && (taken_q == '0 || !owned_q[leave_slot] ||
@@ -398,6 +416,7 @@ module zq_round_buffer_iq_harness
   // A record of a round the tagger could still hold is abandoned when a skip comes before it
   // is written.
   logic pipe_valid_q;
+  logic pipe_handed_q;
   logic pipe_own_q;
   logic pipe_abandoned_q;
   zq_round_t pipe_round_q;
@@ -413,6 +432,7 @@ module zq_round_buffer_iq_harness
   end
 
   always_ff @(posedge clk_i) begin
+    pipe_handed_q <= record_owner;
     pipe_own_q <= record_owner || record_next;
     pipe_abandoned_q <= record_abandoned || (record_next && skip_in);
     pipe_round_q <= res_round_i;
@@ -515,6 +535,10 @@ module zq_round_buffer_iq_harness
       cover (discard);
       cover (skip_out && leave_head == 1'b0 && taken_q != '0);
       cover (write && pipe_abandoned_q && owned_q[write_slot]);
+
+      // 2^16 or more rounds in flight, and a record of a round handed over is kept though
+      // the buffer's range calls it stale
+      cover (write && pipe_handed_q && u_buffer.stale && span_q >= Wrap);
     end
   end
 
