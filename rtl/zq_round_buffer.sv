@@ -788,6 +788,30 @@ module zq_round_buffer #(
       $error(
           "zq_round_buffer: record for round %0d arrives while its frame is read", record_round_q
       );
+
+    // RECORDS OF THE QUEUED ROUND
+    // A record of the round queued at its slot, or handed over to it in the record's check
+    // cycle, is written however many rounds are in flight.
+    logic record_queued;
+    logic queued_dropped;
+
+    assign record_queued = (mask_write && mask_slot_q == record_slot_q) ?
+      token_round_q == record_round_q :
+      queued_q[record_slot_q] && tag_q[record_slot_q] == record_round_q;
+    assign queued_dropped = record_valid_q && record_queued && !write;
+
+    a_owner_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !queued_dropped)
+    else
+      $error(
+          "zq_round_buffer: record of round %0d discarded, although its round holds slot %0d",
+          $sampled(
+              record_round_q
+          ),
+          $sampled(
+              record_slot_q
+          )
+      );
   end else begin : g_adc_checks
     // Messages print sampled values, since the action blocks run after the registers update.
     localparam int unsigned HeldCheckW = $bits(zq_inc_t) + 1;
@@ -1001,6 +1025,40 @@ module zq_round_buffer #(
           ),
           $sampled(
               g_adc.owner_round_q[g_adc.put_slot_q]
+          )
+      );
+
+    // A record of its slot's owner, or of the round handed over to the slot in its check cycle,
+    // is written, unless that round leaves in the check cycle.
+    logic owner_record;
+    logic owner_record_q;
+    logic owner_dropped;
+
+    assign owner_record = record_valid_q && !g_adc.leaving && (g_adc.claimed ?
+        g_adc.token_q.round == record_round_q && g_adc.token_q.generation == g_adc.record_gen_q :
+        g_adc.owned_q[record_slot_q] && g_adc.owner_round_q[record_slot_q] == record_round_q &&
+        g_adc.owner_gen_q[record_slot_q] == g_adc.record_gen_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owner_record_q <= 1'b0;
+      end else begin
+        owner_record_q <= owner_record && !restart_i;
+      end
+    end
+
+    assign owner_dropped = owner_record_q && !g_adc.put_q;
+
+    a_owner_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !owner_dropped)
+    else
+      $error(
+          "zq_round_buffer: record of round %0d discarded, although its round owns slot %0d",
+          $sampled(
+              put_round_q
+          ),
+          $sampled(
+              g_adc.put_slot_q
           )
       );
 
