@@ -30,7 +30,8 @@ Faults found in the plan
      - ``lagging_channel``; slot-tag assertion in the assembler; round buffer
        proofs ``zq_round_buffer.sby`` ``iq`` (IQ build, unbounded),
        ``iq_kept`` (IQ build, 7 cycles), ``slots`` (ADC build, unbounded) and
-       ``writes`` (ADC build, 12 cycles)
+       ``writes`` (ADC build, 12 cycles), all with any number of rounds in
+       flight
    * - DEPTH 4 with a bursty decoder. A drop, an accepted round and a second
        drop cannot be kept in one dropped range, so a round is swallowed or
        half dropped and the emitter hangs.

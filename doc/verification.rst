@@ -415,14 +415,16 @@ A model of the tagger and the queue drives the buffer's inputs:
 
 * Tokens cover the rounds in order. A round token takes the next slot, which
   must be free or leaving in that cycle, and carries the current generation
-  and a free arrival count and mask. A skip names a free range from the next
-  round, keeps the slot and starts the next generation.
+  and a free arrival count and mask. A skip names a free range of 1 to 2^15
+  rounds from the next round, keeps the slot and starts the next generation.
 * The oldest round handed over leaves, at any time from the cycle in which
   the buffer owns its slot. A skip leaves once every round handed over before
   it has left, at any time from the cycle after its handover, and up to 2
   skips wait at once. The next round to emit is the one after the last round
   that left, or after the last round of the skip range that left, as in the
-  round queue.
+  round queue. Nothing limits the rounds in flight, so two waiting skips can
+  put 2^16 or more rounds between the next round to emit and the end of the
+  newest handover.
 * A record is free in round, generation, slot and position within the
   configured sizes, but one of the current generation belongs to a round that
   is handed over and has not left, to the last round that left its slot, or
@@ -444,13 +446,17 @@ The round queue checks that rounds leave in order (``a_head_in_order``).
 The harness keeps one arrival bit per slot and position, set when the buffer
 writes the position and cleared when the slot's round leaves, at a restart,
 or at a skip while the slot has no owner. Rounds, slots and arrivals are
-compared with the buffer's own registers.
+compared with the buffer's own registers. It also counts the rounds in
+flight without wrapping, for a cover point.
 
-The slot properties (task ``slots``) are proved unbounded by abc pdr. The
-owner round of a written record and the rule for writes into free slots
-(task ``writes``), the arrivals and the abandoned records are bounded to 12
-cycles in ``make formal`` and 13 in ``make formal-long``, because abc pdr did
-not finish them (see the known issues). A slot can take its third round from
+The slot properties (task ``slots``) are proved unbounded by abc pdr. They
+include the rule that a record of the round that owns its slot, or of the
+round handed over to the slot in the record's check cycle, is written unless
+that round leaves in the check cycle. The owner round of a written record and
+the rule for writes into free slots (task ``writes``), the arrivals and the
+abandoned records are bounded to 12 cycles in ``make formal`` and 13 in
+``make formal-long``, because abc pdr did not finish them (see the known
+issues). A slot can take its third round from
 cycle 7 on, and by cycle 11 three of the four slots can have done so. The
 solver's time grows about threefold with each further cycle. The entry RAM
 feeds no property and is removed before the solver sees the model, so
@@ -458,21 +464,23 @@ abstracting the data words would not make the proof deeper. The cover task
 reaches a round leaving its slot, a skip range leaving ahead of a round
 handed over, a record discarded for an older generation and one discarded as
 a late record of a round that has left, a slot taken by its third round, all
-four slots owned, abandoned records counted at a skip, and the head flag
-raised for a round with arrivals, within 12 cycles. An unreached cover point
-fails the task. The cover task took 6 s in ``make formal``.
+four slots owned, abandoned records counted at a skip, the head flag raised
+for a round with arrivals, and a record of a round handed over written
+although the buffer's kept range calls it stale, with 2^16 or more rounds in
+flight, within 12 cycles. An unreached cover point fails the task. The cover
+task took 6 s in ``make formal``.
 
 Round buffer of the IQ build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The harness ``zq_round_buffer_iq_harness`` holds the round buffer of the IQ
-build, unchanged, at the same size. Its slots carry no owner, so the harness
-keeps the round of each slot itself. Its model of the tagger and the queue:
+build, unchanged, at the same size. The harness keeps the round of each slot
+itself. Its model of the tagger and the queue:
 
 * A round token takes the next slot, which must be free or leaving in that
   cycle, with an arrival mask that holds every position already filled for
-  the round. A skip covers at least the 2 rounds that the tagger can hold and
-  keeps the slot.
+  the round. A skip covers from the 2 rounds that the tagger can hold up to
+  2^15 rounds and keeps the slot.
 * Records of a round arrive until 2 cycles after its handover, and the queue
   takes the round from 4 cycles after it, in place of 19 and 21 cycles in the
   chip. By then the records have filled exactly the positions of the mask,
@@ -483,30 +491,27 @@ keeps the round of each slot itself. Its model of the tagger and the queue:
   abandoned rounds come before any record of a later round and never land on
   the slot of a round handed over before the skip.
 * Rounds and skips leave as in the ADC harness, and the next round to emit
-  follows them in the same way.
-* Fewer than 2^15 rounds lie between the next round to emit and the end of
-  the newest handover (see the known issues).
+  follows them in the same way. Nothing limits the rounds in flight.
 * A restart comes only with no record or handover on its way.
 
 The slot rules are asserted in the round buffer (``a_record_slot``,
 ``a_mask_slot``, ``a_leave_queued`` and ``a_start_count``) and the token
-order in the tagger's handover. The limit on rounds in flight has no
-assertion. The harness keeps arrival bits as above, set only by records of
-the slot's own round.
+order in the tagger's handover. Like the ADC harness, it keeps arrival bits,
+set here only by records of the slot's own round, and counts the rounds in
+flight.
 
 The slot, record and mask properties (task ``iq``) are proved unbounded by
 abc pdr. That a kept record is written and that a waiting head round has
 all its records (task ``iq_kept``) are bounded to 7 cycles in ``make
 formal`` and 8 in ``make formal-long``, because abc pdr did not finish them.
-The first round can leave in cycle 5, and each further cycle takes the
-solver about five times as long. The task ``iq_span`` drops the limit on
-rounds in flight from ``iq_kept`` and fails, which is a fault of the design
-listed in the known issues. It is not in ``make formal``. The
-cover task ``iq_cover`` reaches a round leaving with arrivals, a waiting head
-round with arrivals, a discarded record (one of an abandoned round after its
-skip range left), a skip range leaving ahead of a round handed over, and a
-record of an abandoned round written into the slot of a later round, within 5
-cycles. It took 3 s in ``make formal``.
+The first round can leave in cycle 5. Both tasks hold with any number of
+rounds in flight. The cover task ``iq_cover`` reaches a round leaving with
+arrivals, a waiting head round with arrivals, a discarded record (one of an
+abandoned round after its skip range left), a skip range leaving ahead of a
+round handed over, a record of an abandoned round written into the slot of a
+later round, and a record of a round handed over written although the
+buffer's kept range calls it stale, with 2^16 or more rounds in flight,
+within 5 cycles. It took 3 s in ``make formal``.
 
 Proof list
 ~~~~~~~~~~
@@ -534,12 +539,12 @@ tasks of ``make formal-long`` were timed by that target with
      - ``zq_queue.sby`` ``order``
      - unbounded (k-induction, 1 step)
      - smtbmc bitwuzla
-     - pass, 115 s
+     - pass, 98 s
    * - No job, frame or drop names a round that has not been handed over.
      - ``zq_queue.sby`` ``order_reach``
      - 27 cycles
      - abc bmc3
-     - pass, 16 s
+     - pass, 13 s
    * - Every job has a gap or a frame, and waits at most 2 cycles for the
        emitter once offered. A waiting round at the head leaves within
        ``O + 12`` cycles (20) while the decoder is ready. The output FIFO
@@ -559,24 +564,27 @@ tasks of ``make formal-long`` were timed by that target with
      - ``zq_swap.sby`` ``iq``
      - unbounded (k-induction, 4 steps)
      - smtbmc yices
-     - pass, 1 s
+     - pass, under 1 s
    * - The same properties, with the swap completing within ``X + 6`` for
        triggers that hold their bank 6 cycles at most.
      - ``zq_swap.sby`` ``adc``
      - unbounded (k-induction, 4 steps)
      - smtbmc yices
-     - pass, 1 s
+     - pass, under 1 s
    * - A round token takes a free slot, and the slot keeps that round, its
        generation and its arrival count until the round leaves. A read of
        the slot's arrival mask in that time returns the mask handed over with
        the round. Every record that fills a frame position is written or
        discarded two cycles after it arrives, never both, and a written
        record goes to its own position in its own slot, which, if owned, has
-       the record's generation. (``zq_round_buffer.sby``, task ``slots``)
-     - ADC build, 4 slots of 2 words
+       the record's generation. A record of the round that owns its slot, or
+       of the round handed over to it in the record's check cycle, is
+       written unless that round leaves in the check cycle.
+       (``zq_round_buffer.sby``, task ``slots``)
+     - ADC build, 4 slots of 2 words, any number of rounds in flight
      - unbounded
      - abc pdr
-     - pass, 117 s
+     - pass, 72 s
    * - The owner of a slot that a record is written into is the record's
        round, or the slot has no owner and the record belongs to the next
        round to take it. (``zq_round_buffer.sby``, task ``writes``, and
@@ -584,7 +592,7 @@ tasks of ``make formal-long`` were timed by that target with
      - as above
      - 12 cycles, and 13
      - smtbmc bitwuzla
-     - pass, 69 s, and pass, 135 s
+     - pass, 54 s, and pass, 113 s
    * - Each arrival bit is set once, every slot count equals its arrival
        bits, so it is cleared when its round leaves, and the head flag is
        raised exactly when the head slot, owned a cycle earlier, held as many
@@ -593,7 +601,7 @@ tasks of ``make formal-long`` were timed by that target with
      - as above
      - 12 cycles, and 13
      - smtbmc bitwuzla
-     - pass, 161 s, and pass, 414 s
+     - pass, 255 s, and pass, 792 s
    * - The records counted as abandoned at a skip are the arrivals held in
        slots without an owner, and none are counted otherwise.
        (``zq_round_buffer.sby``, task ``abandoned``, and ``abandoned_long``
@@ -601,7 +609,7 @@ tasks of ``make formal-long`` were timed by that target with
      - as above
      - 12 cycles, and 13
      - smtbmc bitwuzla
-     - pass, 120 s, and pass, 283 s
+     - pass, 115 s, and pass, 358 s
    * - In the IQ build, every record that fills a frame position is written
        or discarded one cycle after it arrives, never both, and a written
        record goes to its own position in its own slot. A record of a round
@@ -611,10 +619,10 @@ tasks of ``make formal-long`` were timed by that target with
        round has not filled. A read of a slot's arrival mask returns the mask
        handed over with its round, and the head flag is raised for a waiting
        head round. (``zq_round_buffer.sby``, task ``iq``)
-     - IQ build, 4 slots of 2 words, fewer than 2^15 rounds in flight
+     - IQ build, 4 slots of 2 words, any number of rounds in flight
      - unbounded
      - abc pdr
-     - pass, 15 s
+     - pass, 17 s
    * - In the IQ build, a record of a round that is handed over or still held
        by the tagger is written, and a waiting head round has arrivals at
        exactly the positions of its mask. (``zq_round_buffer.sby``, task
@@ -622,13 +630,7 @@ tasks of ``make formal-long`` were timed by that target with
      - as above
      - 7 cycles, and 8
      - abc bmc3
-     - pass, 32 s, and pass, 124 s
-   * - The same two properties with any number of rounds in flight.
-       (``zq_round_buffer.sby``, task ``iq_span``, not in ``make formal``)
-     - IQ build, 4 slots of 2 words
-     - 6 cycles
-     - abc bmc3
-     - fails in cycle 4 (see the known issues)
+     - pass, 6 s, and pass, 7 s
 
 The bound of the specification (Detector frames, Round buffer) for a round
 behind others, ``31 + DEPTH * (O + 12)`` cycles, follows from the head bound,
@@ -639,11 +641,11 @@ Covers
 ~~~~~~
 
 Each cover task runs SymbiYosys's cover mode on the same harness and
-assumptions as the proofs, the queue's to 96 cycles (110 s) and the swap's to
-24 cycles (1 s at most each). All covers below were reached, in the step given. The
+assumptions as the proofs, the queue's to 96 cycles (95 s) and the swap's to
+24 cycles (under 1 s each). All covers below were reached, in the step given. The
 queue is first full at step 52, and its FIFO has wrapped twice at step 85.
-``make formal`` took 797 s in all, while the build machine was shared with
-other jobs (a load of 9 to 12 on its 8 cores). An earlier run of the target on
+``make formal`` took 765 s in all, while the build machine was shared with
+other jobs (a load of 11 to 15 on its 8 cores). An earlier run of the target on
 a less loaded machine, with the IQ build's proof still one bounded task of 7
 cycles, took 550 s.
 
@@ -790,5 +792,6 @@ Concurrent assertions in the RTL
        head round complete when its frame starts (IQ build)
      - ``a_record_slot``, ``a_mask_slot``, ``a_leave_queued`` and
        ``a_start_count`` (round buffer, IQ build)
-   * - fewer than 2^15 rounds in flight (IQ build proof)
-     - none
+   * - a record of the round that owns its slot is written, never discarded
+     - ``a_owner_written`` (round buffer, both builds). The ADC build
+       excepts a round that leaves in the record's check cycle.
