@@ -98,6 +98,7 @@ package tb_zq_assembler_pkg;
     int long_jump;     // rounds in each of them
     int exact_fit;     // directed exact fit when nonzero: 1 detector frame, 2 final frame
     bit fit_gap;
+    int span_case;     // directed span of 2^16 rounds or more when nonzero, see generate_span
   } phase_t;
 
   function automatic phase_t phase_default();
@@ -131,6 +132,7 @@ package tb_zq_assembler_pkg;
     p.long_jump = 0;
     p.exact_fit = 0;
     p.fit_gap = 1'b0;
+    p.span_case = 0;
     return p;
   endfunction
 
@@ -651,6 +653,151 @@ package tb_zq_assembler_pkg;
     push_idle(ZqLaneLatency + 8);
     ready_at = close_ev.size();
     return r;
+  endfunction
+
+  // SPANS OF 2^16 ROUNDS AND MORE
+  // Events are placed by the cycle in which they reach the assembler, counted from the phase
+  // start. A record is sent Lat cycles ahead of it in the tagger-time lists, so every event sits
+  // at SpanLead or later.
+  localparam int unsigned SpanLead = ZqLaneLatency + 16;
+
+  // Cycle of the phase at which the testbench samples the next round to emit, 0 when unused
+  int span_probe_at = 0;
+  int span_probe_round = -1;
+
+  function automatic void span_pad(int size);
+    while (close_ev.size() < size) close_ev.push_back('0);
+    while (rec_ev.size() < close_ev.size()) rec_ev.push_back('0);
+  endfunction
+
+  function automatic void span_token(int at, zq_close_kind_e kind, int slot, int first, int last,
+                                     bit final_round, logic [Positions-1:0] mask);
+    close_ev_t ce;
+    span_pad(at + 1);
+    if (close_ev[at].valid) $fatal(1, "span: two tokens in cycle %0d", at);
+    ce = '0;
+    ce.valid = 1'b1;
+    ce.token.kind = kind;
+    ce.token.slot = ZqSlotW'(slot);
+    ce.token.round = zq_round_t'(first);
+    ce.token.last = zq_round_t'(last);
+    ce.token.final_round = final_round;
+    ce.token.arrived = ZqCountW'($countones(mask));
+    ce.mask = mask;
+    close_ev[at] = ce;
+  endfunction
+
+  function automatic void span_skip(int at, int slot, int first, int last);
+    for (int i = first; i <= last; i++) begin
+      if (!round_kind.exists(round_key(gen, i))) round_kind[round_key(gen, i)] = 2;
+    end
+    span_token(at, ZqCloseSkip, slot, first, last, 1'b0, '0);
+    note_skip(first, last);
+  endfunction
+
+  // Every position of one round, the record of its i-th position reaching the assembler in
+  // cycle cycles[i]; returns the arrival mask.
+  function automatic logic [Positions-1:0] span_round(phase_t ph, int r, int slot, int kind,
+                                                      int cycles[$]);
+    logic [Positions-1:0] mask;
+    int n, index;
+    n = ph.check_count + (kind == 1 ? ph.data_count : 0);
+    if (cycles.size() != n) $fatal(1, "span: %0d cycles for %0d positions", cycles.size(), n);
+    mask = '0;
+    round_kind[round_key(gen, r)] = kind;
+    for (int p = 0; p < n; p++) begin
+      int llr;
+      bit leak;
+      leak = $urandom_range(99) < ph.leak_pct;
+      llr = random_llr();
+      mask[p] = 1'b1;
+      measure[position_key(gen, r, p)] = {leak, leak, leak ? 8'd0 : 8'(llr)};
+      index = cycles[p] - ZqLaneLatency;
+      span_pad(index + 1);
+      if (rec_ev[index].valid) $fatal(1, "span: two records in cycle %0d", cycles[p]);
+      rec_ev[index] = '{1'b1, make_result(r, slot, p, ZqStNormal, llr, leak, 1'b0)};
+    end
+    return mask;
+  endfunction
+
+  function automatic void span_cycles(ref int cycles[$], input int first, input int count);
+    for (int i = 0; i < count; i++) cycles.push_back(first + i);
+  endfunction
+
+  // Directed spans from the next round to emit to the end of the newest handover. The kept range
+  // of the specification then wraps in 16 bits, but a record of a round not yet emitted must be
+  // kept. Every round is a final round with every position sent, so a frame read from what its
+  // slot held before shows in its data entries.
+  //   1: skips of rounds start to start + 32767 and on to start + 65534, both still in the
+  //      queue delay, then round start + 65535 into the slot of the first, the last of its
+  //      records in the cycle of its handover.
+  //   2: the same with that record one cycle after the handover.
+  //   3: round start, a skip, round start + 300, two skips and round start + 65601 are handed
+  //      over on consecutive cycles, 2^16 + 66 rounds in all. The records of round start + 300
+  //      arrive after the last handover and before round start is waiting.
+  //   4: round start waits at the head behind an output FIFO filled by the previous phase and a
+  //      stalled decoder, then skips of 2^15 and 2^15 - 2 rounds and round start + 65535 with
+  //      its records around its handover. The decoder becomes ready after that.
+  function automatic int generate_span(phase_t ph);
+    int s, n, t, last_at;
+    int cycles[$];
+    logic [Positions-1:0] mask;
+    start_events(ph);
+    ready_at = 0;
+    span_probe_round = -1;
+    s = ph.start;
+    n = ph.check_count + ph.data_count;
+    t = SpanLead;
+    case (ph.span_case)
+      1, 2: begin
+        span_skip(t, 0, s, s + 32767);
+        span_skip(t + 1, 0, s + 32768, s + 65534);
+        span_cycles(cycles, t + 2, n - 1);
+        cycles.push_back(ph.span_case == 1 ? t + n + 1 : t + n + 2);
+        mask = span_round(ph, s + 65535, 0, 1, cycles);
+        span_token(t + n + 1, ZqCloseRound, 0, s + 65535, s + 65535, 1'b1, mask);
+        last_at = t + n + 2;
+        s += 65536;
+      end
+      3: begin
+        span_cycles(cycles, t - n, n);
+        mask = span_round(ph, s, 0, 1, cycles);
+        span_token(t, ZqCloseRound, 0, s, s, 1'b1, mask);
+        span_skip(t + 1, 1, s + 1, s + 299);
+        cycles.delete();
+        span_cycles(cycles, t + 6, n);
+        mask = span_round(ph, s + 300, 1, 1, cycles);
+        span_token(t + 2, ZqCloseRound, 1, s + 300, s + 300, 1'b1, mask);
+        span_skip(t + 3, 2, s + 301, s + 33068);
+        span_skip(t + 4, 2, s + 33069, s + 65600);
+        cycles.delete();
+        span_cycles(cycles, t + 6 + n, n);
+        mask = span_round(ph, s + 65601, 2, 1, cycles);
+        span_token(t + 5, ZqCloseRound, 2, s + 65601, s + 65601, 1'b1, mask);
+        last_at = t + 5 + 2 * n;
+        s += 65602;
+      end
+      4: begin
+        span_cycles(cycles, t - n, n);
+        mask = span_round(ph, s, 0, 1, cycles);
+        span_token(t, ZqCloseRound, 0, s, s, 1'b1, mask);
+        span_skip(t + 30, 1, s + 1, s + 32768);
+        span_skip(t + 31, 1, s + 32769, s + 65534);
+        cycles.delete();
+        span_cycles(cycles, t + 32, n);
+        mask = span_round(ph, s + 65535, 1, 1, cycles);
+        span_token(t + 31 + n, ZqCloseRound, 1, s + 65535, s + 65535, 1'b1, mask);
+        last_at = t + 32 + n;
+        ready_at = last_at + 100;
+        s += 65536;
+      end
+      default: $fatal(1, "span: no case %0d", ph.span_case);
+    endcase
+    span_probe_at = ph.span_case == 3 ? t + 5 + n : last_at;
+    span_pad(last_at + 1);
+    push_idle(ZqLaneLatency + 8);
+    if (ready_at != 0) span_pad(ready_at + 1);
+    return s;
   endfunction
 
   int errors = 0;

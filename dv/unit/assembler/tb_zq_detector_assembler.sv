@@ -221,6 +221,8 @@ module tb_zq_detector_assembler;
       last_round = generate_far_resync(ph);
     end else if (ph.long_skips != 0) begin
       last_round = generate_long_gap(ph);
+    end else if (ph.span_case != 0) begin
+      last_round = generate_span(ph);
     end else begin
       last_round = generate_phase(ph);
     end
@@ -234,6 +236,7 @@ module tb_zq_detector_assembler;
         break;
       end
       @(negedge clk_i);
+      if (span_probe_at != 0 && t == span_probe_at) span_probe_round = emit_round_o;
       if (ready_at != 0 && t == ready_at) begin
         tready_mode   = 0;
         emit_at_ready = emit_round_o;
@@ -279,14 +282,83 @@ module tb_zq_detector_assembler;
              ph.rounds, last_round & 16'hFFFF, phase_dropped, seen_frames, seen_gaps);
   endtask
 
+  // Spans of 2^16 rounds and more from the next round to emit, after a phase that fills the
+  // slots they use with other values.
+  task automatic run_spans();
+    phase_t ph;
+    automatic int end_round = 0;
+    automatic string names[4] = '{
+        "span of 2^16 rounds, record in the handover cycle",
+        "span of 2^16 rounds, record one cycle after the handover",
+        "span of 2^16 + 66 rounds, records of an older round after the last handover",
+        "span of 2^16 rounds behind a waiting head and a full output"
+    };
+    int gaps_before;
+
+    ph = phase_default();
+    ph.check_count = 6;
+    ph.data_count = 4;
+    ph.final_pct = 100;
+    ph.miss_pct = 0;
+    ph.rounds = 4;
+    run_phase("span, slots filled", ph, 1'b1, end_round);
+
+    for (int i = 1; i <= 4; i++) begin
+      if (i == 4) begin
+        // one-beat frames fill the output FIFO and stay there across the restart
+        ph = phase_default();
+        ph.check_count = 2;
+        ph.miss_pct = 0;
+        ph.rounds = OutBeats;
+        ph.start = 3000;
+        ph.tready_mode = 3;
+        ph.drain = 1'b0;
+        run_phase("span, output filled", ph, 1'b0, end_round);
+      end
+      ph = phase_default();
+      ph.check_count = 6;
+      ph.data_count = 4;
+      ph.miss_pct = 0;
+      ph.span_case = i;
+      ph.start = i == 3 ? 1000 : i == 4 ? 5000 : 0;
+      ph.tready_mode = i == 4 ? 3 : 0;
+      gaps_before = seen_gaps;
+      run_phase(names[i-1], ph, 1'b0, end_round);
+      span_probe_at = 0;
+      if (span_probe_round != ph.start) begin
+        fail($sformatf("%s: next round to emit %0d at the last record, not %0d", names[i-1],
+                       span_probe_round, ph.start));
+      end
+      if (seen_gaps - gaps_before != (i == 3 ? 2 : 1)) begin
+        fail($sformatf("%s: %0d gap frames", names[i-1], seen_gaps - gaps_before));
+      end
+    end
+
+    wait_output_empty();
+    compare_counters("end");
+    if (want_discards != 0) fail("span: records expected to be discarded");
+  endtask
+
   initial begin
     phase_t ph;
     automatic int end_round = 0;
+    string test;
     init_reference();
     erase_prev();
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
     after_reset = 1'b1;
+
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    if (test == "span") begin
+      run_spans();
+      $display("tb_zq_detector_assembler: %0d passed, %0d failed",
+               checks > errors ? checks - errors : 0, errors);
+      if (errors != 0) $fatal(1, "tb_zq_detector_assembler: %0d errors", errors);
+      $finish;
+    end else if (test != "all") begin
+      $fatal(1, "tb_zq_detector_assembler: no test %s", test);
+    end
 
     boxplus_sweep();
 
@@ -559,7 +631,6 @@ module tb_zq_detector_assembler;
       ph.rounds = ph.resync_old + 1;
       ph.tready_mode = 3;
       far_round = ph.resync_old + ph.far_jump;
-      frames_before = seen_frames;
       gaps_before = seen_gaps;
       run_phase("far resync behind a stalled decoder", ph, 1'b0, end_round);
       if (seen_frames - frames_before != ph.rounds || seen_gaps - gaps_before != 1) begin
@@ -595,7 +666,6 @@ module tb_zq_detector_assembler;
       dropped = ph.depth == 1 ? 1 : 0;
       rounds = ph.long_skips * ph.long_jump + dropped;
       first = (ph.start + ph.rounds - 2) & 16'hFFFF;
-      frames_before = seen_frames;
       gaps_before = seen_gaps;
       run_phase(name, ph, 1'b0, end_round);
       if (seen_frames - frames_before != ph.rounds - dropped || seen_gaps - gaps_before != 1) begin
