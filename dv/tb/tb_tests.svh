@@ -664,6 +664,7 @@
       "counter_timing": test_counter_timing();
       "handover_edge": test_handover_edge();
       "queue_full": test_queue_full();
+      "wide_resync": test_wide_resync();
       default: run_stats_test(name);
     endcase
   endtask

@@ -446,6 +446,7 @@ module tb;
   `include "tb_tests_handover.svh"
   `include "tb_tests_stats.svh"
   `include "tb_tests_queue_full.svh"
+  `include "tb_tests_wide.svh"
 
   initial begin
     longint unsigned limit;
