@@ -631,6 +631,7 @@ module tb_zq_detector_assembler;
       ph.rounds = ph.resync_old + 1;
       ph.tready_mode = 3;
       far_round = ph.resync_old + ph.far_jump;
+      frames_before = seen_frames;
       gaps_before = seen_gaps;
       run_phase("far resync behind a stalled decoder", ph, 1'b0, end_round);
       if (seen_frames - frames_before != ph.rounds || seen_gaps - gaps_before != 1) begin
@@ -666,6 +667,7 @@ module tb_zq_detector_assembler;
       dropped = ph.depth == 1 ? 1 : 0;
       rounds = ph.long_skips * ph.long_jump + dropped;
       first = (ph.start + ph.rounds - 2) & 16'hFFFF;
+      frames_before = seen_frames;
       gaps_before = seen_gaps;
       run_phase(name, ph, 1'b0, end_round);
       if (seen_frames - frames_before != ph.rounds - dropped || seen_gaps - gaps_before != 1) begin
