@@ -318,6 +318,7 @@
   `include "tb_adc_tests_out_of_step.svh"
   `include "tb_adc_tests_swap_effect.svh"
   `include "tb_adc_tests_limits.svh"
+  `include "tb_adc_tests_wide.svh"
 
   task automatic run_test(input string name);
     env_keep_log = 1;
@@ -350,6 +351,7 @@
       "adc_kernel_256": test_adc_kernel_256();
       "adc_depth_16": test_adc_depth_16();
       "adc_swap_mid_round": test_adc_swap_mid_round();
+      "adc_wide_resync": test_adc_wide_resync();
       default: env_fail($sformatf("unknown test %s", name));
     endcase
   endtask
