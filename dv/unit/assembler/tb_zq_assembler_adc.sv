@@ -35,6 +35,8 @@ module tb_zq_assembler_adc;
   zq_result_t record_at[int];
   int ready_cycle = -1;  // phase cycle from which the decoder is ready, -1 when unused
   int snap_cycle = -1;  // phase cycle at which the counters are sampled
+  int probe_cycle = -1;  // phase cycle at which the next round to emit is sampled
+  int probe_round = -1;
   int snap_frames = 0;
   int snap_dropped = 0;
   int dut_gen = 0;  // generation of the tokens and records, as the tagger counts it
@@ -182,6 +184,7 @@ module tb_zq_assembler_adc;
     complete_in.delete();
     ready_cycle = -1;
     snap_cycle  = -1;
+    probe_cycle = -1;
     gen_floor   = 0;
   endfunction
 
@@ -248,6 +251,7 @@ module tb_zq_assembler_adc;
       @(negedge clk_i);
       if (t > 0 && counter_inc_o[ZqCntDroppedRounds] != 0) drop_cycles.push_back(t - 1);
       if (t == ready_cycle) tready_mode = 0;
+      if (t == probe_cycle) probe_round = emit_round_o;
       if (t == snap_cycle) begin
         snap_frames  = dut_frames - frames_before;
         snap_dropped = dut_dropped - dropped_before;
@@ -643,12 +647,124 @@ module tb_zq_assembler_adc;
     end_round = r;
   endtask
 
+  // SPANS OF 2^16 ROUNDS AND MORE
+  // A final round with every position sent, the record of its i-th position pinned to
+  // cycles[i] and its token at hand
+  function automatic void pinned_round(int r, int slot, int hand, int cycles[$]);
+    logic [Positions-1:0] mask;
+    int n;
+    n = gen_check[gen] + gen_data[gen];
+    if (cycles.size() != n) $fatal(1, "tb: %0d cycles for %0d positions", cycles.size(), n);
+    mask = '0;
+    round_kind[round_key(gen, r)] = 1;
+    for (int p = 0; p < n; p++) begin
+      int llr;
+      llr = random_llr();
+      mask[p] = 1'b1;
+      measure[position_key(gen, r, p)] = {2'b00, 8'(llr)};
+      pin_record(cycles[p], adc_result(r, slot, p, ZqStNormal, llr, 1'b0, 1'b0, dut_gen));
+    end
+    add_token(hand, ZqCloseRound, slot, r, r, 1'b1, mask);
+  endfunction
+
+  function automatic void span_skip(int at, int slot, int first, int last);
+    for (int i = first; i <= last; i++) begin
+      if (!round_kind.exists(round_key(gen, i))) round_kind[round_key(gen, i)] = 2;
+    end
+    dut_gen++;
+    add_token(at, ZqCloseSkip, slot, first, last, 1'b0, '0);
+    note_skip(first, last);
+  endfunction
+
+  // Spans from the next round to emit to the end of the newest handover that wrap the kept
+  // range of the specification. With variant 1 or 2, skips of rounds 0 to 32,767 and 32,768 to
+  // 65,534 wait in the queue delay while round 65,535 is handed over into the slot of the first,
+  // the last of its records in the cycle of the handover or one cycle after. With variant 3,
+  // round start waits for a late record while a skip of 2^15 rounds, round start + 32,769 and
+  // another skip of 2^15 rounds are handed over, and most records of that round arrive after
+  // the second skip, 2^16 + 2 rounds past the next round to emit.
+  task automatic phase_span(string name, int variant, int start, ref int end_round);
+    localparam int unsigned Checks = 6;
+    localparam int unsigned Data = 4;
+    out_t want[$];
+    int cycles[$];
+    int older, last, n;
+    n = Checks + Data;
+    begin_phase(Checks, Data, 16, start, 1'b0, end_round);
+    if (variant != 3) begin
+      span_skip(100, 0, start, start + 32767);
+      span_skip(101, 0, start + 32768, start + 65534);
+      for (int i = 0; i < n - 1; i++) cycles.push_back(102 + i);
+      cycles.push_back(variant == 1 ? 102 + n - 1 : 102 + n);
+      pinned_round(start + 65535, 0, 102 + n - 1, cycles);
+      probe_cycle = cycles[$];
+      want.push_back('{2, start & 16'hFFFF, (start + 65534) & 16'hFFFF, 0});
+      want.push_back('{1, (start + 65535) & 16'hFFFF, (start + 65535) & 16'hFFFF, 0});
+      end_round = start + 65536;
+    end else begin
+      for (int i = 0; i < n - 1; i++) cycles.push_back(90 + i);
+      cycles.push_back(600);
+      pinned_round(start, 0, 100, cycles);
+      span_skip(110, 1, start + 1, start + 32768);
+      older = start + 32769;
+      cycles.delete();
+      for (int i = 0; i < n; i++) cycles.push_back(i < 3 ? 111 + i : 130 + i);
+      pinned_round(older, 1, 115, cycles);
+      span_skip(120, 2, older + 1, older + 32768);
+      probe_cycle = cycles[$];
+      want.push_back('{1, start & 16'hFFFF, start & 16'hFFFF, 0});
+      want.push_back('{2, (start + 1) & 16'hFFFF, (start + 32768) & 16'hFFFF, 0});
+      want.push_back('{1, older & 16'hFFFF, older & 16'hFFFF, 0});
+      want.push_back('{2, (older + 1) & 16'hFFFF, (older + 32768) & 16'hFFFF, 0});
+      end_round = older + 32769;
+    end
+    // every record is pinned, so the phase lasts to the last pinned cycle
+    last = place_records();
+    foreach (record_at[at]) if (at > last) last = at;
+    foreach (token_at[at]) if (at > last) last = at;
+    play(last + 30);
+    end_phase(name, end_round);
+    expect_outputs(name, want);
+    if (probe_round != (start & 16'hFFFF))
+      fail($sformatf("%s: next round to emit %0d at the last record, expected %0d", name,
+                     probe_round, start & 16'hFFFF));
+  endtask
+
+  // +span_variant=N plays only that variant after the first phase.
+  task automatic run_spans();
+    automatic int end_round = 0;
+    int only;
+    if (!$value$plusargs("span_variant=%d", only)) only = 0;
+    phase_early_late("early and late records, slots filled", 0, 1'b1, end_round);
+    if (only == 0 || only == 1)
+      phase_span("span of 2^16 rounds, record in the handover cycle", 1, 0, end_round);
+    if (only == 0 || only == 2)
+      phase_span("span of 2^16 rounds, record one cycle after the handover", 2, 0, end_round);
+    if (only == 0 || only == 3)
+      phase_span("span of 2^16 + 2 rounds behind a head round short of a record", 3, 1000,
+                 end_round);
+    wait_output_empty();
+    compare_counters("end");
+  endtask
+
   initial begin
     automatic int end_round = 0;
+    string test;
     init_reference();
     erase_prev();
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
+
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    if (test == "span") begin
+      run_spans();
+      $display("tb_zq_assembler_adc: %0d passed, %0d failed",
+               checks > errors ? checks - errors : 0, errors);
+      if (errors != 0) $fatal(1, "tb_zq_assembler_adc: %0d errors", errors);
+      $finish;
+    end else if (test != "all") begin
+      $fatal(1, "tb_zq_assembler_adc: no test %s", test);
+    end
 
     phase_early_late("early and late records", 0, 1'b1, end_round);
     phase_late_head("late head round, stalled decoder, depth 1", 1, 1000, end_round);
