@@ -466,8 +466,31 @@ formal``) fails in cycle 4, on a fault of the design:
 * A fix could count the rounds in flight in the round queue, saturating as
   the gap count does, and have the tagger hold a resynchronisation while that
   count could pass 2^15. Another is to keep an IQ record by the round queued
-  at its slot, as the ADC build does with its slot owners. The RTL is
-  unchanged.
+  at its slot, as the ADC build does with its slot owners.
+
+The round buffer has since been changed to keep a record of the round that
+owns its slot, whatever the kept range says. Four tests reach the case, and
+each fails on the round buffer before the change and passes with it:
+
+* ``assembler_span`` runs the trace above in the assembler's testbench, with
+  the record in the handover cycle and one cycle after, the same behind a
+  waiting head and a full output, and a span of 2^16 + 66 rounds in which a
+  round's records arrive after the newest handover. Before the change every
+  case discarded records of its round, and in three of the four the frame
+  read what the slot held before.
+* ``assembler_adc_span`` runs the first two of these and a span of
+  2^16 + 2 rounds in the ADC build's assembler. Before the change the round
+  never became waiting.
+* ``top_wide_resync`` hands over a final round after a range of 2^15 rounds
+  and four more ranges behind it while its records are on their way, behind
+  a waiting head and a stalled decoder. Before the change 13 of its records
+  were discarded and its data entries were wrong. Its other trial, three
+  ranges and a final round 65,600 past the head, passed before the change
+  too.
+* ``adc_wide_resync`` does the same in the ADC build with two ranges. Before
+  the change the round waited for its records until the run stopped.
+
+The proof task ``iq_span`` was not run again.
 
 In the full ``make coverage`` run ``adc_out_of_step`` failed in Verilator
 only: ``OUT_OF_STEP`` read 0x7 where the test expected no bit of the three
@@ -669,9 +692,25 @@ Mutants
   free (``m065.sby``, which ``make mutants-equiv`` passes with the other
   three proofs). With these rows ``make mutants`` gives 56 killed, 4 proved
   equivalent and 2 waived, in a clean-clone run of ``.ci/run``.
+* One data row was drawn for the IQ build's keep rule in the round buffer
+  (m066, seed 1, in the assembler's share) and run alone from a table of
+  that row (``make mutants MUTANTS_TABLE=... MUTANTS_ARGS=assembler
+  JOBS=1``). ``assembler_span`` kills it. Run the same way with other tests
+  named, ``assembler`` and ``top_queue_full`` pass with the fault in place
+  and ``top_wide_resync`` fails. A control row was not drawn there, because
+  with one control row every seed from 1 to 300 draws a line of the ADC
+  build's part of the file.
 
 Weaknesses
 ----------
+
+* The IQ top-level testbench keeps the records of each round by its 16-bit
+  number until the round's frame leaves, and after a gap frame of 2^15 rounds
+  or more it keeps only the 64 rounds after the gap. A top-level test can
+  therefore not hand over a round whose number is still held by a round in
+  the output FIFO, which a span of exactly 2^16 rounds behind a waiting head
+  needs. ``top_wide_resync`` keeps its final round clear of those numbers,
+  and the exact trace runs in the assembler's testbenches only.
 
 * A stray lead entry near a clear of its ``OUT_OF_STEP`` bit may be counted
   on either side of the clear, as the specification allows. The design lets
