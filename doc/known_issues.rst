@@ -11,13 +11,11 @@ Features not built
 None. Every feature of the requirements is built and tested at the top
 level of its build.
 
-The known-issues list holds one data corruption and no hang. A proof of the
-IQ build's round buffer finds a record of a round already handed over
-discarded once 2^16 or more rounds are in flight, which two long
-resynchronisations can bring about while the queue's delay line or a stalled
-decoder holds their skips. The proof task ``iq_span`` fails on it, and the
-release is held by it. Every test passes in the simulator and, in the
-full ``make coverage`` run or on a bench of its own, in Verilator.
+The known-issues list holds no data corruption and no hang. The last one, a
+record of a round already handed over discarded by the round buffer once
+2^16 or more rounds are in flight, is fixed (see `Failing tests`_). Every
+test passes in the simulator and, in the full ``make coverage`` run or on a
+bench of its own, in Verilator.
 
 Sign-off
 --------
@@ -170,8 +168,7 @@ Sign-off
   abandoned records are bounded to 12 cycles (13 in ``make formal-long``).
   The IQ build's rules that a kept record is written and that a waiting head
   round has all its records (task ``iq_kept``) are bounded to 7 cycles (8).
-  Each further cycle takes the solver about three (ADC) or five (IQ) times
-  as long. On the harness before skips left the queue model, the
+  Each further cycle takes the ADC proof about three times as long. On the harness before skips left the queue model, the
   abc pdr engine did not finish the two write rules within 14 minutes and
   proved none of the arrival properties within 7. On the present harness it
   gave no answer for the abandoned records within 10 minutes, and it proved
@@ -185,8 +182,9 @@ Sign-off
   alone, yices was stopped after 4 minutes and boolector after 2. Those
   invariants are therefore not in the harness. abc bmc3 grew as fast as
   smtbmc. The data words are not the cause, because the entry RAM feeds no
-  property and is removed before the solver runs. The IQ proof
-  limits the rounds in flight to fewer than 2^15 (see Failing tests). Both
+  property and is removed before the solver runs. Neither harness limits
+  the rounds in flight, and the ADC build's rule that a record of its slot's
+  owner is written is proved unbounded with the slot properties. Both
   proofs check the arrival masks through the read port only. The RTL's
   arrival checks are narrower than the proof. They cover owned slots only and
   compare the count of the head and the written slot, because the
@@ -446,42 +444,45 @@ and 26, which are now lines of their own:
   request took effect. The design was not changed.
 
 The round buffer's proof of the IQ build without the limit on rounds in
-flight (``sby -f dv/formal/zq_round_buffer.sby iq_span``, not in ``make
-formal``) fails in cycle 4, on a fault of the design:
+flight that its harness then had (task ``iq_span``) failed in cycle 4, on a
+fault of the design, now fixed:
 
-* In its trace a skip of rounds 0 to 32,767 is handed over in cycle 1 and a
+* In its trace a skip of rounds 0 to 32,767 was handed over in cycle 1 and a
   skip of rounds 32,768 to 65,534 in cycle 2, while the next round to emit
-  stays 0. In the chip it stays there while both skips wait in the queue's
+  stayed 0. In the chip it stays there while both skips wait in the queue's
   21-cycle delay line, or behind a waiting head round while the decoder is
-  stalled. Round 65,535 is handed over to slot 0 in cycle 3, and a record of
-  it for position 1 arrives in the same cycle.
-* In cycle 4 the end of the newest handover has wrapped to 0, the next round
-  to emit, so the buffer keeps only the next 2 rounds and discards the record
-  as stale. It should have been written into slot 0, because its round has
-  been handed over and has not left. The head flag is always raised in the
-  IQ build, so the round's frame would read whatever slot 0 held at that
-  position.
-* The kept range of the specification (Detector frames, Round buffer) is
-  taken modulo 2^16, although the specification says that a record is kept
-  however far a resynchronisation has moved the round number. Once 2^16 or
-  more rounds lie between the next round to emit and the end of the newest
-  handover, a record of a round more than the excess behind that end can be
-  discarded. This trace has exactly 2^16. Two resynchronisations of about
+  stalled. Round 65,535 was handed over to slot 0 in cycle 3, and a record
+  of it for position 1 arrived in the same cycle.
+* In cycle 4 the end of the newest handover had wrapped to 0, the next round
+  to emit, so the buffer kept only the next 2 rounds and discarded the
+  record as stale. It should have been written into slot 0, because its
+  round had been handed over and had not left. The head flag is always
+  raised in the IQ build, so the round's frame read whatever slot 0 held at
+  that position.
+* The kept range of the section "Round buffer" of the interface
+  specification is taken modulo 2^16, while the specification said that a
+  record is kept however far a resynchronisation has moved the round
+  number. Once 2^16 or more rounds lie between the next round to emit and
+  the end of the newest handover, a record of a round more than the excess
+  behind that end could be discarded. This trace has exactly 2^16. Two resynchronisations of about
   2^15 rounds each with a round handed over between them reach it with that
   round's records still on their way, which the unit testbench's merged
   long ranges (all skips handed over back to back) do not.
-* The ADC build takes the same stale check before its owner match, so by
-  reading the RTL such a record is discarded and counted there too, and its
-  round waits until a queue-full drop or a restart. No proof covers that
-  case.
-* A fix could count the rounds in flight in the round queue, saturating as
-  the gap count does, and have the tagger hold a resynchronisation while that
-  count could pass 2^15. Another is to keep an IQ record by the round queued
-  at its slot, as the ADC build does with its slot owners.
+* The ADC build took the same stale check before its owner match, so such a
+  record was discarded and counted there too, and its round waited until a
+  queue-full drop or a restart.
+* The IQ build's round buffer now keeps the round of each slot's owner from
+  the handover until the round leaves, and writes a record of that round
+  whatever the kept range says, with a handover in the record's arrival or
+  check cycle forwarded. In the ADC build an owned slot's owner match now
+  decides alone, and a record of the round handed over in its check cycle is
+  matched against that token. Records that the range kept before are kept as
+  before. The specification now states the rule. Counting the rounds in
+  flight and holding a resynchronisation instead was considered and not
+  taken, because it would change the tagger's behaviour at the ports.
 
-The round buffer has since been changed to keep a record of the round that
-owns its slot, whatever the kept range says. Four tests reach the case, and
-each fails on the round buffer before the change and passes with it:
+Four tests reach the case, and each fails on the round buffer before the
+change and passes with it, in the simulator and in Verilator:
 
 * ``assembler_span`` runs the trace above in the assembler's testbench, with
   the record in the handover cycle and one cycle after, the same behind a
@@ -501,7 +502,15 @@ each fails on the round buffer before the change and passes with it:
 * ``adc_wide_resync`` does the same in the ADC build with two ranges. Before
   the change the round waited for its records until the run stopped.
 
-The proof task ``iq_span`` was not run again.
+The round buffer's harnesses no longer limit the rounds in flight, and every
+round buffer task of ``make formal`` passes without the limit (see the
+verification notes, Formal proofs). Task ``iq_kept`` fails on the round buffer
+before the change, as ``iq_span`` did, and so does the ADC build's new rule
+that a record of a slot's owner is written (run in task ``writes`` for that
+check, and proved unbounded in task ``slots``). Each
+cover task reaches 2^16 or more rounds in flight with a record of a handed
+over round written, which the buffer's range alone took as stale. The
+assertion ``a_owner_written`` checks the rule in every simulation.
 
 In the full ``make coverage`` run ``adc_out_of_step`` failed in Verilator
 only: ``OUT_OF_STEP`` read 0x7 where the test expected no bit of the three

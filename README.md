@@ -1,6 +1,6 @@
 # Zapateado-QRD
 
-Release 1.0 candidate. Zapateado-QRD is a multiplexed qubit readout discriminator for ASAP7 at
+Release 1.0. Zapateado-QRD is a multiplexed qubit readout discriminator for ASAP7 at
 600 MHz. It turns integrated IQ points, or raw ADC samples, into 8-bit
 log-likelihood ratios (LSB 1/8 nat), hard decisions on fixed-latency feedback
 ports, and soft detector frames for a belief-propagation decoder, and it
@@ -81,13 +81,6 @@ of the configuration struct picks its lane section.
 - AXI4-Lite register file with a C header (`sw/zq_regs.h`). `VERSION`
   (0x0030) reads 0x0000_0100, release 1.0.
 
-The release is held by one fault that a proof of the IQ build's round buffer
-found: once 2^16 or more rounds are in flight, which two long
-resynchronisations behind a stalled decoder can bring about, a record of a
-round already handed over can be discarded, and that round's frame then reads
-what its slot held before. The fix is not made. `doc/known_issues.rst` gives
-the trace and the fixes considered.
-
 The ports, registers and rules are specified in `doc/interface.rst`. The
 review of the plan is in `doc/design_review.rst`, the verification notes and
 proof list in `doc/verification.rst`, and the open items in
@@ -153,9 +146,8 @@ sections (assertions and their registers), which synthesis does not read.
 | random top-level settings over 40 seeds, simulator | all pass | all eight settings over seeds 1 to 40 (320 runs), six of them on the model before the day's changes; 5 failures: two faults of the reference model (seeds 30 and 14, and seeds 38 and 40 pass with the second fix) and one assertion too strict (seed 26), all fixed, with seeds 14, 26 and 30 kept as fixed lines | `make sweep` |
 | random top-level settings, Verilator | all pass | seeds 5 to 11 of all eight settings (56 runs, on the RTL and model before the day's changes), one failure, a reference-model fault fixed since; rebuilt on the release tree, `adc_model_random_6` fails in Verilator only, on a slot-owner assertion that Verilator misjudges while the slots are right (see known issues) | `make sweep` |
 | mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 65 rows, 3 removed as their lines are gone: 56 killed, 4 proved equivalent, 2 waived; m066, drawn since for the round buffer's keep rule, killed when run alone | `make mutants`, `make mutants-equiv` |
-| formal proofs, bounded depths stated | proved at small sizes | 16 tasks pass: round order and drops unbounded, frame checks and head bound to 43 cycles, no round named before its handover to 27; the round buffer at 4 slots of 2 words, its slot rules unbounded in both builds, its write, arrival and abandoned-record rules to 12 cycles (ADC) and 7 (IQ, with fewer than 2^15 rounds in flight); the swap unbounded in both builds; every cover of the five cover tasks reached | `make formal` |
-| the same without the limit on rounds in flight (IQ round buffer) | proved | fails in cycle 4 on the fault above (`iq_span`, not in a target) | `sby` on `dv/formal/zq_round_buffer.sby` |
-| frame checks and head bound unbounded, round buffer rules one cycle deeper | proved | frame proof passes in 561 s; round buffer tasks pass at 13 cycles (ADC) and 8 (IQ) | `make formal-long` |
+| formal proofs, bounded depths stated | proved at small sizes | 16 tasks pass: round order and drops unbounded, frame checks and head bound to 43 cycles, no round named before its handover to 27; the round buffer at 4 slots of 2 words, its slot rules and the ADC build's rule that a record of a slot's owner is written unbounded, its write, arrival and abandoned-record rules to 12 cycles (ADC) and 7 (IQ), with any number of rounds in flight; the swap unbounded in both builds; every cover of the five cover tasks reached | `make formal` |
+| frame checks and head bound unbounded, round buffer rules one cycle deeper | proved | frame proof passes in 561 s, on the round queue as it is now; round buffer tasks pass at 13 cycles (ADC) and 8 (IQ), on the present RTL | `make formal-long` |
 | line and branch coverage, IQ build | 90% each | 99.2% of lines, 98.3% of branches, over the whole test list but `adc_out_of_step`, which failed there on a fault of its testbench, fixed since | `make coverage` |
 | line and branch coverage, ADC build | 90% each | 99.4% of lines, 98.7% of branches, the same run | `make coverage` |
 | line and branch coverage, whole of rtl/ | 90% each | 99.4% of lines, 98.7% of branches, the same run | `make coverage` |
