@@ -421,6 +421,20 @@ long random runs were added on further seeds.
      - ``tb_zq_assembler_adc`` (capacity drop while the missing records
        arrive, exact count and drop cycle); round buffer proof
        ``zq_round_buffer.sby`` ``slots`` (unbounded)
+   * - Two resynchronisations of about 2^15 rounds each, waiting in the
+       queue's delay line or behind a stalled decoder, put 2^16 rounds
+       between the next round to emit and the newest handover. The kept range
+       wraps, and a record of a round handed over after them is discarded.
+       The IQ build's frame reads what the slot held before, and the ADC
+       build's round waits until a queue-full drop or a restart.
+     - high
+     - A record of the round that owns its slot, from its handover until it
+       leaves, is always written. The IQ build keeps the owner round per
+       slot, and in the ADC build the owner match decides alone.
+     - ``tb_zq_detector_assembler`` and ``tb_zq_assembler_adc`` (span
+       cases), ``wide_resync``, ``adc_wide_resync``; ``a_owner_written`` in
+       every simulation; round buffer proofs ``iq_kept`` and ``slots`` and
+       both cover tasks
 
 Review of the swap progress rule
 --------------------------------
