@@ -20,8 +20,8 @@ bench of its own, in Verilator.
 Sign-off
 --------
 
-* CI does not run ``make pnr``, ``make equiv``, ``make gate`` or ``make
-  coverage-ci``.
+* CI does not run ``make pnr``, ``make equiv``, ``make gate``, ``make
+  sweep``, ``make formal-long``, ``make coverage`` or ``make accuracy-adc``.
 * ``make pnr`` takes the IQ build whole with 32 channels in place of 256, and
   one feedline whole with only its first tone brought out (the wrapper tops
   in ``syn/``). The other seven tones of the feedline get zero settings and
@@ -895,7 +895,11 @@ Weaknesses
   IQ build's round buffer harness repeats about 40 lines of the ADC build's
   harness (its input rules and mask checks) and several shorter runs, and
   the model self-test repeats its stray-entry sequences. A shared include
-  for the two harnesses was not written.
+  for the two harnesses was not written. The round buffer's owner rule for
+  the IQ build repeats the shape of the ADC build's owner registers (the
+  per-slot owned flags and the owner read with a handover forwarded) instead
+  of sharing one section, and the assembler testbench's span cases build
+  their tokens with a copy of its token function.
 * The package's row product works at the widest parts in use (10 rows, 20
   bits), and each caller keeps the low bits it needs. Synthesis then merges
   the rows into the following sum only where the cut comes after that sum. A
