@@ -22,6 +22,11 @@
 #define QUEUE     64    /* model-side expander queue per feedline and class */
 #define BUSY_RING 8192
 #define HIST      256
+#define ROUND_RING 256  /* rounds kept, far more than the 32 held */
+#define WORLDS    64    /* outcomes of the timer's interval kept at once */
+#define CHOICES   16    /* choices within one call */
+#define MESSAGES  8     /* errors kept per call and outcome */
+#define NEVER     UINT64_MAX
 
 #define TAGGER_LATENCY 3
 #define LANE_LATENCY   19
@@ -33,6 +38,7 @@
 #define QUEUE_ENTRIES  32
 #define ZQMA_SWAP_BOUND 1240 /* completion after the round condition holds */
 #define SWAP_EFFECT    5  /* a SWAP write accepted in cycle A takes effect in A + 5 */
+#define TIMER_SPREAD   24 /* a timer expires TIMEOUT to TIMEOUT + 24 cycles after opening */
 
 #define EXP_WINDOW_DEPTH  2
 #define EXP_OVERRUN_DEPTH 8
@@ -64,7 +70,6 @@ typedef struct {
     int bank_mask;
     int position; /* record p of its window */
     int swap_late;
-    int timer_meet; /* met its round within the timer's interval */
     int seen;
 } rec_t;
 
@@ -73,8 +78,11 @@ typedef struct {
     int kind_known, final_bit;
     uint32_t arrived;
     int count;
-    uint64_t opened, expiry, closed_at, handover;
-    int hand_known;
+    uint64_t opened;
+    uint64_t expiry_lo, expiry_hi; /* the timer expires in one of these cycles, as far as seen */
+    uint64_t close_lo, close_hi;   /* closing cycle once closed */
+    uint64_t hand_lo, hand_hi;     /* handover cycle while held */
+    uint64_t pin_lo, pin_hi;       /* handover bounds that a choice fixed */
     int by_timer; /* closed by its timer, whose expiry the design may take up to 24 cycles later */
     int soft;     /* its handover may come that much later too */
     int rec[CH]; /* record id at each frame position, -1 for none */
@@ -140,7 +148,7 @@ typedef struct {
     uint64_t clear_until; /* last key of the latest clear */
 } stray_t;
 
-static struct {
+typedef struct {
     /* firmware view */
     uint32_t map[CH];
     int decim[FL], boxcars[FL], align[FL];
@@ -189,17 +197,8 @@ static struct {
     int hh_value[HIST];
     int hh_n;
 
-    /* generator */
-    int gen_ready;
-    double gain, noise;
-    zqm_rng_t rng[FL];
-    uint64_t seed;
-
     /* front end */
     uint64_t end[FL];
-    int ring[FL][RING];
-    uint64_t win_lo[FL][8], win_hi[FL][8];
-    int win_n[FL];
 
     /* triggers and expander */
     trig_t trig[TRIGS];
@@ -215,12 +214,14 @@ static struct {
     uint32_t shots;
     int gen;
     uint16_t h, next_open;
-    uint64_t hist_cycle[HIST];
+    uint64_t hist_cycle[HIST]; /* earliest cycle of each change of the window base */
+    uint64_t hist_hi[HIST];    /* and its latest */
     uint16_t hist_value[HIST];
     uint8_t hist_soft[HIST];
     int hist_n;
     uint16_t h_base; /* value before the oldest change kept */
-    uint64_t p_sched;
+    uint64_t p_sched, p_sched_hi;
+    int p_hist; /* the change of the last handover, -1 after a skip report */
     int p_soft;
     int old_rules; /* resynchronisation and swap rules of the design before the current ones */
     int oor_armed;
@@ -258,21 +259,107 @@ static struct {
     long long accuracy_checked, accuracy_miss;
     long long bank_open_records;
 
+    /* choices of the timer's interval made in the current call, and those it must repeat */
+    int choice_n, choice[CHOICES], choice_ways[CHOICES];
+    int forced_n, forced[CHOICES];
+    int snapshot; /* the call started from a snapshot, so its choices can be kept open */
+    int err_base; /* errors before the current call */
+    int ret;      /* result of the current call */
+    int swap_maybe; /* the swap may have completed: round condition open, old bank idle */
+
+    int errors;
+    int msg_n;
+    char msg[MESSAGES][560];
+    char last_error[512];
+} model_t;
+
+/* Every outcome that the timer's interval still leaves open is a world of
+ * its own. Calls run in each, and a world is dropped as soon as it reports an
+ * error that another world does not. */
+static model_t *world[WORLDS];
+static int worlds = 0;
+static int worlds_most = 1;
+static model_t *W;
+#define m (*W)
+
+static struct {
     int errors;
     int verbose;
     char last_error[512];
-} m;
+} g;
+
+/* The sample streams are those that the ports carry, so they are shared by
+ * every world. A window is drawn once whichever world opens it, and it never
+ * overwrites samples that another window already holds. */
+static struct {
+    int gen_ready;
+    double gain, noise;
+    zqm_rng_t rng[FL];
+    uint64_t seed;
+    int ring[FL][RING];
+    uint64_t win_lo[FL][8], win_hi[FL][8];
+    int win_n[FL];
+} sx;
+
+static model_t *world_new(void)
+{
+    model_t *w = (model_t *)calloc(1, sizeof(model_t));
+    if (!w)
+        return NULL;
+    w->rounds = (round_t *)calloc(ROUND_RING, sizeof(round_t));
+    w->recs = (rec_t *)calloc(RECS, sizeof(rec_t));
+    w->items = (item_t *)calloc(ITEMS, sizeof(item_t));
+    if (!w->rounds || !w->recs || !w->items) {
+        free(w->rounds);
+        free(w->recs);
+        free(w->items);
+        free(w);
+        return NULL;
+    }
+    return w;
+}
+
+static void world_free(model_t *w)
+{
+    free(w->rounds);
+    free(w->recs);
+    free(w->items);
+    free(w);
+}
+
+static model_t *world_copy(const model_t *from)
+{
+    model_t *w = (model_t *)malloc(sizeof(model_t));
+    if (!w)
+        return NULL;
+    *w = *from;
+    w->rounds = (round_t *)malloc(ROUND_RING * sizeof(round_t));
+    w->recs = (rec_t *)malloc(RECS * sizeof(rec_t));
+    w->items = (item_t *)malloc(ITEMS * sizeof(item_t));
+    if (!w->rounds || !w->recs || !w->items) {
+        world_free(w);
+        return NULL;
+    }
+    memcpy(w->rounds, from->rounds, ROUND_RING * sizeof(round_t));
+    memcpy(w->recs, from->recs, RECS * sizeof(rec_t));
+    memcpy(w->items, from->items, ITEMS * sizeof(item_t));
+    return w;
+}
 
 static int ensure_alloc(void)
 {
-    if (!m.rounds)
-        m.rounds = (round_t *)calloc(65536, sizeof(round_t));
-    if (!m.recs)
-        m.recs = (rec_t *)calloc(RECS, sizeof(rec_t));
-    if (!m.items)
-        m.items = (item_t *)calloc(ITEMS, sizeof(item_t));
-    return m.rounds && m.recs && m.items;
+    if (!worlds) {
+        world[0] = world_new();
+        if (!world[0])
+            return 0;
+        worlds = 1;
+    }
+    if (!W)
+        W = world[0];
+    return 1;
 }
+
+#define ROUND(number) (&m.rounds[(uint16_t)(number) % ROUND_RING])
 
 /* ERRORS */
 static int error(const char *fmt, ...)
@@ -282,27 +369,15 @@ static int error(const char *fmt, ...)
     vsnprintf(m.last_error, sizeof(m.last_error), fmt, ap);
     va_end(ap);
     m.errors++;
-    if (m.verbose)
-        fprintf(stderr, "zqma [%llu]: %s\n", (unsigned long long)m.now, m.last_error);
+    if (m.msg_n < MESSAGES)
+        snprintf(m.msg[m.msg_n++], sizeof(m.msg[0]), "zqma [%llu]: %s", (unsigned long long)m.now,
+                 m.last_error);
     return 1;
 }
 
-int zqma_errors(void)
-{
-    return m.errors;
-}
+static int world_open(uint64_t now);
 
-const char *zqma_last_error(void)
-{
-    return m.last_error;
-}
-
-void zqma_set_verbose(int verbose)
-{
-    m.verbose = verbose;
-}
-
-void zqma_set_timer_delay(int delay)
+static void wk_set_timer_delay(int delay)
 {
     m.timer_delay = delay;
 }
@@ -317,7 +392,7 @@ static uint64_t umax(uint64_t a, uint64_t b)
     return a > b ? a : b;
 }
 
-void zqma_set_old_rules(int old_rules)
+static void wk_set_old_rules(int old_rules)
 {
     m.old_rules = old_rules;
 }
@@ -662,7 +737,7 @@ static void stray_restart(void)
  * entry just before it wins. The bit's clear is seen by reads accepted from
  * b on, and may be by those from a on. A read of cycle r sorts after the lead
  * entries granted up to r - 2. */
-void zqma_out_of_step_clear(int mask, unsigned long long a, unsigned long long b)
+static void wk_out_of_step_clear(int mask, unsigned long long a, unsigned long long b)
 {
     if (b <= a)
         b = a + 1;
@@ -695,7 +770,7 @@ void zqma_out_of_step_clear(int mask, unsigned long long a, unsigned long long b
     }
 }
 
-int zqma_out_of_step_read(unsigned long long r, unsigned int value)
+static int wk_out_of_step_read(unsigned long long r, unsigned int value)
 {
     static oos_hyp_t set[OOS_HYPS];
     int before = m.errors;
@@ -710,7 +785,7 @@ int zqma_out_of_step_read(unsigned long long r, unsigned int value)
 
 /* bits a read accepted in cycle r, after every event so far, may show (maybe)
  * and must show (sure) */
-void zqma_out_of_step_bounds(unsigned long long r, int *maybe, int *sure)
+static void wk_out_of_step_bounds(unsigned long long r, int *maybe, int *sure)
 {
     static oos_hyp_t set[OOS_HYPS];
     *maybe = *sure = 0;
@@ -770,10 +845,12 @@ static int expected_size(int final_bit)
 static void highest_note(uint64_t c);
 static void swap_check_due(uint64_t t);
 static int round_condition(uint64_t c);
+static int round_condition_open(uint64_t c);
+static int wk_swap_resolve(unsigned int r_swap, unsigned long long response_cycle);
 static int bank_rule(uint64_t c, uint16_t round);
 
 /* RESET */
-void zqma_reset(void)
+static void wk_reset(void)
 {
     ensure_alloc();
     memset(m.map, 0, sizeof(m.map));
@@ -784,7 +861,7 @@ void zqma_reset(void)
         m.kernel_len[0][f] = 1;
         m.kernel_len[1][f] = 1;
         m.end[f] = 0;
-        m.win_n[f] = 0;
+        sx.win_n[f] = 0;
         m.q_len[f][0] = m.q_len[f][1] = 0;
         m.q_head[f][0] = m.q_head[f][1] = 0;
         m.pend_n[f] = 0;
@@ -833,9 +910,12 @@ void zqma_reset(void)
     m.next_open = 0;
     m.hist_n = 0;
     m.p_sched = 0;
+    m.p_sched_hi = 0;
+    m.p_hist = -1;
     m.p_soft = 0;
+    m.swap_maybe = 0;
     pending_clear();
-    memset(m.rounds, 0, 65536 * sizeof(round_t));
+    memset(m.rounds, 0, ROUND_RING * sizeof(round_t));
     m.item_head = m.item_n = 0;
     m.beat_n = 0;
     for (int c = 0; c < CH; c++) {
@@ -847,21 +927,21 @@ void zqma_reset(void)
     m.last_rec = -1;
 }
 
-void zqma_gen_noise(unsigned long long seed, double gain, double noise)
+static void wk_gen_noise(unsigned long long seed, double gain, double noise)
 {
-    m.seed = seed;
-    m.gain = gain;
-    m.noise = noise;
+    sx.seed = seed;
+    sx.gain = gain;
+    sx.noise = noise;
     for (int f = 0; f < FL; f++) {
-        m.rng[f].s = (seed + 1) * 0x9E3779B97F4A7C15ULL + (uint64_t)f * 0x632BE59BD9B4E019ULL;
-        if (!m.rng[f].s)
-            m.rng[f].s = 1;
+        sx.rng[f].s = (seed + 1) * 0x9E3779B97F4A7C15ULL + (uint64_t)f * 0x632BE59BD9B4E019ULL;
+        if (!sx.rng[f].s)
+            sx.rng[f].s = 1;
     }
-    m.gen_ready = 1;
+    sx.gen_ready = 1;
 }
 
 /* FIRMWARE */
-int zqma_map_collides(int channel, unsigned int word)
+static int wk_map_collides(int channel, unsigned int word)
 {
     if (channel < 0 || channel >= CH)
         return 1;
@@ -874,17 +954,17 @@ int zqma_map_collides(int channel, unsigned int word)
     return 0;
 }
 
-int zqma_write_map(int channel, unsigned int word)
+static int wk_write_map(int channel, unsigned int word)
 {
     word &= 0x8001ffffu;
-    if (zqma_map_collides(channel, word))
+    if (wk_map_collides(channel, word))
         return 1;
     m.map[channel] = word;
     map_counts();
     return 0;
 }
 
-int zqma_enable_allowed(void)
+static int wk_enable_allowed(void)
 {
     /* indices are unique per role, so below the count means exactly 0 to count - 1 */
     if (m.check_count < 1)
@@ -908,7 +988,7 @@ static int widest_window(void)
     return w;
 }
 
-int zqma_write_feedline(int f, unsigned int word)
+static int wk_write_feedline(int f, unsigned int word)
 {
     int d = word & 0x7f, b = (word >> 8) & 0x7ff, a = (word >> 24) & 0x1f;
     if (f < 0 || f >= FL || d < 4 || d > 64 || b < 1 || d * b < 240 || d * b > 4800 ||
@@ -920,7 +1000,7 @@ int zqma_write_feedline(int f, unsigned int word)
     return 0;
 }
 
-int zqma_write_timeout(unsigned int value)
+static int wk_write_timeout(unsigned int value)
 {
     value &= 0xffffff;
     if (value == 0 || value < (unsigned int)((widest_window() + 3) / 4 + 64))
@@ -929,7 +1009,7 @@ int zqma_write_timeout(unsigned int value)
     return 0;
 }
 
-int zqma_write_depth(unsigned int value)
+static int wk_write_depth(unsigned int value)
 {
     value &= 0x1f;
     if (value < 1 || value > 16)
@@ -938,18 +1018,18 @@ int zqma_write_depth(unsigned int value)
     return 0;
 }
 
-void zqma_write_round_start(unsigned int value)
+static void wk_write_round_start(unsigned int value)
 {
     m.round_start = (uint16_t)value;
 }
 
-void zqma_write_freq(int channel, unsigned int value)
+static void wk_write_freq(int channel, unsigned int value)
 {
     if (channel >= 0 && channel < CH)
         m.freq[channel] = value;
 }
 
-void zqma_write_phase(int channel, unsigned int value)
+static void wk_write_phase(int channel, unsigned int value)
 {
     if (channel >= 0 && channel < CH)
         m.phase[channel] = value;
@@ -960,7 +1040,7 @@ static int shadow(void)
     return !m.active;
 }
 
-int zqma_write_kernel_len(int f, unsigned int value)
+static int wk_write_kernel_len(int f, unsigned int value)
 {
     value &= 0x1ff;
     if (f < 0 || f >= FL || value < 1 || value > 256)
@@ -969,7 +1049,7 @@ int zqma_write_kernel_len(int f, unsigned int value)
     return 0;
 }
 
-int zqma_write_out_shift(int channel, unsigned int value)
+static int wk_write_out_shift(int channel, unsigned int value)
 {
     value &= 0x3f;
     if (channel < 0 || channel >= CH || value > 47)
@@ -978,7 +1058,7 @@ int zqma_write_out_shift(int channel, unsigned int value)
     return 0;
 }
 
-void zqma_write_tap(int f, int tap, int tone, unsigned int wdata)
+static void wk_write_tap(int f, int tap, int tone, unsigned int wdata)
 {
     if (f < 0 || f >= FL || tap < 0 || tap >= TAPS || tone < 0 || tone >= TONES)
         return;
@@ -986,7 +1066,7 @@ void zqma_write_tap(int f, int tap, int tone, unsigned int wdata)
     m.taps_q[shadow()][f][tone][tap] = (int)(int16_t)(wdata >> 16);
 }
 
-void zqma_write_param(int channel, int state, int word, unsigned int value)
+static void wk_write_param(int channel, int state, int word, unsigned int value)
 {
     if (channel < 0 || channel >= CH || state < 0 || state > 2 || word < 0 || word > 3)
         return;
@@ -1001,7 +1081,7 @@ void zqma_write_param(int channel, int state, int word, unsigned int value)
     m.param_known[b][channel] |= 1u << state;
 }
 
-int zqma_param_words(int bank, int channel, unsigned int words[12])
+static int wk_param_words(int bank, int channel, unsigned int words[12])
 {
     if (bank < 0 || bank > 1 || channel < 0 || channel >= CH)
         return -1;
@@ -1009,7 +1089,7 @@ int zqma_param_words(int bank, int channel, unsigned int words[12])
     return m.param_known[bank][channel] == 7 ? 0 : -1;
 }
 
-unsigned int zqma_read_reg(int addr, int *known)
+static unsigned int wk_read_reg(int addr, int *known)
 {
     *known = 1;
     if (addr >= 0x0200 && addr < 0x0210) {
@@ -1059,7 +1139,7 @@ static void erase_prev(void)
     }
 }
 
-void zqma_restart(void)
+static void wk_restart(void)
 {
     stray_restart();
     m.h = m.round_start;
@@ -1074,7 +1154,9 @@ void zqma_restart(void)
     m.pointer[0] = m.pointer[1] = 3;
     m.swap_window = 0;
     m.swap_due = 0;
+    m.swap_maybe = 0;
     m.swap_done_known = 0;
+    m.p_hist = -1;
     if (m.pending) {
         m.pending = 0;
         m.active = !m.active;
@@ -1085,28 +1167,39 @@ void zqma_restart(void)
     m.item_head = m.item_n = 0;
 }
 
-void zqma_enable(int on)
+static void wk_enable(int on)
 {
     m.enabled = on;
 }
 
-void zqma_clear_counters(void)
+static void wk_clear_counters(void)
 {
     memset(m.cnt, 0, sizeof(m.cnt));
     m.discard_hi = 0;
 }
 
 /* H HISTORY */
-static void h_set(uint64_t cycle, uint16_t value, int soft)
+static uint64_t umin(uint64_t a, uint64_t b)
+{
+    return a < b ? a : b;
+}
+
+/* A change of the window base comes in one cycle from lo to hi. Only a
+ * handover after a round its timer closed has lo < hi. */
+static void h_set(uint64_t lo, uint64_t hi, uint16_t value, int soft)
 {
     if (m.hist_n == HIST) {
         m.h_base = m.hist_value[0];
         memmove(&m.hist_cycle[0], &m.hist_cycle[1], (HIST - 1) * sizeof(uint64_t));
+        memmove(&m.hist_hi[0], &m.hist_hi[1], (HIST - 1) * sizeof(uint64_t));
         memmove(&m.hist_value[0], &m.hist_value[1], (HIST - 1) * sizeof(uint16_t));
         memmove(&m.hist_soft[0], &m.hist_soft[1], (HIST - 1) * sizeof(uint8_t));
         m.hist_n--;
+        if (m.p_hist >= 0)
+            m.p_hist--;
     }
-    m.hist_cycle[m.hist_n] = cycle;
+    m.hist_cycle[m.hist_n] = lo;
+    m.hist_hi[m.hist_n] = hi < lo ? lo : hi;
     m.hist_value[m.hist_n] = value;
     m.hist_soft[m.hist_n] = (uint8_t)soft;
     m.hist_n++;
@@ -1119,17 +1212,217 @@ static int h_soft_at(uint64_t t)
 {
     for (int k = m.hist_n - 1; k >= 0; k--)
         if (m.hist_cycle[k] <= t)
-            return m.hist_soft[k] && t < m.hist_cycle[k] + 25;
+            return (m.hist_soft[k] || m.hist_hi[k] > m.hist_cycle[k]) && t < m.hist_cycle[k] + 25;
     return 0;
 }
 
-/* window base as it is in cycle t; before every recorded change it is the oldest value kept */
+/* window base as it is in cycle t, every change taken at its earliest cycle;
+ * before every recorded change it is the oldest value kept */
 static uint16_t h_at(uint64_t t)
 {
     for (int k = m.hist_n - 1; k >= 0; k--)
         if (m.hist_cycle[k] <= t)
             return m.hist_value[k];
     return m.hist_n ? m.h_base : m.h;
+}
+
+/* HANDOVER CYCLES */
+/* Handover cycles of the held rounds in order, as far as their closing and the
+ * choices made allow. A round still open may have been closed by its timer
+ * from the first cycle of its interval on, with no latest cycle yet. */
+static void schedule(void)
+{
+    int held = diff16(m.next_open, m.h);
+    uint64_t lo_prev = m.p_sched, hi_prev = m.p_sched_hi;
+    int soft = m.p_soft;
+    for (int k = 0; k < held; k++) {
+        round_t *rd = ROUND(m.h + k);
+        uint64_t lo, hi;
+        if (rd->state == R_CLOSED) {
+            lo = umax(umax(rd->close_lo + HAND_DELAY, lo_prev + 1), rd->pin_lo);
+            hi = hi_prev == NEVER ? NEVER : umax(rd->close_hi + HAND_DELAY, hi_prev + 1);
+            rd->soft = rd->by_timer || (soft && hi_prev + 1 > rd->close_hi + HAND_DELAY);
+        } else if (rd->state == R_OPEN) {
+            lo = umax(umax(rd->expiry_lo - 1 + HAND_DELAY, lo_prev + 1), rd->pin_lo);
+            hi = NEVER;
+            rd->soft = 1;
+        } else {
+            break;
+        }
+        hi = umin(hi, rd->pin_hi);
+        if (hi < lo)
+            hi = lo;
+        rd->hand_lo = lo;
+        rd->hand_hi = hi;
+        lo_prev = lo;
+        hi_prev = hi;
+        soft = rd->soft;
+    }
+}
+
+/* CHOICES OF THE TIMER'S INTERVAL */
+/* A choice among ways outcomes, the first taken unless a replay forces another.
+ * The call then runs again from its snapshot for every other way. */
+static int choose(int ways)
+{
+    if (ways < 2)
+        return 0;
+    if (m.choice_n == CHOICES) {
+        error("model: more than %d choices of the timer's interval in one cycle", CHOICES);
+        return 0;
+    }
+    int k = m.choice_n++;
+    int pick = k < m.forced_n ? m.forced[k] : 0;
+    if (!m.snapshot && k >= m.forced_n)
+        error("model: a choice of the timer's interval arose where the model keeps no snapshot");
+    m.choice[k] = pick;
+    m.choice_ways[k] = ways;
+    return pick;
+}
+
+/* A change of the window base that may or may not have come by some cycle:
+ * a recorded change (hist >= 0) or the handover of a held round. */
+typedef struct {
+    int hist;
+    uint16_t round;
+    uint16_t value;
+} change_t;
+
+/* The changes that may have come by cycle x and may not, in order, and the
+ * window base before them. */
+static int h_open_changes(uint64_t x, uint16_t *base, change_t *c, int max)
+{
+    int n = 0, all = 1;
+    *base = m.hist_n ? m.h_base : m.h;
+    for (int k = 0; k < m.hist_n; k++) {
+        if (m.hist_hi[k] <= x) {
+            *base = m.hist_value[k];
+            n = 0;
+        } else if (m.hist_cycle[k] <= x) {
+            if (n < max)
+                c[n++] = (change_t){k, 0, m.hist_value[k]};
+        } else {
+            all = 0;
+            break;
+        }
+    }
+    if (!all)
+        return n;
+    schedule();
+    int held = diff16(m.next_open, m.h);
+    for (int k = 0; k < held; k++) {
+        round_t *rd = ROUND(m.h + k);
+        if (rd->state != R_CLOSED && rd->state != R_OPEN)
+            break;
+        if (rd->hand_lo > x)
+            break;
+        if (rd->hand_hi <= x) {
+            *base = (uint16_t)(m.h + k + 1);
+            n = 0;
+        } else if (n < max) {
+            c[n++] = (change_t){-1, (uint16_t)(m.h + k), (uint16_t)(m.h + k + 1)};
+        }
+    }
+    return n;
+}
+
+/* the change came in cycle x or before */
+static void pin_by(const change_t *c, uint64_t x)
+{
+    if (c->hist >= 0) {
+        int k = c->hist;
+        m.hist_hi[k] = umin(m.hist_hi[k], x);
+        for (int j = k; j > 0; j--)
+            if (m.hist_hi[j - 1] >= m.hist_hi[j])
+                m.hist_hi[j - 1] = umax(m.hist_cycle[j - 1], m.hist_hi[j] - 1);
+        if (m.p_hist >= 0)
+            m.p_sched_hi = m.hist_hi[m.p_hist];
+        return;
+    }
+    round_t *rd = ROUND(c->round);
+    rd->pin_hi = umin(rd->pin_hi, x);
+    if (rd->state == R_OPEN) {
+        /* handed over by x, so its timer expired by x - 4 */
+        rd->expiry_hi = umin(rd->expiry_hi, x + 1 - HAND_DELAY);
+        if (rd->expiry_hi < rd->expiry_lo)
+            rd->expiry_hi = rd->expiry_lo;
+        rd->state = R_CLOSED;
+        rd->close_lo = rd->expiry_lo - 1;
+        rd->close_hi = rd->expiry_hi - 1;
+        rd->by_timer = 1;
+    }
+}
+
+/* the change came after cycle x */
+static void pin_after(const change_t *c, uint64_t x)
+{
+    if (c->hist >= 0) {
+        int k = c->hist;
+        m.hist_cycle[k] = umax(m.hist_cycle[k], x + 1);
+        for (int j = k + 1; j < m.hist_n; j++)
+            if (m.hist_cycle[j] <= m.hist_cycle[j - 1])
+                m.hist_cycle[j] = m.hist_cycle[j - 1] + 1;
+        for (int j = k; j < m.hist_n; j++)
+            if (m.hist_hi[j] < m.hist_cycle[j])
+                m.hist_hi[j] = m.hist_cycle[j];
+        if (m.p_hist >= 0) {
+            m.p_sched = m.hist_cycle[m.p_hist];
+            m.p_sched_hi = m.hist_hi[m.p_hist];
+        }
+        return;
+    }
+    round_t *rd = ROUND(c->round);
+    rd->pin_lo = umax(rd->pin_lo, x + 1);
+}
+
+/* Window base in cycle x for a caller that only tells the values apart by
+ * outcome(value, arg). Where the open changes give more than one outcome, the
+ * outcomes are choices, and the changes are pinned to the one taken. The
+ * first way is that of the earliest changes. The value returned is the
+ * earliest of its outcome, which has the fewest changes behind it. */
+static uint16_t h_choose(uint64_t x, int (*outcome)(uint16_t, const void *), const void *arg)
+{
+    change_t c[40];
+    uint16_t base;
+    int n = h_open_changes(x, &base, c, 40);
+    uint16_t value[41];
+    int kind[41];
+    value[0] = base;
+    for (int j = 1; j <= n; j++)
+        value[j] = c[j - 1].value;
+    for (int j = 0; j <= n; j++)
+        kind[j] = outcome(value[j], arg);
+    /* runs of one outcome, the latest value first */
+    int first[41], last[41], runs = 0;
+    for (int j = n; j >= 0; j--) {
+        if (runs && kind[j] == kind[first[runs - 1]]) {
+            first[runs - 1] = j;
+            continue;
+        }
+        first[runs] = last[runs] = j;
+        runs++;
+    }
+    if (runs == 1)
+        return value[0];
+    int r = choose(runs);
+    if (first[r] > 0)
+        for (int j = 0; j < first[r]; j++)
+            pin_by(&c[j], x - (uint64_t)(first[r] - 1 - j));
+    if (last[r] < n)
+        pin_after(&c[last[r]], x);
+    return value[first[r]];
+}
+
+/* 1 when the window base has certainly reached target in cycle x, 0 when it
+ * certainly has not, 2 when that is still open */
+static int h_reached(uint64_t x, uint16_t target)
+{
+    change_t c[40];
+    uint16_t base;
+    int n = h_open_changes(x, &base, c, 40);
+    int lo = diff16(base, target) >= 0;
+    int hi = diff16(n ? c[n - 1].value : base, target) >= 0;
+    return lo == hi ? lo : 2;
 }
 
 /* SWAP */
@@ -1160,7 +1453,7 @@ static uint16_t r_swap_at(uint64_t t)
     return hi < 0 ? h_at(t) : (uint16_t)(hi + 1);
 }
 
-void zqma_swap_write(unsigned long long cycle)
+static void wk_swap_write(unsigned long long cycle)
 {
     m.swap_early = 0;
     if (m.pending || m.swap_window)
@@ -1230,7 +1523,7 @@ static void set_trig_mask(trig_t *t, int mask)
  * accepted before the R_SWAP read are judged swap-late by the rule; the read is
  * checked against it. Otherwise the request took effect in A + 5 and the
  * response must come after that. */
-int zqma_swap_response(unsigned long long response_cycle)
+static int wk_swap_response(unsigned long long response_cycle)
 {
     if (!m.old_rules && m.swap_effect_known && response_cycle <= m.swap_effect)
         return error("SWAP write accepted in cycle %llu answered in cycle %llu, not after its "
@@ -1242,13 +1535,13 @@ int zqma_swap_response(unsigned long long response_cycle)
     uint16_t lo = r_swap_at(m.swap_a), hi = r_swap_at(response_cycle);
     if (lo != hi)
         return 0;
-    int errors = zqma_swap_resolve(lo, response_cycle);
+    int errors = wk_swap_resolve(lo, response_cycle);
     m.swap_early = 1;
     m.swap_early_r = lo;
     return errors;
 }
 
-int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle)
+static int wk_swap_resolve(unsigned int r_swap, unsigned long long response_cycle)
 {
     int before = m.errors;
     if (!m.swap_window) {
@@ -1299,7 +1592,7 @@ int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle)
     return m.errors - before;
 }
 
-void zqma_swap_refused(void)
+static void wk_swap_refused(void)
 {
     if (m.swap_exact && m.pending && !m.swap_window) {
         error("SWAP write accepted in cycle %llu refused, with no swap pending when it took "
@@ -1318,18 +1611,18 @@ void zqma_swap_refused(void)
     }
 }
 
-int zqma_swap_pending(void)
+static int wk_swap_pending(void)
 {
     return m.pending || m.swap_window;
 }
 
-int zqma_swap_x(unsigned long long *x)
+static int wk_swap_x(unsigned long long *x)
 {
     *x = m.swap_x;
     return m.pending && m.swap_x_known;
 }
 
-int zqma_active_bank(void)
+static int wk_active_bank(void)
 {
     return m.active;
 }
@@ -1338,11 +1631,12 @@ static void swap_complete(void)
 {
     m.pending = 0;
     m.swap_due = 0;
+    m.swap_maybe = 0;
     m.active = !m.active;
     m.cnt[ZQM_CNT_SWAPS]++;
 }
 
-int zqma_swap_seen(unsigned long long cycle, int pending)
+static int wk_swap_seen(unsigned long long cycle, int pending)
 {
     int before = m.errors;
     uint64_t soft = m.swap_soft ? 25 : 0;
@@ -1360,7 +1654,7 @@ int zqma_swap_seen(unsigned long long cycle, int pending)
               "held in cycle %llu",
               cycle, ZQMA_SWAP_BOUND, (unsigned long long)m.swap_x);
     if (!pending && m.pending) {
-        if (!m.swap_due)
+        if (!m.swap_due && !m.swap_maybe)
             error("swap done by cycle %llu: the window base is %u, R_swap %u, and the old bank "
                   "%d is busy until %llu",
                   cycle, h_at(cycle), m.r_swap, m.active,
@@ -1378,9 +1672,13 @@ int zqma_swap_seen(unsigned long long cycle, int pending)
 static void swap_check_due(uint64_t t)
 {
     int old = m.active;
-    if (m.pending && !m.swap_due && t >= m.swap_from && round_condition(t) &&
-        m.bank_until[old] < t && m.bank_ovr[old] == 0 &&
-        !(m.bank_acc_valid[old] && m.bank_acc[old] >= t)) {
+    int idle = m.bank_until[old] < t && m.bank_ovr[old] == 0 &&
+               !(m.bank_acc_valid[old] && m.bank_acc[old] >= t);
+    int condition = m.pending && !m.swap_due && t >= m.swap_from ? round_condition_open(t) : 0;
+    /* A swap whose round condition is still open is completed by the first
+     * trigger that depends on it, or by a STATUS read. */
+    m.swap_maybe = condition == 2 && idle;
+    if (condition == 1 && idle) {
         m.swap_due = 1;
         m.swap_due_at = t;
         m.swap_soft = h_soft_at(t);
@@ -1391,7 +1689,7 @@ static void swap_advance(uint64_t c)
 {
     if (!m.pending || !c)
         return;
-    if (!m.swap_x_known && diff16(h_at(c), m.r_swap) >= 0) {
+    if (!m.swap_x_known && h_reached(c, m.r_swap) == 1) {
         m.swap_x_known = 1;
         m.swap_x = c;
     }
@@ -1411,9 +1709,18 @@ static void swap_advance(uint64_t c)
 static void noise_sample(int f, uint64_t n, int *x)
 {
     (void)n;
-    double v = m.noise * zqm_rng_normal(&m.rng[f]);
+    double v = sx.noise * zqm_rng_normal(&sx.rng[f]);
     double r = floor(v + 0.5);
     *x = (int)(r < -8192.0 ? -8192.0 : (r > 8191.0 ? 8191.0 : r));
+}
+
+/* a sample that a window already drawn holds */
+static int sample_drawn(int f, uint64_t n)
+{
+    for (int k = 0; k < sx.win_n[f]; k++)
+        if (n >= sx.win_lo[f][k] && n < sx.win_hi[f][k])
+            return 1;
+    return 0;
 }
 
 static void draw_window(int f, trig_t *t)
@@ -1421,9 +1728,13 @@ static void draw_window(int f, trig_t *t)
     int w = m.decim[f] * m.boxcars[f];
     static int tr_i[TONES][ZQM_TRACE_LEN], tr_q[TONES][ZQM_TRACE_LEN];
     int states[TONES];
+    /* another world opened this window already */
+    for (int k = 0; k < sx.win_n[f]; k++)
+        if (sx.win_lo[f][k] == t->start && sx.win_hi[f][k] == t->start + (uint64_t)w)
+            return;
     for (int k = 0; k < TONES; k++) {
         states[k] = -1;
-        if (!((t->mask >> k) & 1) || !m.gen_ready)
+        if (!((t->mask >> k) & 1) || !sx.gen_ready)
             continue;
         int ii, qq, st;
         int want = t->prepared < 3 ? t->prepared : -1;
@@ -1431,27 +1742,29 @@ static void draw_window(int f, trig_t *t)
             states[k] = st;
     }
     for (int n = 0; n < w; n++) {
-        double v = m.noise * zqm_rng_normal(&m.rng[f]);
+        if (sample_drawn(f, t->start + (uint64_t)n))
+            continue;
+        double v = sx.noise * zqm_rng_normal(&sx.rng[f]);
         int idx = (int)(((uint64_t)n * ZQM_TRACE_LEN) / (uint64_t)w);
         for (int k = 0; k < TONES; k++) {
             if (states[k] < 0)
                 continue;
             uint32_t p = m.phase[8 * f + k] + (uint32_t)n * m.freq[8 * f + k];
             double theta = 2.0 * 3.14159265358979323846 * (double)p / 4294967296.0;
-            v += m.gain * (tr_i[k][idx] * cos(theta) - tr_q[k][idx] * sin(theta));
+            v += sx.gain * (tr_i[k][idx] * cos(theta) - tr_q[k][idx] * sin(theta));
         }
         double r = floor(v + 0.5);
-        m.ring[f][(t->start + (uint64_t)n) % RING] =
+        sx.ring[f][(t->start + (uint64_t)n) % RING] =
             (int)(r < -8192.0 ? -8192.0 : (r > 8191.0 ? 8191.0 : r));
     }
-    if (m.win_n[f] == 8) {
-        memmove(&m.win_lo[f][0], &m.win_lo[f][1], 7 * sizeof(uint64_t));
-        memmove(&m.win_hi[f][0], &m.win_hi[f][1], 7 * sizeof(uint64_t));
-        m.win_n[f]--;
+    if (sx.win_n[f] == 8) {
+        memmove(&sx.win_lo[f][0], &sx.win_lo[f][1], 7 * sizeof(uint64_t));
+        memmove(&sx.win_hi[f][0], &sx.win_hi[f][1], 7 * sizeof(uint64_t));
+        sx.win_n[f]--;
     }
-    m.win_lo[f][m.win_n[f]] = t->start;
-    m.win_hi[f][m.win_n[f]] = t->start + (uint64_t)w;
-    m.win_n[f]++;
+    sx.win_lo[f][sx.win_n[f]] = t->start;
+    sx.win_hi[f][sx.win_n[f]] = t->start + (uint64_t)w;
+    sx.win_n[f]++;
 }
 
 static void window_result(int f, trig_t *t, int bank)
@@ -1459,7 +1772,7 @@ static void window_result(int f, trig_t *t, int bank)
     static int x[ZQM_FE_W_MAX];
     int w = m.decim[f] * m.boxcars[f];
     for (int n = 0; n < w; n++)
-        x[n] = m.ring[f][(t->start + (uint64_t)n) % RING];
+        x[n] = sx.ring[f][(t->start + (uint64_t)n) % RING];
     for (int k = 0; k < TONES; k++) {
         int len = m.kernel_len[bank][f];
         zqm_fe_window_tone(x, m.decim[f], m.boxcars[f], m.freq[8 * f + k], m.phase[8 * f + k],
@@ -1468,16 +1781,12 @@ static void window_result(int f, trig_t *t, int bank)
     }
 }
 
-void zqma_sample_word(int f, unsigned long long cycle, int x[4])
+static void wk_sample_word(int f, unsigned long long cycle, int x[4])
 {
     for (int l = 0; l < 4; l++) {
         uint64_t n = 4 * (uint64_t)cycle + (uint64_t)l;
-        int inside = 0;
-        for (int k = 0; k < m.win_n[f]; k++)
-            if (n >= m.win_lo[f][k] && n < m.win_hi[f][k])
-                inside = 1;
-        if (inside)
-            x[l] = m.ring[f][n % RING];
+        if (sample_drawn(f, n))
+            x[l] = sx.ring[f][n % RING];
         else
             noise_sample(f, n, &x[l]);
     }
@@ -1498,10 +1807,20 @@ static int bank_rule(uint64_t c, uint16_t round)
 }
 
 /* The round condition is kept once it holds, also when a resynchronisation
- * then moves the window base more than half the round range. */
+ * then moves the window base more than half the round range. 2 while a
+ * handover after a timer leaves it open. */
+static int round_condition_open(uint64_t c)
+{
+    if (!m.pending)
+        return 0;
+    if (m.swap_x_known && c >= m.swap_x)
+        return 1;
+    return h_reached(c, m.r_swap);
+}
+
 static int round_condition(uint64_t c)
 {
-    return m.pending && ((m.swap_x_known && c >= m.swap_x) || diff16(h_at(c), m.r_swap) >= 0);
+    return round_condition_open(c) == 1;
 }
 
 /* A trigger below R_swap accepted once the round condition holds, up to the
@@ -1522,8 +1841,55 @@ static int bank_of(uint64_t c, uint16_t round)
     return 1 << m.active;
 }
 
-int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round, int final_round,
-                 int prepared)
+typedef struct {
+    uint16_t round;
+    int raises; /* in range, it would raise the highest round */
+    int late;   /* the trigger is swap-late once the window base reaches R_swap */
+} trigger_arg_t;
+
+static int trigger_outcome(uint16_t h, const void *arg)
+{
+    const trigger_arg_t *a = (const trigger_arg_t *)arg;
+    int d = diff16(a->round, h);
+    int k = d >= 32 ? 2 : (d >= 0 && a->raises);
+    if (a->late && diff16(h, m.r_swap) >= 0)
+        k |= 4;
+    return k;
+}
+
+static int reach_outcome(uint16_t h, const void *arg)
+{
+    (void)arg;
+    return diff16(h, m.r_swap) >= 0;
+}
+
+/* Window base at the acceptance of a trigger of this round in cycle c, with
+ * the choices that a handover after a timer leaves: the trigger may find the
+ * swap completed, swap-late or not, and far or in range. */
+static uint16_t trigger_base(uint64_t c, uint16_t round, int enabled_tone)
+{
+    int raises = enabled_tone && (!m.highest_valid || diff16(round, m.highest) > 0);
+    int late = !m.old_rules && !m.swap_window && m.pending && diff16(round, m.r_swap) < 0;
+    if (late && m.swap_maybe && c > 0) {
+        uint16_t before = h_choose(c - 1, reach_outcome, NULL);
+        if (diff16(before, m.r_swap) >= 0) {
+            if (!m.swap_x_known) {
+                m.swap_x_known = 1;
+                m.swap_x = c - 1;
+            }
+            m.swap_done_at = c - 1;
+            m.swap_done_known = 1;
+            m.swap_soft = 1;
+            swap_complete();
+            late = 0;
+        }
+    }
+    trigger_arg_t arg = {round, raises, late && !(m.swap_x_known && c >= m.swap_x)};
+    return h_choose(c, trigger_outcome, &arg);
+}
+
+static int wk_trigger(int f, unsigned long long cycle, int lane, int mask, int round,
+                      int final_round, int prepared)
 {
     if (f < 0 || f >= FL)
         return -1;
@@ -1544,19 +1910,19 @@ int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round,
               "in cycle %llu takes effect",
               f, cycle, (unsigned long long)m.swap_a);
     t->start = 4 * (uint64_t)cycle + (uint64_t)t->lane + (uint64_t)m.align[f];
+    int enabled_tone = 0;
+    for (int k = 0; k < TONES; k++)
+        if (((t->mask >> k) & 1) && map_enabled(8 * f + k))
+            enabled_tone = 1;
+    uint16_t h = trigger_base(cycle, (uint16_t)t->round, enabled_tone);
     t->swap_late = swap_late_at(cycle, (uint16_t)t->round);
     t->overrun = t->start < m.end[f] || t->swap_late;
-    uint16_t h = h_at(cycle);
     int d = diff16((uint16_t)t->round, h);
     t->far = d >= 32;
     t->bank_mask = bank_of(cycle, (uint16_t)t->round);
     t->bank = t->bank_mask == 3 ? -1 : (t->bank_mask == 2);
 
     /* highest round: in range and at least one enabled tone */
-    int enabled_tone = 0;
-    for (int k = 0; k < TONES; k++)
-        if (((t->mask >> k) & 1) && map_enabled(8 * f + k))
-            enabled_tone = 1;
     t->raises = d >= 0 && d < 32 && enabled_tone;
     if (t->raises) {
         if (!m.highest_valid || diff16((uint16_t)t->round, m.highest) > 0)
@@ -1643,7 +2009,7 @@ static void fill_llr(rec_t *r)
         if (!((r->bank_mask >> b) & 1) || r->erasure)
             continue;
         unsigned int words[12];
-        if (zqma_param_words(b, r->channel, words) != 0)
+        if (wk_param_words(b, r->channel, words) != 0)
             error("channel %d classified with parameters of bank %d not written", r->channel, b);
         int leak = 0;
         r->llr[b] = zqm_classify(words, r->i[b], r->q[b], &leak);
@@ -1670,33 +2036,18 @@ static void item_push(const item_t *it)
     m.item_n++;
 }
 
-static void close_round(round_t *rd, uint64_t at)
+static void close_round(round_t *rd, uint64_t lo, uint64_t hi)
 {
     rd->state = R_CLOSED;
-    rd->closed_at = at;
+    rd->close_lo = lo;
+    rd->close_hi = hi;
 }
 
-/* handover cycles of the oldest held rounds that are closed, in order */
-static void schedule(void)
+/* closed by its timer, which expired in one of the cycles still open */
+static void close_by_timer(round_t *rd)
 {
-    int held = diff16(m.next_open, m.h);
-    uint64_t p = m.p_sched;
-    int soft = m.p_soft;
-    for (int k = 0; k < held; k++) {
-        round_t *rd = &m.rounds[(uint16_t)(m.h + k)];
-        if (rd->hand_known) {
-            p = rd->handover;
-            soft = rd->soft;
-            continue;
-        }
-        if (rd->state != R_CLOSED)
-            break;
-        rd->soft = rd->by_timer || (soft && p + 1 > rd->closed_at + HAND_DELAY);
-        rd->handover = umax(rd->closed_at + HAND_DELAY, p + 1);
-        rd->hand_known = 1;
-        p = rd->handover;
-        soft = rd->soft;
-    }
+    close_round(rd, rd->expiry_lo - 1, rd->expiry_hi - 1);
+    rd->by_timer = 1;
 }
 
 static void hand_over(uint16_t number, round_t *rd)
@@ -1705,7 +2056,7 @@ static void hand_over(uint16_t number, round_t *rd)
     memset(&it, 0, sizeof(it));
     it.type = ITEM_ROUND;
     it.first = it.last = number;
-    it.cycle = rd->handover;
+    it.cycle = rd->hand_lo;
     it.final_bit = rd->kind_known && rd->final_bit;
     it.positions = expected_size(it.final_bit);
     for (int k = 0; k < CH; k++)
@@ -1713,40 +2064,60 @@ static void hand_over(uint16_t number, round_t *rd)
     item_push(&it);
     m.cnt[ZQM_CNT_TIMEOUT] += it.positions - rd->count;
     rd->state = R_HANDED;
-    m.p_sched = rd->handover;
+    m.p_sched = rd->hand_lo;
+    m.p_sched_hi = rd->hand_hi;
     m.p_soft = rd->soft;
-    h_set(rd->handover, (uint16_t)(number + 1), rd->soft);
+    h_set(rd->hand_lo, rd->hand_hi, (uint16_t)(number + 1), rd->soft);
+    m.p_hist = m.hist_n - 1;
 }
 
+/* Closed rounds leave the held range from the earliest cycle of their
+ * handover; the window base keeps the cycles still open. */
 static void finalize(uint64_t t)
 {
-    schedule();
     while (diff16(m.next_open, m.h) > 0) {
-        round_t *rd = &m.rounds[m.h];
-        if (!rd->hand_known || rd->handover > t)
+        schedule();
+        round_t *rd = ROUND(m.h);
+        if (rd->state != R_CLOSED || rd->hand_lo > t)
             break;
         hand_over(m.h, rd);
     }
 }
 
+/* A round stays open until the latest expiry of its timer, unless an entry
+ * found it closed earlier. */
 static void timers(uint64_t t)
 {
     int held = diff16(m.next_open, m.h);
     for (int k = 0; k < held; k++) {
-        round_t *rd = &m.rounds[(uint16_t)(m.h + k)];
-        if (rd->state == R_OPEN && rd->expiry <= t) {
-            close_round(rd, rd->expiry - 1);
-            rd->by_timer = 1;
-        }
+        round_t *rd = ROUND(m.h + k);
+        if (rd->state == R_OPEN && rd->expiry_hi <= t)
+            close_by_timer(rd);
     }
 }
 
 static void resync(uint64_t e, uint16_t y2)
 {
+    /* A held round whose handover may come by e + 4 is handed over before the
+     * skip, or abandoned. The first way is the earliest handover. */
+    while (diff16(m.next_open, m.h) > 0) {
+        schedule();
+        round_t *rd = ROUND(m.h);
+        if ((rd->state != R_CLOSED && rd->state != R_OPEN) || rd->hand_lo > e + 4)
+            break;
+        change_t c = {-1, m.h, (uint16_t)(m.h + 1)};
+        if (rd->hand_hi > e + 4 && choose(2)) {
+            pin_after(&c, e + 4);
+            break;
+        }
+        pin_by(&c, e + 4);
+        schedule();
+        hand_over(m.h, rd);
+    }
     uint16_t first = m.h;
     int held = diff16(m.next_open, m.h);
     for (int k = 0; k < held; k++) {
-        round_t *rd = &m.rounds[(uint16_t)(m.h + k)];
+        round_t *rd = ROUND((uint16_t)(m.h + k));
         rd->state = R_ABANDONED;
         for (int p = 0; p < CH; p++) {
             if (rd->rec[p] < 0)
@@ -1765,10 +2136,15 @@ static void resync(uint64_t e, uint16_t y2)
     item_push(&it);
     m.cnt[ZQM_CNT_RESYNC]++;
     m.cnt[ZQM_CNT_SKIPPED_ROUNDS] += diff16(y2, first) + 1;
-    h_set(e + 4, (uint16_t)(y2 + 1), 0);
+    for (int k = 0; k < m.hist_n; k++)
+        if (m.hist_hi[k] > e + 4)
+            m.hist_hi[k] = umax(m.hist_cycle[k], e + 4);
+    h_set(e + 4, e + 4, (uint16_t)(y2 + 1), 0);
+    m.p_hist = -1;
     m.p_soft = 0;
     m.next_open = (uint16_t)(y2 + 1);
     m.p_sched = e + 5;
+    m.p_sched_hi = e + 5;
     m.highest = y2;
     m.highest_valid = 1;
     highest_note(e);
@@ -1783,13 +2159,16 @@ static void resync(uint64_t e, uint16_t y2)
 static void open_to(uint64_t t, uint16_t round)
 {
     while (diff16(round, m.next_open) >= 0) {
-        round_t *rd = &m.rounds[m.next_open];
+        round_t *rd = ROUND(m.next_open);
         memset(rd, 0, sizeof(*rd));
         for (int p = 0; p < CH; p++)
             rd->rec[p] = -1;
         rd->state = R_OPEN;
         rd->opened = t;
-        rd->expiry = t + m.timeout + (uint64_t)m.timer_delay;
+        rd->expiry_hi = t + m.timeout + TIMER_SPREAD;
+        rd->expiry_lo = umin(t + m.timeout + (uint64_t)m.timer_delay, rd->expiry_hi);
+        rd->pin_lo = 0;
+        rd->pin_hi = NEVER;
         m.next_open++;
     }
 }
@@ -1801,6 +2180,29 @@ static int lead_entry(const trig_t *tr, int tone)
         if (((tr->mask >> k) & 1) && map_enabled(8 * tr->f + k))
             return 0;
     return map_enabled(8 * tr->f + tone);
+}
+
+typedef struct {
+    uint16_t round;
+    int far, channel;
+} entry_arg_t;
+
+/* 0 LATE, 1 in range, 2 OUT_OF_RANGE. A round that the channel has not
+ * reached gives LATE in range too when it is closed, and when its timer may
+ * have closed it the in-range entry keeps both outcomes, so LATE is one of
+ * them. */
+static int entry_outcome(uint16_t h, const void *arg)
+{
+    const entry_arg_t *a = (const entry_arg_t *)arg;
+    int d = diff16(a->round, h);
+    if (a->far || d >= 32)
+        return 2;
+    if (diff16(a->round, m.next_open) < 0) {
+        const round_t *rd = ROUND(a->round);
+        if (!((rd->arrived >> a->channel) & 1))
+            return rd->state == R_OPEN ? 1 : 0;
+    }
+    return d < 0 ? 0 : 1;
 }
 
 static void tag_entry(uint64_t t, trig_t *tr, int tone)
@@ -1835,7 +2237,8 @@ static void tag_entry(uint64_t t, trig_t *tr, int tone)
     if (!mapped) {
         status = ZQM_ST_UNMAPPED;
     } else {
-        uint16_t h = h_at(t + 3);
+        entry_arg_t arg = {round, tr->far, ch};
+        uint16_t h = h_choose(t + 3, entry_outcome, &arg);
         int d = diff16(round, h);
         if (tr->far || d >= 32) {
             status = ZQM_ST_OUT_OF_RANGE;
@@ -1866,15 +2269,29 @@ static void tag_entry(uint64_t t, trig_t *tr, int tone)
             int held = diff16(m.next_open, m.h);
             for (int k = 0; k < held; k++) {
                 uint16_t number = (uint16_t)(m.h + k);
-                round_t *o = &m.rounds[number];
-                if (o->state == R_OPEN && diff16(round, number) >= 16)
-                    close_round(o, t);
+                round_t *o = ROUND(number);
+                if (o->state != R_OPEN || diff16(round, number) < 16)
+                    continue;
+                /* its timer may have closed it before */
+                if (o->expiry_lo <= t) {
+                    close_round(o, o->expiry_lo - 1, t);
+                    o->by_timer = 1;
+                } else {
+                    close_round(o, t, t);
+                }
             }
-            round_t *rd = &m.rounds[round];
+            round_t *rd = ROUND(round);
             int bit_arrived = (rd->arrived >> ch) & 1;
-            if ((rd->state == R_OPEN || rd->closed_at + 1 == rd->expiry) &&
-                t >= rd->opened + m.timeout && t <= rd->opened + m.timeout + 24)
-                r->timer_meet = 1;
+            /* Inside the timer's interval the entry may find the round closed or
+             * open. The first way is the earliest expiry. */
+            if (rd->state == R_OPEN && rd->expiry_lo <= t && !bit_arrived) {
+                if (choose(2) == 0) {
+                    rd->expiry_hi = t;
+                    close_by_timer(rd);
+                } else {
+                    rd->expiry_lo = t + 1;
+                }
+            }
             if (rd->state != R_OPEN) {
                 status = bit_arrived ? ZQM_ST_DUPLICATE : ZQM_ST_LATE;
             } else {
@@ -1893,7 +2310,7 @@ static void tag_entry(uint64_t t, trig_t *tr, int tone)
                     rd->rec[position_of(ch)] = id;
                     r->in_frame = 1;
                     if (rd->count == expected_size(rd->final_bit))
-                        close_round(rd, t);
+                        close_round(rd, t, t);
                 }
             }
         }
@@ -1976,7 +2393,7 @@ static void place_overruns(uint64_t c)
     }
 }
 
-void zqma_step(unsigned long long cycle)
+static void wk_step(unsigned long long cycle)
 {
     if (!ensure_alloc())
         return;
@@ -1998,7 +2415,7 @@ void zqma_step(unsigned long long cycle)
 
 /* Room in both expander queues of feedline f, counting the trigger taken in
  * this cycle and not the grants of this cycle */
-int zqma_room(int f)
+static int wk_room(int f)
 {
     return f >= 0 && f < FL && m.room[f];
 }
@@ -2011,9 +2428,9 @@ static int check_field(const char *where, const char *name, long long dut, long 
     return error("%s: %s %lld, model %lld", where, name, dut, model);
 }
 
-int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int qubit, int round,
-                  unsigned int shot, unsigned long long timestamp, int status, int llr, int hard,
-                  int leak, int erasure, int bank)
+static int wk_feedback(int f, unsigned long long cycle, int valid, int channel, int qubit,
+                       int round, unsigned int shot, unsigned long long timestamp, int status,
+                       int llr, int hard, int leak, int erasure, int bank)
 {
     int before = m.errors;
     int found = -1;
@@ -2061,12 +2478,7 @@ int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int q
     check_field(where, "round", round, r->round);
     check_field(where, "shot", shot, r->shot);
     check_field(where, "timestamp", (long long)timestamp, (long long)r->ts);
-    if (status != r->status && r->timer_meet)
-        error("%s: status %d, model %d, for an entry that met its round within the timer's "
-              "interval, where the model takes the earliest expiry (the test should avoid it)",
-              where, status, r->status);
-    else
-        check_field(where, "status", status, r->status);
+    check_field(where, "status", status, r->status);
     check_field(where, "bank", bank, b);
     check_field(where, "erasure", erasure, r->erasure);
     check_field(where, "llr", llr, r->llr[b]);
@@ -2077,7 +2489,7 @@ int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int q
 
     if (!r->erasure) {
         unsigned int words[12];
-        zqma_param_words(b, r->channel, words);
+        wk_param_words(b, r->channel, words);
         m.accuracy_checked++;
         if (zqm_accuracy_check(words, r->i[b], r->q[b], llr) != 0) {
             m.accuracy_miss++;
@@ -2116,8 +2528,9 @@ int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int q
     return m.errors - before;
 }
 
-int zqma_expected(int f, unsigned long long cycle, int *channel, int *round, unsigned int *shot,
-                  unsigned long long *timestamp, int *status, int *llr, int *leak, int *bank)
+static int wk_expected(int f, unsigned long long cycle, int *channel, int *round,
+                       unsigned int *shot, unsigned long long *timestamp, int *status, int *llr,
+                       int *leak, int *bank)
 {
     for (int k = 0; k < m.pend_n[f]; k++) {
         const rec_t *r = &m.recs[m.pend[f][k]];
@@ -2137,7 +2550,7 @@ int zqma_expected(int f, unsigned long long cycle, int *channel, int *round, uns
     return 0;
 }
 
-int zqma_last_record(int *channel, int *i, int *q, int *prepared, int *bank)
+static int wk_last_record(int *channel, int *i, int *q, int *prepared, int *bank)
 {
     if (m.last_rec < 0)
         return -1;
@@ -2151,8 +2564,8 @@ int zqma_last_record(int *channel, int *i, int *q, int *prepared, int *bank)
     return 0;
 }
 
-int zqma_last_timing(int *overrun, unsigned long long *accepted, unsigned long long *last_cycle,
-                     int *position)
+static int wk_last_timing(int *overrun, unsigned long long *accepted,
+                          unsigned long long *last_cycle, int *position)
 {
     if (m.last_rec < 0)
         return -1;
@@ -2165,7 +2578,7 @@ int zqma_last_timing(int *overrun, unsigned long long *accepted, unsigned long l
     return 0;
 }
 
-int zqma_last_generation(int *bank_open)
+static int wk_last_generation(int *bank_open)
 {
     if (m.last_rec < 0)
         return -1;
@@ -2314,7 +2727,7 @@ static void check_frame(uint64_t cycle)
     m.item_n--;
 }
 
-int zqma_beat(unsigned long long cycle, unsigned long long tdata, int tlast)
+static int wk_beat(unsigned long long cycle, unsigned long long tdata, int tlast)
 {
     int before = m.errors;
     if (m.beat_n < 80)
@@ -2333,7 +2746,7 @@ int zqma_beat(unsigned long long cycle, unsigned long long tdata, int tlast)
 }
 
 /* END OF TEST */
-int zqma_outstanding(void)
+static int wk_outstanding(void)
 {
     int n = 0;
     for (int f = 0; f < FL; f++)
@@ -2341,12 +2754,12 @@ int zqma_outstanding(void)
     return n;
 }
 
-int zqma_frames_left(void)
+static int wk_frames_left(void)
 {
     return m.item_n + diff16(m.next_open, m.h);
 }
 
-long long zqma_counter(int index, long long *hi)
+static long long wk_counter(int index, long long *hi)
 {
     if (index < 0 || index >= ZQMA_COUNTERS) {
         *hi = -1;
@@ -2358,7 +2771,7 @@ long long zqma_counter(int index, long long *hi)
     return m.cnt[index];
 }
 
-int zqma_check_run(void)
+static int wk_check_run(void)
 {
     int before = m.errors;
     for (int f = 0; f < FL; f++) {
@@ -2379,19 +2792,573 @@ int zqma_check_run(void)
     return m.errors - before;
 }
 
-int zqma_finish(void)
+static int wk_finish(void)
 {
-    zqma_check_run();
-    return m.errors;
+    return wk_check_run();
 }
 
-void zqma_summary(void)
+static void wk_summary(void)
 {
     printf("model: %lld records (normal %lld, duplicate %lld, late %lld, out of range %lld, "
            "unmapped %lld, extra %lld, overrun %lld), %lld frames, %lld gap frames, "
            "%lld accuracy checks with %lld misses, %lld records whose bank the rules left "
-           "open, swap completion seen up to %lld cycles after the rule allows it, %d errors\n",
+           "open, swap completion seen up to %lld cycles after the rule allows it, up to %d "
+           "outcomes of the timer's interval open at once, %d errors\n",
            m.fb_seen, m.status_tally[0], m.status_tally[1], m.status_tally[2], m.status_tally[3],
            m.status_tally[4], m.status_tally[5], m.status_tally[6], m.frames_seen, m.gaps_seen,
-           m.accuracy_checked, m.accuracy_miss, m.bank_open_records, m.swap_lag, m.errors);
+           m.accuracy_checked, m.accuracy_miss, m.bank_open_records, m.swap_lag, worlds_most,
+           g.errors);
+}
+
+/* WORLDS */
+/* A world keeps a snapshot of itself before a call only while a choice of the
+ * timer's interval can come up in it: a round inside its interval, or a
+ * handover whose cycle is still open. */
+static int world_open(uint64_t now)
+{
+    if (m.swap_maybe)
+        return 1;
+    for (int k = m.hist_n - 1; k >= 0 && k >= m.hist_n - 40; k--)
+        if (m.hist_hi[k] > m.hist_cycle[k] && m.hist_hi[k] + 2 > now)
+            return 1;
+    schedule();
+    int held = diff16(m.next_open, m.h);
+    for (int k = 0; k < held; k++) {
+        const round_t *rd = ROUND(m.h + k);
+        if (rd->state == R_OPEN && rd->expiry_lo <= now + 1)
+            return 1;
+        if (rd->state == R_CLOSED && rd->hand_hi > rd->hand_lo)
+            return 1;
+    }
+    return 0;
+}
+
+static void call_begin(void)
+{
+    ensure_alloc();
+    for (int i = 0; i < worlds; i++) {
+        model_t *w = world[i];
+        w->msg_n = 0;
+        w->choice_n = 0;
+        w->forced_n = 0;
+        w->snapshot = 0;
+        w->err_base = w->errors;
+    }
+    W = world[0];
+}
+
+/* Keeps the worlds with the fewest new errors and reports those of the first.
+ * Returns the errors reported. */
+static int call_end(void)
+{
+    int best = -1;
+    for (int i = 0; i < worlds; i++) {
+        int e = world[i]->errors - world[i]->err_base;
+        if (best < 0 || e < best)
+            best = e;
+    }
+    int n = 0;
+    for (int i = 0; i < worlds; i++) {
+        if (world[i]->errors - world[i]->err_base == best)
+            world[n++] = world[i];
+        else
+            world_free(world[i]);
+    }
+    worlds = n;
+    if (worlds > worlds_most)
+        worlds_most = worlds;
+    W = world[0];
+    if (best > 0) {
+        for (int k = 0; k < m.msg_n; k++)
+            if (g.verbose)
+                fprintf(stderr, "%s\n", m.msg[k]);
+        if (m.errors - m.err_base > m.msg_n && g.verbose)
+            fprintf(stderr, "zqma [%llu]: %d more errors\n", (unsigned long long)m.now,
+                    m.errors - m.err_base - m.msg_n);
+        g.errors += best;
+        snprintf(g.last_error, sizeof(g.last_error), "%s", m.last_error);
+    }
+    return best;
+}
+
+typedef void (*world_call_t)(const void *arg);
+
+/* Runs a call that can meet a choice in every world. A world with a snapshot
+ * replays the call from it once for every other way of every choice made. */
+static int call_choosing(world_call_t call, const void *arg, uint64_t now)
+{
+    static model_t *out[WORLDS];
+    static int forced[4 * WORLDS][CHOICES + 1], forced_len[4 * WORLDS];
+    int out_n = 0, lost = 0;
+    call_begin();
+    for (int i = 0; i < worlds; i++) {
+        W = world[i];
+        model_t *snap = NULL;
+        if (world_open(now)) {
+            snap = world_copy(W);
+            if (!snap) {
+                error("model: no memory for a snapshot");
+            } else {
+                snap->snapshot = 1;
+                W->snapshot = 1;
+            }
+        }
+        call(arg);
+        out[out_n++] = W;
+        if (!snap)
+            continue;
+        int jobs = 0;
+        for (model_t *done = W;;) {
+            for (int k = done ? done->forced_n : 0; done && k < done->choice_n; k++)
+                for (int way = 1; way < done->choice_ways[k]; way++) {
+                    if (jobs == 4 * WORLDS) {
+                        lost++;
+                        continue;
+                    }
+                    memcpy(forced[jobs], done->choice, (size_t)k * sizeof(int));
+                    forced[jobs][k] = way;
+                    forced_len[jobs++] = k + 1;
+                }
+            done = NULL;
+            if (!jobs)
+                break;
+            jobs--;
+            if (out_n == WORLDS) {
+                lost++;
+                continue;
+            }
+            model_t *w = world_copy(snap);
+            if (!w) {
+                lost++;
+                continue;
+            }
+            memcpy(w->forced, forced[jobs], (size_t)forced_len[jobs] * sizeof(int));
+            w->forced_n = forced_len[jobs];
+            W = w;
+            call(arg);
+            out[out_n++] = w;
+            done = w;
+        }
+        world_free(snap);
+    }
+    memcpy(world, out, (size_t)out_n * sizeof(model_t *));
+    worlds = out_n;
+    if (lost) {
+        for (int i = 0; i < worlds; i++) {
+            W = world[i];
+            error("model: more than %d outcomes of the timer's interval open at once", WORLDS);
+        }
+    }
+    return call_end();
+}
+
+#define EACH(...)                                                                            \
+    do {                                                                                     \
+        call_begin();                                                                        \
+        for (int each_ = 0; each_ < worlds; each_++) {                                       \
+            W = world[each_];                                                                \
+            __VA_ARGS__;                                                                     \
+        }                                                                                    \
+    } while (0)
+
+/* read from the first world */
+#define FIRST() (ensure_alloc(), W = world[0])
+
+/* PUBLIC INTERFACE */
+void zqma_reset(void)
+{
+    ensure_alloc();
+    for (int i = 1; i < worlds; i++)
+        world_free(world[i]);
+    worlds = 1;
+    W = world[0];
+    m.choice_n = m.forced_n = m.snapshot = 0;
+    wk_reset();
+}
+
+void zqma_set_verbose(int verbose)
+{
+    g.verbose = verbose;
+}
+
+int zqma_errors(void)
+{
+    return g.errors;
+}
+
+const char *zqma_last_error(void)
+{
+    return g.last_error;
+}
+
+void zqma_set_timer_delay(int delay)
+{
+    EACH(wk_set_timer_delay(delay));
+    call_end();
+}
+
+void zqma_set_old_rules(int old_rules)
+{
+    EACH(wk_set_old_rules(old_rules));
+    call_end();
+}
+
+void zqma_gen_noise(unsigned long long seed, double gain, double noise)
+{
+    wk_gen_noise(seed, gain, noise);
+}
+
+int zqma_write_map(int channel, unsigned int word)
+{
+    int r = 0;
+    EACH(r = wk_write_map(channel, word));
+    call_end();
+    return r;
+}
+
+int zqma_map_collides(int channel, unsigned int word)
+{
+    FIRST();
+    return wk_map_collides(channel, word);
+}
+
+int zqma_enable_allowed(void)
+{
+    FIRST();
+    return wk_enable_allowed();
+}
+
+int zqma_write_feedline(int f, unsigned int word)
+{
+    int r = 0;
+    EACH(r = wk_write_feedline(f, word));
+    call_end();
+    return r;
+}
+
+int zqma_write_timeout(unsigned int value)
+{
+    int r = 0;
+    EACH(r = wk_write_timeout(value));
+    call_end();
+    return r;
+}
+
+int zqma_write_depth(unsigned int value)
+{
+    int r = 0;
+    EACH(r = wk_write_depth(value));
+    call_end();
+    return r;
+}
+
+void zqma_write_round_start(unsigned int value)
+{
+    EACH(wk_write_round_start(value));
+    call_end();
+}
+
+void zqma_write_freq(int channel, unsigned int value)
+{
+    EACH(wk_write_freq(channel, value));
+    call_end();
+}
+
+void zqma_write_phase(int channel, unsigned int value)
+{
+    EACH(wk_write_phase(channel, value));
+    call_end();
+}
+
+int zqma_write_kernel_len(int f, unsigned int value)
+{
+    int r = 0;
+    EACH(r = wk_write_kernel_len(f, value));
+    call_end();
+    return r;
+}
+
+int zqma_write_out_shift(int channel, unsigned int value)
+{
+    int r = 0;
+    EACH(r = wk_write_out_shift(channel, value));
+    call_end();
+    return r;
+}
+
+void zqma_write_tap(int f, int tap, int tone, unsigned int wdata)
+{
+    EACH(wk_write_tap(f, tap, tone, wdata));
+    call_end();
+}
+
+void zqma_write_param(int channel, int state, int word, unsigned int value)
+{
+    EACH(wk_write_param(channel, state, word, value));
+    call_end();
+}
+
+int zqma_param_words(int bank, int channel, unsigned int words[12])
+{
+    FIRST();
+    return wk_param_words(bank, channel, words);
+}
+
+unsigned int zqma_read_reg(int addr, int *known)
+{
+    FIRST();
+    return wk_read_reg(addr, known);
+}
+
+void zqma_out_of_step_clear(int mask, unsigned long long a, unsigned long long b)
+{
+    EACH(wk_out_of_step_clear(mask, a, b));
+    call_end();
+}
+
+int zqma_out_of_step_read(unsigned long long r, unsigned int value)
+{
+    EACH(wk_out_of_step_read(r, value));
+    return call_end();
+}
+
+void zqma_out_of_step_bounds(unsigned long long r, int *maybe, int *sure)
+{
+    EACH({
+        int may_each, sure_each;
+        wk_out_of_step_bounds(r, each_ ? &may_each : maybe, each_ ? &sure_each : sure);
+    });
+    call_end();
+}
+
+void zqma_restart(void)
+{
+    EACH(wk_restart());
+    call_end();
+}
+
+void zqma_enable(int on)
+{
+    EACH(wk_enable(on));
+    call_end();
+}
+
+void zqma_clear_counters(void)
+{
+    EACH(wk_clear_counters());
+    call_end();
+}
+
+void zqma_swap_write(unsigned long long cycle)
+{
+    EACH(wk_swap_write(cycle));
+    call_end();
+}
+
+int zqma_swap_response(unsigned long long response_cycle)
+{
+    EACH(wk_swap_response(response_cycle));
+    return call_end();
+}
+
+int zqma_swap_resolve(unsigned int r_swap, unsigned long long response_cycle)
+{
+    EACH(wk_swap_resolve(r_swap, response_cycle));
+    return call_end();
+}
+
+void zqma_swap_refused(void)
+{
+    EACH(wk_swap_refused());
+    call_end();
+}
+
+int zqma_swap_pending(void)
+{
+    FIRST();
+    return wk_swap_pending();
+}
+
+int zqma_swap_x(unsigned long long *x)
+{
+    FIRST();
+    return wk_swap_x(x);
+}
+
+int zqma_active_bank(void)
+{
+    FIRST();
+    return wk_active_bank();
+}
+
+int zqma_swap_seen(unsigned long long cycle, int pending)
+{
+    EACH(wk_swap_seen(cycle, pending));
+    return call_end();
+}
+
+static void step_call(const void *arg)
+{
+    wk_step(*(const unsigned long long *)arg);
+}
+
+void zqma_step(unsigned long long cycle)
+{
+    call_choosing(step_call, &cycle, cycle);
+}
+
+typedef struct {
+    int f;
+    unsigned long long cycle;
+    int lane, mask, round, final_round, prepared;
+} trigger_call_t;
+
+static void trigger_call(const void *arg)
+{
+    const trigger_call_t *a = (const trigger_call_t *)arg;
+    m.ret = wk_trigger(a->f, a->cycle, a->lane, a->mask, a->round, a->final_round, a->prepared);
+}
+
+int zqma_trigger(int f, unsigned long long cycle, int lane, int mask, int round, int final_round,
+                 int prepared)
+{
+    trigger_call_t a = {f, cycle, lane, mask, round, final_round, prepared};
+    call_choosing(trigger_call, &a, cycle);
+    return m.ret;
+}
+
+void zqma_sample_word(int f, unsigned long long cycle, int x[4])
+{
+    FIRST();
+    wk_sample_word(f, cycle, x);
+}
+
+int zqma_room(int f)
+{
+    FIRST();
+    return wk_room(f);
+}
+
+int zqma_room_seen(int f, int ready, int low_is_error)
+{
+    int agree = 0;
+    ensure_alloc();
+    for (int i = 0; i < worlds && !agree; i++) {
+        W = world[i];
+        int room = wk_room(f);
+        agree = !(ready && !room) && !(!ready && room && low_is_error);
+    }
+    if (agree) {
+        EACH({
+            int room = wk_room(f);
+            if ((ready && !room) || (!ready && room && low_is_error))
+                error("trig_ready_o[%d] %d against the room of this outcome", f, ready);
+        });
+        call_end();
+    }
+    FIRST();
+    return wk_room(f);
+}
+
+int zqma_feedback(int f, unsigned long long cycle, int valid, int channel, int qubit, int round,
+                  unsigned int shot, unsigned long long timestamp, int status, int llr, int hard,
+                  int leak, int erasure, int bank)
+{
+    EACH(wk_feedback(f, cycle, valid, channel, qubit, round, shot, timestamp, status, llr, hard,
+                     leak, erasure, bank));
+    return call_end();
+}
+
+int zqma_expected(int f, unsigned long long cycle, int *channel, int *round, unsigned int *shot,
+                  unsigned long long *timestamp, int *status, int *llr, int *leak, int *bank)
+{
+    FIRST();
+    return wk_expected(f, cycle, channel, round, shot, timestamp, status, llr, leak, bank);
+}
+
+int zqma_last_record(int *channel, int *i, int *q, int *prepared, int *bank)
+{
+    FIRST();
+    return wk_last_record(channel, i, q, prepared, bank);
+}
+
+int zqma_last_timing(int *overrun, unsigned long long *accepted, unsigned long long *last_cycle,
+                     int *position)
+{
+    FIRST();
+    return wk_last_timing(overrun, accepted, last_cycle, position);
+}
+
+int zqma_last_generation(int *bank_open)
+{
+    FIRST();
+    return wk_last_generation(bank_open);
+}
+
+int zqma_beat(unsigned long long cycle, unsigned long long tdata, int tlast)
+{
+    EACH(wk_beat(cycle, tdata, tlast));
+    return call_end();
+}
+
+int zqma_outstanding(void)
+{
+    FIRST();
+    return wk_outstanding();
+}
+
+int zqma_frames_left(void)
+{
+    FIRST();
+    return wk_frames_left();
+}
+
+long long zqma_counter(int index, long long *hi)
+{
+    FIRST();
+    return wk_counter(index, hi);
+}
+
+static int counter_agrees(int index, long long value)
+{
+    long long hi, lo = wk_counter(index, &hi);
+    return value >= (lo & 0xffffffffLL) && value <= (hi & 0xffffffffLL);
+}
+
+/* Drops the outcomes whose count the read rules out. The caller reports a read
+ * that every outcome rules out. */
+int zqma_counter_seen(int index, long long value)
+{
+    int agree = 0;
+    ensure_alloc();
+    for (int i = 0; i < worlds && !agree; i++) {
+        W = world[i];
+        agree = counter_agrees(index, value);
+    }
+    if (agree) {
+        EACH(if (!counter_agrees(index, value))
+                 error("counter %d is %lld against this outcome", index, value));
+        call_end();
+    }
+    FIRST();
+    return !agree;
+}
+
+int zqma_check_run(void)
+{
+    EACH(wk_check_run());
+    return call_end();
+}
+
+int zqma_finish(void)
+{
+    EACH(wk_finish());
+    call_end();
+    return g.errors;
+}
+
+void zqma_summary(void)
+{
+    FIRST();
+    wk_summary();
 }

@@ -16,9 +16,12 @@
  * Firmware writes are given after their OKAY response (write functions return
  * 1 where the range rules of the specification refuse the value).
  *
- * Timer expiry: the specification allows TIMEOUT to TIMEOUT + 24 cycles; the
- * model takes TIMEOUT + zqma_set_timer_delay(d) (default 0), so an entry that
- * meets a round inside that interval is not predicted (tests avoid it).
+ * Timer expiry: the specification allows TIMEOUT to TIMEOUT + 24 cycles after
+ * opening. The model keeps every outcome that this leaves open (an entry that
+ * finds its round open or closed, a handover and so a window base that comes
+ * in one of several cycles) until a feedback record, a frame, a counter, a
+ * STATUS read or a trigger ready rules it out. zqma_set_timer_delay(d) moves
+ * the earliest expiry to TIMEOUT + d (default 0).
  */
 
 #ifdef __cplusplus
@@ -106,6 +109,9 @@ int zqma_beat(unsigned long long cycle, unsigned long long tdata, int tlast);
 
 /* Room for a trigger on feedline f by the expander's rule, in the cycle last stepped to */
 int zqma_room(int f);
+/* The same after trig_ready_o[f] was seen: drops the outcomes it rules out, a
+ * ready without room, and a ready held low with room where low_is_error */
+int zqma_room_seen(int f, int ready, int low_is_error);
 
 /* The record the model awaits on fb_o[f] in cycle (1), or none (0); for
  * debug prints and runs without a design */
@@ -129,6 +135,8 @@ int zqma_last_generation(int *bank_open);
 int zqma_outstanding(void);
 int zqma_frames_left(void);
 long long zqma_counter(int index, long long *hi);
+/* A counter read of value at a quiet point (returns new errors) */
+int zqma_counter_seen(int index, long long value);
 /* Records awaited and rounds not yet left, as errors; returns the new ones */
 int zqma_check_run(void);
 int zqma_finish(void);

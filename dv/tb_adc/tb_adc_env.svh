@@ -50,11 +50,12 @@
   // Around a CTRL or SWAP write, which can lower it for other reasons, only a
   // ready without room is an error.
   function automatic void check_ready(input int f, input longint unsigned c);
-    bit room;
-    room = zqma_room(f) != 0;
+    bit room, strict;
+    strict = env_enabled && ctrl_busy == 0 && c >= 1;
+    room = zqma_room_seen(f, int'(trig_ready[f]), int'(strict)) != 0;
     if (trig_ready[f] && !room)
       env_fail($sformatf("trig_ready_o[%0d] high in cycle %0d with an expander queue full", f, c));
-    if (!trig_ready[f] && room && env_enabled && ctrl_busy == 0 && c >= 1) begin
+    if (!trig_ready[f] && room && strict) begin
       if (ready_held_off == 0)
         env_fail($sformatf("trig_ready_o[%0d] low in cycle %0d with room in the expander", f, c));
       ready_held_off++;
@@ -760,6 +761,7 @@
     /* verilator no_inline_task */
     logic [31:0] value;
     longint lo, hi;
+    int seen;
     for (int index = 0; index < ZqCounters; index++) begin
       env_read_ok(ZqRegCounterBase + 16'(4 * index), value);
       if (index >= ZqCntStatOverflow) begin
@@ -775,8 +777,9 @@
                              value, env_refused, env_refused + env_refused_raw));
         continue;
       end
+      seen = zqma_counter_seen(index, longint'(value));
       lo = zqma_counter(index, hi);
-      if (longint'(value) < (lo & 64'hffff_ffff) || longint'(value) > (hi & 64'hffff_ffff))
+      if (seen != 0)
         env_fail($sformatf("counter %s is %0d, model %0d%s", counter_name(index), value, lo,
                            hi != lo ? $sformatf(" to %0d", hi) : ""));
     end

@@ -97,6 +97,11 @@ package tb_adc_pkg;
   import "DPI-C" function void zqma_set_timer_delay(input int delay);
   import "DPI-C" function void zqma_set_old_rules(input int old_rules);
   import "DPI-C" function int zqma_room(input int f);
+  import "DPI-C" function int zqma_room_seen(
+    input int f,
+    input int ready,
+    input int low_is_error
+  );
   import "DPI-C" function int zqma_swap_x(output longint unsigned x);
   import "DPI-C" function void zqma_gen_noise(
     input longint unsigned seed,
@@ -228,6 +233,10 @@ package tb_adc_pkg;
   import "DPI-C" function longint zqma_counter(
     input int index,
     output longint hi
+  );
+  import "DPI-C" function int zqma_counter_seen(
+    input int index,
+    input longint value
   );
   import "DPI-C" function int zqma_check_run();
   import "DPI-C" function int zqma_finish();

@@ -32,6 +32,7 @@ static int seen_n;
 static unsigned long long now;
 static unsigned long long beats[1];
 static int swap_late_lines; /* feedlines whose LATE records are answered as swap-late */
+static int normal_channel = -1; /* a LATE record of this channel is answered as NORMAL */
 
 /* One cycle: step, the given trigger, the words, and every awaited record
  * answered as the model expects it. */
@@ -50,6 +51,8 @@ static void cycle(int f, int lane, int mask, int round, int final_round)
                           &s.leak, &s.bank)) {
             s.f = k;
             s.cycle = now;
+            if (s.channel == normal_channel && s.status == ZQM_ST_LATE)
+                s.status = ZQM_ST_NORMAL;
             zqma_feedback(k, now, 1, s.channel, s.channel, s.round, s.shot, s.timestamp,
                           s.status, s.llr, s.llr < 0, s.leak,
                           s.status >= 4 ||
@@ -83,6 +86,100 @@ static unsigned long long strays(int count, int *round)
         idle(69);
     }
     return grant;
+}
+
+/* frame entry of a record, or of a timeout erasure, after a previous entry */
+static int frame_entry(const seen_t *s, int *prev_value, int *prev_erased)
+{
+    int meas = s ? zqm_measurement_entry(s->llr, s->leak, s->leak) : zqm_measurement_entry(0, 1, 0);
+    int value = (int)(signed char)(meas & 0xff), erased = (meas >> 8) & 1;
+    int entry = zqm_detector_entry(value, erased, (meas >> 9) & 1, *prev_value, *prev_erased);
+    *prev_value = erased ? 0 : value;
+    *prev_erased = erased;
+    return entry;
+}
+
+/* Round 0 completes at once. Round 1 is opened by feedline 0's grant in cycle
+ * 102, so with a TIMEOUT of 200 its timer expires in one of cycles 302 to 326.
+ * Feedline 1's entry of the round is granted in cycle 310 and may find it open
+ * or closed. The record is answered as found open or closed, then the frame
+ * of round 1 as either. */
+static void timer_interval(int found_open, int frame_open)
+{
+    unsigned int words[12];
+    zqma_reset();
+    now = 0;
+    seen_n = 0;
+    zqma_gen_noise(11, 0.5, 20.0);
+    CHECK_EQ(zqma_write_map(0, 0x80000000u), 0);
+    CHECK_EQ(zqma_write_map(8, 0x80000108u), 0);
+    for (int b = 0; b < 2; b++) {
+        for (int c = 0; c < ZQMA_CHANNELS; c++) {
+            zqm_gen_channel(3 + (unsigned long long)b, c, 2, 4.0, words);
+            for (int st = 0; st < 3; st++)
+                for (int w = 0; w < 4; w++)
+                    zqma_write_param(c, st, w, words[4 * st + w]);
+        }
+        for (int f = 0; f < ZQMA_FEEDLINES; f++)
+            for (int t = 0; t < ZQMA_TONES; t++) {
+                zqma_write_out_shift(8 * f + t, 19);
+                zqma_write_tap(f, 0, t, 8738);
+            }
+        if (b == 0) {
+            cycle(-1, 0, 0, 0, 0);
+            zqma_swap_write(0);
+            for (int c = 1; c < 6; c++)
+                cycle(-1, 0, 0, 0, 0);
+            CHECK_EQ(zqma_swap_resolve(0, 3), 0);
+            cycle(-1, 0, 0, 0, 0);
+            CHECK_EQ(zqma_swap_seen(6, 0), 0);
+        }
+    }
+    CHECK_EQ(zqma_write_timeout(200), 0);
+    zqma_restart();
+    zqma_enable(1);
+    int errors = zqma_errors();
+
+    while (now < 10)
+        cycle(-1, 0, 0, 0, 0);
+    cycle(0, 0, 0x01, 0, 0);
+    cycle(1, 0, 0x01, 0, 0);
+    while (now < 100)
+        cycle(-1, 0, 0, 0, 0);
+    cycle(0, 0, 0x01, 1, 0);
+    while (now < 308)
+        cycle(-1, 0, 0, 0, 0);
+    normal_channel = found_open ? 8 : -1;
+    cycle(1, 0, 0x01, 1, 0);
+    idle(400);
+    normal_channel = -1;
+    CHECK_EQ(zqma_errors(), errors);
+    CHECK_EQ(seen_n, 4);
+    const seen_t *check[2][2] = {{NULL, NULL}, {NULL, NULL}};
+    for (int k = 0; k < seen_n; k++)
+        if (seen[k].round >= 0 && seen[k].round < 2)
+            check[seen[k].round][seen[k].channel == 8] = &seen[k];
+    if (!check[0][0] || !check[0][1] || !check[1][0] || !check[1][1]) {
+        CHECK_EQ(0, 1);
+        return;
+    }
+    CHECK_EQ(check[1][1]->status, found_open ? ZQM_ST_NORMAL : ZQM_ST_LATE);
+
+    int prev_value[2] = {0, 0}, prev_erased[2] = {1, 1};
+    for (int r = 0; r < 2; r++) {
+        unsigned long long beat = zqm_frame_header(0, 2, r);
+        for (int e = 0; e < 2; e++) {
+            const seen_t *from = r == 1 && e == 1 && !frame_open ? NULL : check[r][e];
+            beat |= (unsigned long long)frame_entry(from, &prev_value[e], &prev_erased[e])
+                    << (32 + 16 * e);
+        }
+        int frame_errors = zqma_beat(now, beat, 1);
+        CHECK_EQ(frame_errors, r == 1 && frame_open != found_open ? 1 : 0);
+    }
+    long long hi;
+    CHECK_EQ(zqma_counter(ZQM_CNT_TIMEOUT, &hi), found_open ? 0 : 1);
+    CHECK_EQ(zqma_counter(ZQM_CNT_LATE, &hi), found_open ? 0 : 1);
+    CHECK_EQ(zqma_counter(ZQM_CNT_FRAMES, &hi), 2);
 }
 
 int main(void)
@@ -451,6 +548,12 @@ int main(void)
         cycle(2, 0, 0x01, 1, 0);
         CHECK_EQ(zqma_errors(), errors_before + 1);
     }
+
+    /* the timer's interval: either outcome, then a frame that contradicts the first */
+    timer_interval(1, 1);
+    timer_interval(0, 0);
+    timer_interval(1, 0);
+    timer_interval(0, 1);
 
     printf("model adc: %d passed, %d failed\n", passed, failed);
     return failed != 0;
