@@ -253,6 +253,7 @@ typedef struct {
     /* counters */
     long long cnt[ZQMA_COUNTERS];
     long long discard_hi;
+    long long timeout_slack; /* CNT_TIMEOUT may be this much higher, see tag_entry */
 
     /* tallies */
     long long fb_seen, frames_seen, gaps_seen, status_tally[8];
@@ -924,6 +925,7 @@ static void wk_reset(void)
     }
     memset(m.cnt, 0, sizeof(m.cnt));
     m.discard_hi = 0;
+    m.timeout_slack = 0;
     m.last_rec = -1;
 }
 
@@ -1176,6 +1178,7 @@ static void wk_clear_counters(void)
 {
     memset(m.cnt, 0, sizeof(m.cnt));
     m.discard_hi = 0;
+    m.timeout_slack = 0;
 }
 
 /* H HISTORY */
@@ -2184,19 +2187,23 @@ static int lead_entry(const trig_t *tr, int tone)
 
 typedef struct {
     uint16_t round;
-    int far, channel;
+    int far, channel, overrun;
 } entry_arg_t;
 
 /* 0 LATE, 1 in range, 2 OUT_OF_RANGE. A round that the channel has not
  * reached gives LATE in range too when it is closed, and when its timer may
  * have closed it the in-range entry keeps both outcomes, so LATE is one of
- * them. */
+ * them. An OVERRUN entry shows OVERRUN either way, and LATE and DUPLICATE
+ * differ for it only in the count of stray lead entries, which the model
+ * takes from the in-range status. */
 static int entry_outcome(uint16_t h, const void *arg)
 {
     const entry_arg_t *a = (const entry_arg_t *)arg;
     int d = diff16(a->round, h);
     if (a->far || d >= 32)
         return 2;
+    if (a->overrun)
+        return 1;
     if (diff16(a->round, m.next_open) < 0) {
         const round_t *rd = ROUND(a->round);
         if (!((rd->arrived >> a->channel) & 1))
@@ -2237,7 +2244,7 @@ static void tag_entry(uint64_t t, trig_t *tr, int tone)
     if (!mapped) {
         status = ZQM_ST_UNMAPPED;
     } else {
-        entry_arg_t arg = {round, tr->far, ch};
+        entry_arg_t arg = {round, tr->far, ch, tr->overrun && !tr->swap_late};
         uint16_t h = h_choose(t + 3, entry_outcome, &arg);
         int d = diff16(round, h);
         if (tr->far || d >= 32) {
@@ -2283,9 +2290,18 @@ static void tag_entry(uint64_t t, trig_t *tr, int tone)
             round_t *rd = ROUND(round);
             int bit_arrived = (rd->arrived >> ch) & 1;
             /* Inside the timer's interval the entry may find the round closed or
-             * open. The first way is the earliest expiry. */
+             * open. The first way is the earliest expiry. An OVERRUN entry shows
+             * OVERRUN and leaves an erasure at its position either way, so only
+             * CNT_TIMEOUT at the end would tell the two apart. Such entries come
+             * in runs of up to eight, so rather than keep a state for each, the
+             * model takes the round as open and lets the count be higher. */
+            uint64_t expiry_lo = rd->expiry_lo;
+            int overrun_meet = 0;
             if (rd->state == R_OPEN && rd->expiry_lo <= t && !bit_arrived) {
-                if (choose(2) == 0) {
+                if (tr->overrun && !tr->swap_late) {
+                    overrun_meet = 1;
+                    rd->expiry_lo = t + 1;
+                } else if (choose(2) == 0) {
                     rd->expiry_hi = t;
                     close_by_timer(rd);
                 } else {
@@ -2311,6 +2327,13 @@ static void tag_entry(uint64_t t, trig_t *tr, int tone)
                     r->in_frame = 1;
                     if (rd->count == expected_size(rd->final_bit))
                         close_round(rd, t, t);
+                    if (overrun_meet) {
+                        m.timeout_slack++;
+                        if (rd->state == R_CLOSED) {
+                            rd->close_lo = expiry_lo - 1;
+                            rd->by_timer = 1;
+                        }
+                    }
                 }
             }
         }
@@ -2768,6 +2791,8 @@ static long long wk_counter(int index, long long *hi)
     *hi = m.cnt[index];
     if (index == ZQM_CNT_DISCARDED)
         *hi += m.discard_hi;
+    if (index == ZQM_CNT_TIMEOUT)
+        *hi += m.timeout_slack;
     return m.cnt[index];
 }
 
