@@ -576,22 +576,16 @@ trigger select's window base and swap-late flags for the second).
   within the timer's interval). The second is the case listed under ADC
   build below, a swap-late trigger judged by the model's own window base
   after a round closed by its timer.
-* The fix belongs in the model and was not made. The model must hold a
-  round's expiry as a set of cycles from ``TIMEOUT`` to ``TIMEOUT + 24``
-  after its opening, take an entry that meets the round inside it, and a
-  trigger accepted while the window base may or may not have passed such a
-  round, under every outcome the set leaves, and drop the outcomes that a
-  feedback record, a frame or a counter contradicts, as it already does for
-  ``OUT_OF_STEP``. The second case forks the trigger's class (window or
-  swap-late), which moves the feedline's window end and the class of the
-  triggers after it, so the change is large. Setting the model's timer delay
-  to one cycle would pass both lines but would follow the design rather
-  than the specification, and rounds opened together expire on consecutive
-  cycles in the design.
-* The block now runs inside the environment's monitor process, so both lines
-  run their former stimulus again and pass. No line of the test list
-  reproduces the two runs, and any new seed can meet the same fault of the
-  model.
+* The model now keeps the interval open. It keeps each legal outcome (an
+  entry finding its round open or closed, a handover in one of several
+  cycles, a trigger in range or far, swap-late or not) as a state of its
+  own, and the first feedback record, frame, ``STATUS`` read, end-of-run
+  counter or ``trig_ready_o`` that tells them apart drops the others. On a
+  bench with the further block restored, both lines fail with the former
+  model and pass with the present one. ``adc_model_random_61`` fails with
+  the former model on the committed bench, where an entry of round 25721
+  finds its round open, and passes now. Seeds 41 to 60 of the three random
+  model settings pass with the present model in the simulator.
 
 Coverage
 ~~~~~~~~
@@ -743,7 +737,7 @@ Weaknesses
 * The tagger checks only the oldest open round against its timer each cycle,
   so rounds opened together close on consecutive cycles. This stays inside
   the specified interval of ``TIMEOUT`` to ``TIMEOUT + 24`` cycles.
-* Inside that interval the reference model follows the design's outcome, so a
+* Inside that interval the reference models of both builds follow the design's outcome, so a
   fault that closes a round early but still inside the interval would not be
   seen.
 * Swap-late records (records of rounds below ``R_swap`` while a swap drains)
@@ -923,19 +917,26 @@ ADC build
   that one stray far trigger cannot move the window. After an outage the
   rounds of the first two triggers of the feedline that pairs first are both
   lost, one round more than pairing entries would lose.
-* The model takes the earliest expiry of a round's timer, so an entry that
-  meets its round inside the timer interval (``TIMEOUT`` to ``TIMEOUT + 24``
-  cycles after opening) fails the test whenever the design's expiry is later.
-  The tests were meant to avoid such entries, but the feedlines of the random
-  model test run apart, and a run of ``adc_model_random_2`` with shifted
-  random streams sent one (see `Failing
-  tests`_). That part of the tagger is checked in the IQ build only.
+* The ADC model keeps each outcome of a round's timer interval as a state of
+  its own until a feedback record, a frame, a counter read at the end of the
+  run, a ``STATUS`` read or ``trig_ready_o`` tells them apart. More than 64
+  states at once fail the test. Seeds 41 to 60 of the three random model
+  settings kept at most 9. An OVERRUN entry inside the interval is taken as
+  finding its round open, and ``CNT_TIMEOUT`` may be one higher for each such
+  entry. Where the window base may or may not have passed an OVERRUN entry's
+  round, the stray-lead count takes the in-range status. Where no port
+  depends on it, the model takes the earliest handover of a round its timer
+  closed. This covers the DEPTH check, and a swap whose round condition comes
+  from such a handover and that no trigger depends on: it completes once the
+  condition holds in every state. The drain wait and end-of-run checks read
+  the records and frames still outstanding from the first state kept.
 * Where the specification leaves a choice the ADC tests check invariants:
   the cycle of a DEPTH drop only through round order and once-only, the
   capture as a set within 160 records of the feedback order (the merge order
   is free), swap completion in the first cycle the rule allows as the model
   counts it, within a read's sampling of 8 cycles (25 more where the window
-  base came from a round its timer closed), and ``CNT_DISCARDED`` and
+  base came from a round its timer closed, counted from the cycle the round
+  condition holds in every outcome the model keeps), and ``CNT_DISCARDED`` and
   ``CNT_REFUSED`` as ranges near a queue-full drop and raw accesses.
 * In the random ADC tests only about one classified record in eight has an
   LLR short of saturation, so the double-precision check covers little of
@@ -967,16 +968,6 @@ ADC build
   top-level model therefore still holds ``CNT_DISCARDED`` to a range near a
   queue-full drop, and no top-level test aims at the boundary cycle. Only the
   assembler's own testbench checks it.
-* The model completes a swap in the first cycle the rule allows, from its
-  own account of the old-bank windows and records in flight, because the
-  swap-late triggers depend on that cycle. Where a round below ``R_swap`` was
-  closed by its timer, the design may reach the round condition up to 24
-  cycles after the model (the model takes the earliest expiry). The model
-  then allows ``STATUS`` that much later but still judges swap-late triggers
-  by its own window base, so a trigger accepted in those cycles could be
-  judged wrongly. A run of ``adc_model_random_3`` with shifted random streams placed one
-  there and failed (see
-  `Failing tests`_).
 * The one-bank check of every test groups records by reset and by the
   generation in which the model tagged them, which the ports do not show.
 * The model takes ``R_swap`` in the cycle the request takes effect (see
