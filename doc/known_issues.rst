@@ -710,7 +710,9 @@ Mutants
   named, ``assembler`` and ``top_queue_full`` pass with the fault in place
   and ``top_wide_resync`` fails. A control row was not drawn there, because
   with one control row every seed from 1 to 300 draws a line of the ADC
-  build's part of the file.
+  build's part of the file. With m066, ``make mutants`` in a clean-clone run
+  of ``.ci/run`` gives 57 killed, 4 proved equivalent and 2 waived over the
+  63 active rows.
 
 Weaknesses
 ----------
