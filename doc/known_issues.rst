@@ -759,12 +759,37 @@ Weaknesses
   14, 26, 38 and 40 pass again on the present model. The six settings of the
   first run were not swept again on the present model, which has changed
   since in its swap, queue-full, ``OUT_OF_STEP`` and bank rules.
-* The Verilator half of the sweep (``make sweep SWEEP_SIMULATORS=verilator``)
-  has run all eight random settings of both builds over seeds 5 to 11 only,
-  not 1 to 40, for lack of time (56 runs, one failure, now
-  ``adc_model_random_6``). These runs used benches built before the model
-  resolved a swap at its write response, and the one failure was that
-  model's (see `Failing tests`_).
+* The Verilator half of the sweep (``make sweep SWEEP_SIMULATORS=verilator
+  JOBS=2``, run in parts) has run all eight random settings of both builds
+  on the present tree over seeds 1 to 34 only, not 1 to 40, for lack of
+  time (272 runs). The benches took 1,170 CPU s to build (the ADC bench 945
+  of them) and the runs 15,084 CPU s. Two runs failed, both on the model's
+  earliest timer expiry described under ADC build below, and neither seed is
+  a line of the test list. The earlier runs over seeds 5 to 11, on benches built
+  before the testbench tasks were kept out of line, gave other stimulus.
+* Seed 13 of the ADC model test (the setting of ``adc_model_random_1``)
+  failed on the model's own check for an entry that met its round within the
+  timer's interval: feedback port 2 gave a NORMAL record for channel 18,
+  round 52990, shot 750 in cycle 17452, where the model expected LATE.
+* Seed 26 of the jump setting (that of ``adc_model_random_3``) failed on
+  feedback port 3, where a swap-late record of channel 28, round 63248, shot
+  2539 came in cycle 26524 and the model expected none. We reran it on a copy
+  of the bench with a traced model and a probe of the swap controller and
+  the front ends' bank flags, which left the stimulus as it was. Round 63248,
+  the last below ``R_swap`` (63249), was closed by its timer, and the design's
+  round condition held one cycle after the model's handover in cycle 26348.
+  Feedline 3 accepted a trigger of round 62382 with an empty tone mask in
+  that cycle. The model took it as swap-late, and the design gave it a window
+  on the old bank, as the section "Triggers" of the ADC build requires for
+  that window base. That window held the swap until about 17 cycles after
+  the model had completed it (cycle 26495), so feedline 1's trigger of round
+  62908 in cycle 26497 was swap-late in the design and a window of the new
+  bank in the model. Its entries then took the OVERRUN queue in the design
+  and the window queue in the model, and the swap-late entries of
+  feedline 3 were granted earlier in the design than the model expected. The
+  design follows the specification. This is the case of a swap-late trigger
+  judged by the model's own window base, listed under ADC build below, which
+  the empty tone mask hid until the swap completed.
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
 * Counter reads are held to the exact counter timing, but where no port

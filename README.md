@@ -149,7 +149,7 @@ present RTL.
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
 | random top-level settings over 40 seeds, simulator | all pass | all eight settings over seeds 1 to 40 (320 runs), six of them on the model before the day's changes; 5 failures: two faults of the reference model (seeds 30 and 14, and seeds 38 and 40 pass with the second fix) and one assertion too strict (seed 26), all fixed, with seeds 14, 26 and 30 kept as fixed lines | `make sweep` |
-| random top-level settings, Verilator | all pass | seeds 5 to 11 of all eight settings (56 runs, on the RTL and model before the day's changes), one failure, a reference-model fault fixed since; rebuilt on the release tree, `adc_model_random_6` fails in Verilator only, on a slot-owner assertion that Verilator misjudges while the slots are right (see known issues) | `make sweep` |
+| random top-level settings, Verilator | all pass | all eight settings over seeds 1 to 34 on the present tree (272 runs); 2 failures, both the reference model taking the earliest timer expiry in the ADC model tests (seed 13 of the model-random setting, seed 26 of the jump setting, see known issues) | `make sweep` |
 | mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 65 rows, 3 removed as their lines are gone: 56 killed, 4 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
 | formal proofs, bounded depths stated | proved at small sizes | 16 tasks pass: round order and drops unbounded, frame checks and head bound to 43 cycles, no round named before its handover to 27; the round buffer at 4 slots of 2 words, its slot rules unbounded in both builds, its write, arrival and abandoned-record rules to 12 cycles (ADC) and 7 (IQ, with fewer than 2^15 rounds in flight); the swap unbounded in both builds; every cover of the five cover tasks reached | `make formal` |
 | the same without the limit on rounds in flight (IQ round buffer) | proved | fails in cycle 4 on the fault above (`iq_span`, not in a target) | `sby` on `dv/formal/zq_round_buffer.sby` |
