@@ -142,13 +142,13 @@ Sign-off
   Both gate-level targets run with the cell models' timing paths off, so
   they check function and reset, not timing.
 * CI runs lint, elab, the tests, the mutants, the mutant proofs, ``make
-  formal`` and, last, ``make coverage-ci``. That target fails until the
-  cover points below are reached, so CI fails with it. From a clean clone
-  ``make coverage-ci JOBS=2 NPROC=2`` took 4,613 CPU s on 8 shared cores.
-  With the 4,237 CPU s that CI reported for its other steps, a run of
-  ``.ci/run`` comes to about 8,850 CPU s, under the budget of about 10,000
-  that a two-core CI machine allows. The whole of ``.ci/run`` with coverage
-  was not timed here.
+  formal`` and, last, ``make coverage-ci``. A clean-clone run of ``.ci/run``
+  with an empty HOME passed every step and reported 10,118 CPU s, 1% over
+  the budget of about 10,000 that a two-core CI machine allows, in 42
+  minutes on 8 cores that other jobs shared for part of the run. The steps
+  were not timed one by one. The first candidates to cut are the builds of
+  the unit benches for coverage, whose optimization level was chosen from
+  the IQ bench alone.
 * The proofs of ``make formal`` (listed in the verification notes, Formal
   proofs) are partial. Round order and drops are proved unbounded by
   k-induction, but only at the proof's size (8 output beats, 2 checks,

@@ -325,12 +325,24 @@ ADC build                 99.3% (1,862/1,875)  98.4% (921/936)      ``make cover
 whole ``rtl/``            99.3% (1,866/1,879)  98.4% (929/944)      ``make coverage-ci``
 ========================  ===================  ===================  =====================
 
-A run of ``.ci/run`` costs about 8,850 CPU s with it: the 4,613 CPU s of
-``make coverage-ci`` above and the 4,237 that CI reported for its other
-steps (of these, ``make lint`` took 73 CPU s here and ``make elab`` 3). This
-is under the budget of about 10,000 CPU s that lets a two-core machine
-finish within its 120 minutes. The whole of ``.ci/run`` with coverage was
-not timed.
+A clean-clone run of ``.ci/run`` with an empty HOME, on the release tree with
+its 65 coverage tests, passed every step in 42 minutes on 8 shared cores and
+reported 10,118 CPU s in total. Its ``make coverage-ci`` passed all 65
+tests, built its benches in 588 s and ran them in 160 s on 8 jobs (980 CPU s
+of runs), and reached every cover point of both builds and these figures:
+
+========================  ===================  ===================  =====================
+scope                     lines                branches             make target
+========================  ===================  ===================  =====================
+IQ build                  99.1% (1,436/1,449)  97.9% (711/726)      ``make coverage-ci``
+ADC build                 99.3% (1,871/1,884)  98.4% (935/950)      ``make coverage-ci``
+whole ``rtl/``            99.3% (1,875/1,888)  98.4% (943/958)      ``make coverage-ci``
+========================  ===================  ===================  =====================
+
+The CPU total is at the budget of about 10,000 CPU s that lets a two-core
+machine finish within its 120 minutes. Other jobs loaded the machine
+during part of the run, which raises the CPU time of each step, and the
+steps were not timed one by one.
 
 The full run above was made before the fixes of three unit testbenches
 (``lane``, ``regfile_adc`` and ``regfile_adc_2``), which then failed in
