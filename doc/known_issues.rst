@@ -842,6 +842,10 @@ Weaknesses
   design follows the specification. This is the case of a swap-late trigger
   judged by the model's own window base after a round its timer closed,
   which the empty tone mask hid until the swap completed.
+* With the model that keeps the timer interval open, seeds 13 and 26 of
+  both settings pass in Verilator (``make sweep SWEEP_SIMULATORS=verilator
+  SWEEP_TESTS="adc_model_random_1 adc_model_random_3" SWEEP_FIRST=13
+  SWEEP_SEEDS=1``, and the same with ``SWEEP_FIRST=26``).
 * The testbench checks only that the timestamp offset from acceptance is
   constant, because the specification does not fix it.
 * Counter reads are held to the exact counter timing, but where no port
