@@ -814,11 +814,15 @@ Weaknesses
 * The Verilator half of the sweep (``make sweep SWEEP_SIMULATORS=verilator
   JOBS=2``, run in parts) has run all eight random settings of both builds
   on the release RTL, with the ADC model from before it kept the timer
-  interval open, over seeds 1 to 34 only, not 1 to 40, for lack of
-  time (272 runs). The benches took 1,170 CPU s to build (the ADC bench 945
-  of them) and the runs 15,084 CPU s. Two runs failed, both on that model's
-  earliest timer expiry, and neither seed is a line of the test list. The earlier runs over seeds 5 to 11, on benches built
-  before the testbench tasks were kept out of line, gave other stimulus.
+  interval open, over seeds 1 to 34 (272 runs). Seeds 35 to 40 of all eight
+  settings then ran on the release tree with the present model (``make sweep
+  SWEEP_SIMULATORS=verilator SWEEP_FIRST=35 SWEEP_SEEDS=6 JOBS=6``, 48 runs,
+  769 s) and passed. For seeds 1 to 34 the benches took 1,170 CPU s to
+  build (the ADC bench 945 of them) and the runs 15,084 CPU s. Two of those
+  runs failed, both on that model's earliest timer expiry, and neither seed
+  is a line of the test list. The earlier runs over seeds 5 to 11, on
+  benches built before the testbench tasks were kept out of line, gave other
+  stimulus.
 * Seed 13 of the ADC model test (the setting of ``adc_model_random_1``)
   failed on the model's own check for an entry that met its round within the
   timer's interval: feedback port 2 gave a NORMAL record for channel 18,
