@@ -88,6 +88,38 @@ static unsigned long long strays(int count, int *round)
     return grant;
 }
 
+/* Both banks: mixtures and flat taps, with the swap between them that completes
+ * at once because no round has opened. Returns the bank active after it. */
+static int load_banks(void)
+{
+    unsigned int words[12];
+    int active = -1;
+    for (int b = 0; b < 2; b++) {
+        for (int c = 0; c < ZQMA_CHANNELS; c++) {
+            zqm_gen_channel(3 + (unsigned long long)b, c, 2, 4.0, words);
+            for (int s = 0; s < 3; s++)
+                for (int w = 0; w < 4; w++)
+                    zqma_write_param(c, s, w, words[4 * s + w]);
+        }
+        for (int f = 0; f < ZQMA_FEEDLINES; f++)
+            for (int t = 0; t < ZQMA_TONES; t++) {
+                zqma_write_out_shift(8 * f + t, 19);
+                zqma_write_tap(f, 0, t, 8738);
+            }
+        if (b == 0) {
+            cycle(-1, 0, 0, 0, 0);
+            zqma_swap_write(0);
+            for (int c = 1; c < 6; c++)
+                cycle(-1, 0, 0, 0, 0);
+            CHECK_EQ(zqma_swap_resolve(0, 3), 0);
+            cycle(-1, 0, 0, 0, 0);
+            CHECK_EQ(zqma_swap_seen(6, 0), 0);
+            active = zqma_active_bank();
+        }
+    }
+    return active;
+}
+
 /* frame entry of a record, or of a timeout erasure, after a previous entry */
 static int frame_entry(const seen_t *s, int *prev_value, int *prev_erased)
 {
@@ -106,35 +138,13 @@ static int frame_entry(const seen_t *s, int *prev_value, int *prev_erased)
  * of round 1 as either. */
 static void timer_interval(int found_open, int frame_open)
 {
-    unsigned int words[12];
     zqma_reset();
     now = 0;
     seen_n = 0;
     zqma_gen_noise(11, 0.5, 20.0);
     CHECK_EQ(zqma_write_map(0, 0x80000000u), 0);
     CHECK_EQ(zqma_write_map(8, 0x80000108u), 0);
-    for (int b = 0; b < 2; b++) {
-        for (int c = 0; c < ZQMA_CHANNELS; c++) {
-            zqm_gen_channel(3 + (unsigned long long)b, c, 2, 4.0, words);
-            for (int st = 0; st < 3; st++)
-                for (int w = 0; w < 4; w++)
-                    zqma_write_param(c, st, w, words[4 * st + w]);
-        }
-        for (int f = 0; f < ZQMA_FEEDLINES; f++)
-            for (int t = 0; t < ZQMA_TONES; t++) {
-                zqma_write_out_shift(8 * f + t, 19);
-                zqma_write_tap(f, 0, t, 8738);
-            }
-        if (b == 0) {
-            cycle(-1, 0, 0, 0, 0);
-            zqma_swap_write(0);
-            for (int c = 1; c < 6; c++)
-                cycle(-1, 0, 0, 0, 0);
-            CHECK_EQ(zqma_swap_resolve(0, 3), 0);
-            cycle(-1, 0, 0, 0, 0);
-            CHECK_EQ(zqma_swap_seen(6, 0), 0);
-        }
-    }
+    load_banks();
     CHECK_EQ(zqma_write_timeout(200), 0);
     zqma_restart();
     zqma_enable(1);
@@ -184,7 +194,6 @@ static void timer_interval(int found_open, int frame_open)
 
 int main(void)
 {
-    unsigned int words[12];
     zqma_set_verbose(1);
     zqma_reset();
     zqma_gen_noise(7, 0.5, 20.0);
@@ -195,31 +204,7 @@ int main(void)
     CHECK_EQ(zqma_write_map(9, 0x80000109u), 1);
     CHECK_EQ(zqma_enable_allowed(), 1);
 
-    /* both banks: mixtures and flat taps */
-    for (int b = 0; b < 2; b++) {
-        for (int c = 0; c < ZQMA_CHANNELS; c++) {
-            zqm_gen_channel(3 + (unsigned long long)b, c, 2, 4.0, words);
-            for (int s = 0; s < 3; s++)
-                for (int w = 0; w < 4; w++)
-                    zqma_write_param(c, s, w, words[4 * s + w]);
-        }
-        for (int f = 0; f < ZQMA_FEEDLINES; f++)
-            for (int t = 0; t < ZQMA_TONES; t++) {
-                zqma_write_out_shift(8 * f + t, 19);
-                zqma_write_tap(f, 0, t, 8738);
-            }
-        if (b == 0) {
-            /* a swap with no round opened completes at once */
-            cycle(-1, 0, 0, 0, 0);
-            zqma_swap_write(0);
-            for (int c = 1; c < 6; c++)
-                cycle(-1, 0, 0, 0, 0);
-            CHECK_EQ(zqma_swap_resolve(0, 3), 0);
-            cycle(-1, 0, 0, 0, 0);
-            CHECK_EQ(zqma_swap_seen(6, 0), 0);
-            CHECK_EQ(zqma_active_bank(), 1);
-        }
-    }
+    CHECK_EQ(load_banks(), 1);
     zqma_restart();
     zqma_enable(1);
 

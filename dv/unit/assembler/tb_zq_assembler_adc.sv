@@ -61,16 +61,8 @@ module tb_zq_assembler_adc;
     close_ev_t ce;
     if (token_at.exists(at)) $fatal(1, "tb: two tokens at cycle %0d", at);
     if (kind == ZqCloseSkip) gen_floor = at + 1;
-    ce = '0;
-    ce.valid = 1'b1;
-    ce.token.kind = kind;
-    ce.token.slot = ZqSlotW'(slot);
-    ce.token.round = zq_round_t'(first);
-    ce.token.last = zq_round_t'(last);
-    ce.token.final_round = final_round;
-    ce.token.arrived = ZqCountW'($countones(mask));
+    ce = make_token(kind, slot, first, last, final_round, mask);
     ce.token.generation = zq_gen_t'(dut_gen);
-    ce.mask = mask;
     token_at[at] = ce;
     if (kind == ZqCloseRound) handover_at[round_key(gen, first)] = at;
   endfunction

@@ -407,8 +407,9 @@ package tb_zq_assembler_pkg;
     end
   endfunction
 
-  function automatic void push_token(zq_close_kind_e kind, int slot, int first, int last,
-                                     bit final_round, logic [Positions-1:0] mask);
+  // Token of a handover or a skip, generation 0
+  function automatic close_ev_t make_token(zq_close_kind_e kind, int slot, int first, int last,
+                                           bit final_round, logic [Positions-1:0] mask);
     close_ev_t ce;
     ce = '0;
     ce.valid = 1'b1;
@@ -419,8 +420,13 @@ package tb_zq_assembler_pkg;
     ce.token.final_round = final_round;
     ce.token.arrived = ZqCountW'($countones(mask));
     ce.mask = mask;
+    return ce;
+  endfunction
+
+  function automatic void push_token(zq_close_kind_e kind, int slot, int first, int last,
+                                     bit final_round, logic [Positions-1:0] mask);
     rec_ev.push_back('0);
-    close_ev.push_back(ce);
+    close_ev.push_back(make_token(kind, slot, first, last, final_round, mask));
   endfunction
 
   // Sends the records of one round in a random order; returns its arrival mask.
@@ -672,19 +678,9 @@ package tb_zq_assembler_pkg;
 
   function automatic void span_token(int at, zq_close_kind_e kind, int slot, int first, int last,
                                      bit final_round, logic [Positions-1:0] mask);
-    close_ev_t ce;
     span_pad(at + 1);
     if (close_ev[at].valid) $fatal(1, "span: two tokens in cycle %0d", at);
-    ce = '0;
-    ce.valid = 1'b1;
-    ce.token.kind = kind;
-    ce.token.slot = ZqSlotW'(slot);
-    ce.token.round = zq_round_t'(first);
-    ce.token.last = zq_round_t'(last);
-    ce.token.final_round = final_round;
-    ce.token.arrived = ZqCountW'($countones(mask));
-    ce.mask = mask;
-    close_ev[at] = ce;
+    close_ev[at] = make_token(kind, slot, first, last, final_round, mask);
   endfunction
 
   function automatic void span_skip(int at, int slot, int first, int last);
