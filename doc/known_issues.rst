@@ -927,8 +927,13 @@ Weaknesses
   for the two harnesses was not written. The round buffer's owner rule for
   the IQ build repeats the shape of the ADC build's owner registers (the
   per-slot owned flags and the owner read with a handover forwarded) instead
-  of sharing one section, and the assembler testbench's span cases build
-  their tokens with a copy of its token function.
+  of sharing one section. The ADC build also keeps its own registered copy of
+  the handover token beside the shared handover registers that the IQ
+  build's owner rule reads, so the round and slot of a handover are held
+  twice there. Merging either would change the netlists that the sign-off
+  runs were made on, so it waits for the next RTL change. The ADC model's
+  checks of a trigger ready and of a counter read against its kept outcomes
+  repeat one pattern (find an outcome that agrees, then drop the others).
 * The package's row product works at the widest parts in use (10 rows, 20
   bits), and each caller keeps the low bits it needs. Synthesis then merges
   the rows into the following sum only where the cut comes after that sum. A
