@@ -13,20 +13,21 @@
 #define ZQ_RESP_SLVERR 0x2u
 
 /* REGISTER ADDRESSES */
-#define ZQ_REG_ID          0x0000u
-#define ZQ_REG_BUILD       0x0004u
-#define ZQ_REG_CTRL        0x0008u
-#define ZQ_REG_STATUS      0x000Cu
-#define ZQ_REG_SWAP        0x0010u
-#define ZQ_REG_R_SWAP      0x0014u
-#define ZQ_REG_ROUND_START 0x0018u
-#define ZQ_REG_TIMEOUT     0x001Cu
-#define ZQ_REG_DEPTH       0x0020u
-#define ZQ_REG_MAP_COUNTS  0x0024u
-#define ZQ_REG_WINDOW      0x0028u
-#define ZQ_REG_FB_LATENCY  0x002Cu
-#define ZQ_REG_VERSION     0x0030u
+#define ZQ_REG_ID          0x0000u /* RO */
+#define ZQ_REG_BUILD       0x0004u /* RO */
+#define ZQ_REG_CTRL        0x0008u /* RW */
+#define ZQ_REG_STATUS      0x000Cu /* RO */
+#define ZQ_REG_SWAP        0x0010u /* RW */
+#define ZQ_REG_R_SWAP      0x0014u /* RO */
+#define ZQ_REG_ROUND_START 0x0018u /* static */
+#define ZQ_REG_TIMEOUT     0x001Cu /* static */
+#define ZQ_REG_DEPTH       0x0020u /* static */
+#define ZQ_REG_MAP_COUNTS  0x0024u /* RO */
+#define ZQ_REG_WINDOW      0x0028u /* RO */
+#define ZQ_REG_FB_LATENCY  0x002Cu /* RO */
+#define ZQ_REG_VERSION     0x0030u /* RO */
 
+/* Counters, all RO */
 #define ZQ_REG_CNT_DUPLICATE      0x0040u
 #define ZQ_REG_CNT_LATE           0x0044u
 #define ZQ_REG_CNT_OUT_OF_RANGE   0x0048u
@@ -46,48 +47,48 @@
 #define ZQ_REG_CNT_STAT_OVERFLOW  0x0080u
 #define ZQ_REG_CNT_STAT_SKIPPED   0x0084u
 
-#define ZQ_REG_CNT_BASE 0x0040u
+#define ZQ_REG_CNT_BASE 0x0040u /* RO */
 #define ZQ_CNT_COUNT    18u
 #define ZQ_REG_CNT(i)   (ZQ_REG_CNT_BASE + 4u * (uint32_t)(i))
 
-#define ZQ_REG_CHANNEL_MAP_BASE 0x0400u
+#define ZQ_REG_CHANNEL_MAP_BASE 0x0400u /* static */
 #define ZQ_REG_CHANNEL_MAP(c)   (ZQ_REG_CHANNEL_MAP_BASE + 4u * (uint32_t)(c))
 
-#define ZQ_REG_PARAM_BASE 0x4000u
+#define ZQ_REG_PARAM_BASE 0x4000u /* shadow */
 #define ZQ_REG_PARAM(c, s, w) \
   (ZQ_REG_PARAM_BASE + 64u * (uint32_t)(c) + 16u * (uint32_t)(s) + 4u * (uint32_t)(w))
 
-#define ZQ_REG_STATS_CTRL     0x0100u
-#define ZQ_REG_STATS_STATUS   0x0104u
-#define ZQ_REG_HIST_SELECT    0x0108u
-#define ZQ_REG_HIST_OFFSET    0x010Cu
-#define ZQ_REG_HIST_SHIFT     0x0110u
-#define ZQ_REG_CAPTURE_CTRL   0x0114u
-#define ZQ_REG_CAPTURE_STATUS 0x0118u
-#define ZQ_REG_MOMENT_SELECT  0x0120u
+#define ZQ_REG_STATS_CTRL     0x0100u /* RW */
+#define ZQ_REG_STATS_STATUS   0x0104u /* RO */
+#define ZQ_REG_HIST_SELECT    0x0108u /* RW */
+#define ZQ_REG_HIST_OFFSET    0x010Cu /* RW */
+#define ZQ_REG_HIST_SHIFT     0x0110u /* RW */
+#define ZQ_REG_CAPTURE_CTRL   0x0114u /* RW */
+#define ZQ_REG_CAPTURE_STATUS 0x0118u /* RO */
+#define ZQ_REG_MOMENT_SELECT  0x0120u /* RW */
 
-#define ZQ_REG_MOMENT_BASE 0x0140u
+#define ZQ_REG_MOMENT_BASE 0x0140u /* RO */
 #define ZQ_REG_MOMENT(i)   (ZQ_REG_MOMENT_BASE + 4u * (uint32_t)(i))
 
-#define ZQ_REG_HIST_BASE 0x8000u
+#define ZQ_REG_HIST_BASE 0x8000u /* RO */
 #define ZQ_REG_HIST(bin) (ZQ_REG_HIST_BASE + 4u * (uint32_t)(bin))
 
-#define ZQ_REG_CAPTURE_BASE 0xC000u
+#define ZQ_REG_CAPTURE_BASE 0xC000u /* RO */
 #define ZQ_REG_CAPTURE(n, w) (ZQ_REG_CAPTURE_BASE + 16u * (uint32_t)(n) + 4u * (uint32_t)(w))
 
 /* ADC build only; these addresses are not listed in the IQ build */
-#define ZQ_REG_FEEDLINE_BASE   0x0200u
+#define ZQ_REG_FEEDLINE_BASE   0x0200u /* static */
 #define ZQ_REG_FEEDLINE(f)     (ZQ_REG_FEEDLINE_BASE + 4u * (uint32_t)(f))
-#define ZQ_REG_KERNEL_LEN_BASE 0x0210u
+#define ZQ_REG_KERNEL_LEN_BASE 0x0210u /* shadow */
 #define ZQ_REG_KERNEL_LEN(f)   (ZQ_REG_KERNEL_LEN_BASE + 4u * (uint32_t)(f))
-#define ZQ_REG_KERNEL_SELECT   0x0220u
-#define ZQ_REG_KERNEL_DATA     0x0224u
-#define ZQ_REG_OUT_OF_STEP     0x0228u
-#define ZQ_REG_OUT_SHIFT_BASE  0x0280u
+#define ZQ_REG_KERNEL_SELECT   0x0220u /* RW */
+#define ZQ_REG_KERNEL_DATA     0x0224u /* shadow */
+#define ZQ_REG_OUT_OF_STEP     0x0228u /* W1C */
+#define ZQ_REG_OUT_SHIFT_BASE  0x0280u /* shadow */
 #define ZQ_REG_OUT_SHIFT(c)    (ZQ_REG_OUT_SHIFT_BASE + 4u * (uint32_t)(c))
-#define ZQ_REG_FREQ_BASE       0x0300u
+#define ZQ_REG_FREQ_BASE       0x0300u /* static */
 #define ZQ_REG_FREQ(c)         (ZQ_REG_FREQ_BASE + 4u * (uint32_t)(c))
-#define ZQ_REG_PHASE_BASE      0x0380u
+#define ZQ_REG_PHASE_BASE      0x0380u /* static */
 #define ZQ_REG_PHASE(c)        (ZQ_REG_PHASE_BASE + 4u * (uint32_t)(c))
 
 /* Channels of the IQ build and of the ADC build */
