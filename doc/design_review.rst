@@ -1,12 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before design work by readers who had only the
-requirements and the plan. They worked concrete cases through it and reported
-the faults they could show. A second reading of the plan added further cases.
-Each row below gives the failing case, its severity, the fix now in the
-specification (or the reason for none) and the test that covers it. Top-level
-tests are named by their ``+test=`` name, unit tests by their testbench.
+The plan was reviewed before design work against the requirements and the
+plan alone. Concrete cases were worked through it, and the faults they showed
+are listed here. A second reading of the plan added further cases. Each row
+below gives the failing case, its severity, the fix now in the specification
+(or the reason for none) and the test that covers it. Tests are named by
+their line in the test list or, for top-level tests, by their ``+test=``
+name, and unit tests also by their testbench.
 
 Faults found in the plan
 ------------------------
@@ -278,15 +279,18 @@ Review of the resynchronisation rule
 ------------------------------------
 
 The resynchronisation of the ADC build was changed to pair lead entries per
-feedline. The changed specification was read with the requirements by a
-reader who had no part in it, and cases were worked through it before the
-RTL was written. The first three rows came up while the change was written,
-the last from the reading.
+feedline. The changed specification was read again with the requirements,
+and cases were worked through it before the RTL was written. The first three
+rows came up while the change was written, the last from the reading.
 
 .. list-table::
    :header-rows: 1
    :widths: 38 8 34 20
 
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - Far triggers of rounds 500 and 600 accepted together on feedlines 0 and
        1 give alternating OUT_OF_RANGE entries, which never form a pair, so
        no feedline resynchronises and no frame leaves while both send.
@@ -318,11 +322,12 @@ the last from the reading.
        and 1 clears the pending entries of 2 and 3, so their checks are
        timeout erasures in every later frame and nothing names the feedlines.
      - medium
-     - None in the design. The specification states the outcome and that only
-       the counters show it, and the known issues propose a status per
-       feedline. Letting such a feedline move the window would make in-step
-       feedlines take turns with it.
-     - ``tagger_adc_resync`` (resuming at 500 and 600); ``adc_resync``
+     - The window stays with the feedlines in step. ``OUT_OF_STEP`` names
+       such a feedline after 16 consecutive stray lead entries, and firmware
+       brings it back by a restart. Letting such a feedline move the window
+       would make in-step feedlines take turns with it.
+     - ``tagger_adc_resync`` (resuming at 500 and 600); ``adc_resync``;
+       ``adc_out_of_step``
 
 Faults found in the RTL
 -----------------------
@@ -447,6 +452,10 @@ cases were worked through it.
    :header-rows: 1
    :widths: 38 8 34 20
 
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - LATE records of rounds below ``R_swap`` every second cycle, or every
        cycle, hold a swap pending for as long as they come, also when no round
        has been opened.
