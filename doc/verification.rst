@@ -468,7 +468,7 @@ that round leaves in the check cycle. The owner round of a written record and
 the rule for writes into free slots (task ``writes``), the arrivals and the
 abandoned records are bounded to 12 cycles in ``make formal`` and 13 in
 ``make formal-long``, because abc pdr did not finish them (see the known
-issues). A slot can take its third round from
+issues, section "Sign-off"). A slot can take its third round from
 cycle 7 on, and by cycle 11 three of the four slots can have done so. The
 solver's time grows about threefold with each further cycle. The entry RAM
 feeds no property and is removed before the solver sees the model, so
@@ -792,8 +792,8 @@ Concurrent assertions in the RTL
      - ``a_mask_kept`` (round buffer, both builds), against a copy of each
        slot's mask
    * - every record written or discarded, into its own round's slot
-     - ``a_record_outcome``, ``a_put_owner`` and ``a_record_ahead`` (round
-       buffer, ADC build)
+     - ``a_record_outcome`` and ``a_put_owner`` (round buffer, ADC build),
+       ``a_record_ahead`` (core)
    * - arrival bits, slot counts and head flag
      - ``a_arrival_once`` and ``a_arrival_count`` (owned slots only, the
        count at the head and the written slot) and ``a_head_done`` (round
