@@ -157,10 +157,10 @@ Sign-off
   induction needs the rounds in flight summed over the queue and did not
   finish within ten minutes. The frame properties and the head bound are
   proved to 43 cycles in ``make formal``, and unbounded only in ``make
-  formal-long``, which is not in CI. Its tasks take about 25 minutes
-  together by the times in the proof list, and the target has not been run
-  as a whole since the round buffer's deeper tasks were added. In the
-  queue proofs the head flag and the read data are free inputs.
+  formal-long``, which is not in CI. Its tasks take about 30 minutes
+  together by the times in the proof list (1,831 s), and the target has not
+  been run as a whole since the round buffer's deeper tasks were added. In
+  the queue proofs the head flag and the read data are free inputs.
 * The round buffer's proofs are bounded in part, at 4 slots of 2 words. The
   slot properties of both builds (tasks ``slots`` and ``iq``) are proved
   unbounded by abc pdr. The ADC build's owner round of a written record and
@@ -233,13 +233,14 @@ touch.
 
 On the RTL with the package's row product function but before the round
 buffer's sizing and the new registers the IQ build had given +38.8 ps and
-+146 ps in 74,008.4 um2, the same as before that function. The feedline's
-first run with the function, where the kernel tone cut each part product to
-the piece width before adding the two, had +26.8 ps with an ideal clock
-against +45.5 ps before the change, so the tone now adds at the function's
-width and cuts after the sum. The ADC build had +42.8 ps on the merged RTL
-just before the moments' select copies, and -2.4 ps on the same path in the
-first run with the function. Before those copies the IQ build missed by
++146 ps in 74,008.4 um2 (``make synth``), the same as before that function.
+The feedline's first run with the function (``make synth-fe``), where the
+kernel tone cut each part product to the piece width before adding the two,
+had +26.8 ps with an ideal clock against +45.5 ps before the change, so the
+tone now adds at the function's width and cuts after the sum. The ADC build
+(``make synth-adc``) had +42.8 ps on the merged RTL just before the moments'
+select copies, and -2.4 ps on the same path in the first run with the
+function. Before those copies the IQ build missed by
 7.4 ps and, in another run, by 16.2 ps with an ideal clock on the moments'
 add and product stages. The margins are smaller than the run-to-run spread
 of the ideal-clock figure.
