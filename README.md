@@ -95,7 +95,7 @@ make test        # model self-tests, unit and top-level tests; ends with "N pass
 make mutants     # planted one-line faults against the unit tests
 make mutants-equiv  # SymbiYosys proofs of the mutants recorded as equivalent
 make formal      # SymbiYosys proofs and cover tasks of the round queue, frame emitter, round buffer and swap
-make formal-long # the unbounded frame proof (about ten minutes, outside CI)
+make formal-long # the unbounded frame proof and the round buffer's tasks a cycle deeper (about 30 minutes, outside CI)
 make coverage    # every test in Verilator: line and branch coverage of rtl/, and the cover points
 make coverage-ci # the same on the shorter list of dv/tests/coverage_ci.list
 make sweep       # the random top-level tests over many seeds, in the simulator and Verilator (outside CI)
@@ -112,8 +112,9 @@ The test command is `make test`. `bash .ci/run` installs what the checks
 need and runs lint, elab, test, the mutants, the proofs of the equivalent
 mutants, `make formal` and, last, `make coverage-ci`, and prints its own CPU
 time at the end. `make coverage` runs the whole test list in Verilator and is
-not in CI. `make coverage-ci` runs every unit test and a shorter list of
-top-level tests (`dv/tests/coverage_ci.list`) with the same thresholds. A
+not in CI. `make coverage-ci` runs the tests of `dv/tests/coverage_ci.list`
+with the same thresholds: every unit test but `tagger_adc_out_of_step`,
+`assembler_span` and `assembler_adc_span`, and a shorter list of top-level tests. A
 clean-clone run of `bash .ci/run` with an empty HOME passed every step and
 took 10,118 CPU s (42 minutes on a shared machine of 8 cores), of which
 `make coverage-ci` reached 99.1% of lines and 97.9% of branches in the IQ
@@ -207,6 +208,7 @@ Every shipped module and the layout that holds it:
 | in no layout | zq_adc_top, zq_adc_lanes and zq_tagger_out_of_step (ADC build only), because at full size they are far over 40,000 cells and the tone and feedline counts are package constants, so no reduced ADC build can be set from a wrapper. The ADC-configured forms of the shared modules (the core, the tagger with its out-of-step counts, the epoch, the lanes, the assembler and the statistics) are laid out only in their IQ configuration, so the wires between the ADC units are timed only by the port delays. |
 
 `zq_reset_seen` holds only simulation checks, and `zq_pkg` and
-`zq_macro_pkg` are packages. The runs took 1 to 22 minutes each with two
-cores. `make gate` runs with the
-cell models' timing paths off, so it checks function and reset, not timing.
+`zq_macro_pkg` are packages. The layout runs (`make pnr-unit`) took 1.4 to
+22.9 minutes each with two cores (one for the lane and the assembler).
+`make gate` runs with the cell models' timing paths off, so it checks
+function and reset, not timing.
