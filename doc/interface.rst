@@ -1002,6 +1002,7 @@ field              width     meaning
 ``overrun``        1         OVERRUN
 ``bank``           1         ``trig_bank_i`` in the acceptance cycle
 ``swap_late``      1         ``trig_swap_late_i`` in the acceptance cycle
+``out_of_range``   1         ``trig_out_of_range_i`` in the acceptance cycle
 =================  ========  =====================================================
 
 ``trig_bank_i`` is the bank that the epoch controller chooses for the trigger
@@ -1106,33 +1107,34 @@ contents.
 Feedline ports
 ^^^^^^^^^^^^^^
 
-=====================  =========  ========================  ======================================
-port                   direction  type                      contents
-=====================  =========  ========================  ======================================
-``clk_i``, ``rst_ni``  in         logic                     clock, synchronized reset
-``enable_i``           in         logic                     triggers may be accepted
-``adc_i``              in         ``zq_adc_word_t``         four samples, lane 0 first
-``trig_valid_i``       in         logic                     trigger offered
-``trig_i``             in         ``zq_trigger_t``          lane, tone mask, round, final, prepared
-``trig_bank_i``        in         logic                     bank chosen for the offered trigger
-``trig_swap_late_i``   in         logic                     offered trigger is swap-late (no window)
-``trig_ready_o``       out        logic                     trigger accepted when valid
-``entry_valid_o``      out        logic                     accepted trigger out of the queue
-``entry_o``            out        ``zq_trig_entry_t``
-``entry_ready_i``      in         logic
-``res_valid_o``        out        logic                     one cycle per window
-``res_o``              out        ``zq_window_result_t``    eight tones' I and Q, bank
-``decim_i``            in         u7                        ``D``
-``boxcars_i``          in         u11                       ``B``
-``align_i``            in         u5                        ``ALIGN``
-``freq_i[8]``          in         u32                       ``FREQ`` per tone
-``phase_i[8]``         in         u32                       ``PHASE`` per tone
-``kernel_len_i[2]``    in         u9                        ``K`` per bank
-``out_shift_i[2][8]``  in         u6                        ``SHIFT`` per bank and tone
-``fw_*``               in/out                               kernel firmware port, above
-``busy_o``             out        logic                     trigger, window or entry in flight
-``bank_busy_o[2]``     out        logic                     bank used by a pending or running window
-=====================  =========  ========================  ======================================
+=======================  =========  ========================  ======================================
+port                     direction  type                      contents
+=======================  =========  ========================  ======================================
+``clk_i``, ``rst_ni``    in         logic                     clock, synchronized reset
+``enable_i``             in         logic                     triggers may be accepted
+``adc_i``                in         ``zq_adc_word_t``         four samples, lane 0 first
+``trig_valid_i``         in         logic                     trigger offered
+``trig_i``               in         ``zq_trigger_t``          lane, tone mask, round, final, prepared
+``trig_bank_i``          in         logic                     bank chosen for the offered trigger
+``trig_swap_late_i``     in         logic                     offered trigger is swap-late (no window)
+``trig_out_of_range_i``  in         logic                     offered trigger is far (range verdict)
+``trig_ready_o``         out        logic                     trigger accepted when valid
+``entry_valid_o``        out        logic                     accepted trigger out of the queue
+``entry_o``              out        ``zq_trig_entry_t``
+``entry_ready_i``        in         logic
+``res_valid_o``          out        logic                     one cycle per window
+``res_o``                out        ``zq_window_result_t``    eight tones' I and Q, bank
+``decim_i``              in         u7                        ``D``
+``boxcars_i``            in         u11                       ``B``
+``align_i``              in         u5                        ``ALIGN``
+``freq_i[8]``            in         u32                       ``FREQ`` per tone
+``phase_i[8]``           in         u32                       ``PHASE`` per tone
+``kernel_len_i[2]``      in         u9                        ``K`` per bank
+``out_shift_i[2][8]``    in         u6                        ``SHIFT`` per bank and tone
+``fw_*``                 in/out                               kernel firmware port, above
+``busy_o``               out        logic                     trigger, window or entry in flight
+``bank_busy_o[2]``       out        logic                     bank used by a pending or running window
+=======================  =========  ========================  ======================================
 
 Front-end internal interfaces
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1608,7 +1610,7 @@ unit                     inputs                                      outputs
                                                                      ``point_o``, ``info_o``, ``zq_entry_info_t``),
                                                                      window descriptors (``zq_window_desc_t``) per
                                                                      feedline, ``busy_o``
-``zq_record_join``       tagger records of its feedline, window      lane input (``rec_valid_o``, ``rec_o``),
+``zq_record_join``       tagger records of its feedline, window      lane input (``lane_valid_o``, ``lane_rec_o``),
                          descriptors, front-end result               ``busy_o``
 ``zq_param_flops``       as ``zq_param_bank``, eight channels        as ``zq_param_bank``
 ``zq_lane_merge``        four lanes' results                         ``res_valid_o``, ``res_o``, ``busy_o``
