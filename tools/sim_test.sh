@@ -11,6 +11,11 @@ for w in "$@"; do
   case $w in
     /*) extra+=("$w") ;;
     *.c | *.cc | *.cpp) extra+=("$root/$w") ;;
+    # random start state of a test line, start=random:SEED:MODULE
+    start=random:*:*)
+      start=${w#start=random:}
+      extra+=("--two-state=random:${start%%:*}" --two-state-module "${start#*:}")
+      ;;
     *) extra+=("$w") ;;
   esac
 done

@@ -59,7 +59,7 @@ PNR_CMD = timeout $(PNR_LIMIT_S) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=
   PNR_MACRO_LEFS="$(foreach m,$(PNR_MACROS),$(ASAP7)/lef/$m.lef)" \
   PNR_MACRO_LIBS="$(foreach m,$(PNR_MACROS),$(ASAP7)/lib/NLDM/$m.lib)"
 
-# coverage: the simulator's own options in dv/tests/tests.list, as Verilator takes them. Its random
-# start covers every 4-state variable without an initializer, the testbench's too, and its seed is
-# the test's seed.
-COV_SIM_OPTIONS := s/--two-state=random:[0-9]+/+verilator+rand+reset+2/g; s/--two-state-module +[^ ]+//g
+# coverage: the random start word of dv/tests/tests.list (start=random:SEED:MODULE) as Verilator
+# takes it. Its random start covers every 4-state variable without an initializer, the testbench's
+# too, and its seed is the test's seed.
+COV_SIM_OPTIONS := s/start=random:[0-9]+:[^ ]+/+verilator+rand+reset+2/g
