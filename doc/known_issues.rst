@@ -660,7 +660,7 @@ Mutants
 
 * m008 left the table because its line is gone (the likelihood no longer
   builds its square in that function), and m031 was drawn for the lane in its
-  place, so 30 rows are active.
+  place, so 30 rows were then active.
 * m019 and m025 (reset values of two assembler registers that are reloaded
   before use) are the two waivers, each with its reason in the table.
 * m028 changes the reset value of the channel map's read register. No test
@@ -691,7 +691,7 @@ Mutants
   the kernel filter in its place. Over the 56 rows then active, ``make
   mutants`` gave 51 killed, 3 proved equivalent and 2 waived.
 * Six rows were drawn for the tagger's count of stray lead entries (m060 to
-  m065, seed 60, in the tagger's share), so 62 of the 65 rows are active.
+  m065, seed 60, in the tagger's share), so 62 of the 65 rows were then active.
   They were run alone, one job, from a table of those six rows (``make
   mutants MUTANTS_TABLE=... MUTANTS_ARGS=tagger JOBS=1``): five killed and one
   proved equivalent. ``tagger_adc_out_of_step`` kills four. m064 resets
