@@ -337,7 +337,7 @@ unsigned long long zqm_expected_beat(int index);
  * written, are errors. A check can wait for later points, so its error may be
  * returned by a later call or by zqm_finish.
  *
- * Rounds wait from exactly 21 cycles after their handover (interface.rst,
+ * Rounds wait from exactly 21 cycles after their handover (specification,
  * Handover and waiting). The specification leaves open when the emitter takes
  * the oldest waiting round, so the model allows any cycle from the one in
  * which the 128-beat output can take the frame's first beat to EMIT_LATENCY
@@ -383,7 +383,7 @@ int zqm_finish(void);
 long long zqm_expected_counter(int index);
 int zqm_counter_check(int index, unsigned int value);
 
-/* Counter timing (interface.rst, Counter clear and Counter timing): the
+/* Counter timing (specification, Counter clear and Counter timing): the
  * events of counter `index` whose cycle e plus the counter's delay D lies in
  * [from, to], as the model has seen them since zqm_reset. A read accepted in
  * cycle R after a clear accepted in cycle A counts exactly the events with

@@ -10,7 +10,7 @@
 /* TIMING ALLOWANCES OF THE MODEL */
 #define TIMER_SPREAD     24   /* timer expires within TIMEOUT .. TIMEOUT + 24 */
 
-/* HANDOVER AND WAITING (interface.rst, Rounds). A round's closing cycle c is
+/* HANDOVER AND WAITING (specification, Rounds). A round's closing cycle c is
    the last acceptance cycle in which an entry would still find it open; it is
    handed over in cycle max(c + HAND_DELAY, p + 1), p the previous handover or
    skip report. An entry accepted in cycle t is measured against the window
@@ -214,7 +214,7 @@ static void count(int index, long long n)
     m.cnt_hi[index] += n;
 }
 
-/* COUNTER EVENTS (interface.rst, Counter timing). Every event is kept with
+/* COUNTER EVENTS (specification, Counter timing). Every event is kept with
    the cycle e in which it shows at a port, or the cycles it lies between where
    no port shows it, and how many increments it makes (n_lo where it surely
    counts, n_hi where it may). A read accepted in cycle R after a clear

@@ -1,5 +1,5 @@
   // COUNTER TIMING
-  // interface.rst, Counter clear and Counter timing: a clear whose CTRL write is
+  // specification, Counter clear and Counter timing: a clear whose CTRL write is
   // accepted in cycle A clears every counter in A + 5, and a read accepted in
   // cycle R counts exactly the events with A + 5 <= e + D <= R, e the cycle the
   // event shows at a port and D the counter's delay. The model keeps the event

@@ -1,5 +1,5 @@
   // HANDOVER EDGE
-  // interface.rst, Handover and waiting: a round closed in cycle c is handed
+  // specification, Handover and waiting: a round closed in cycle c is handed
   // over in cycle max(c + 5, p + 1), and an entry accepted in cycle t meets the
   // window base of cycle t + 3, so it finds a round with a handover up to t + 3
   // below the base (LATE) and a closed round still held above it (DUPLICATE for
