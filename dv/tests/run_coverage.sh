@@ -63,7 +63,7 @@ build() {
 }
 
 # RUN ONE TEST
-# Plusargs go through as they are. Simulator options are rewritten by the COV_SIM_OPTIONS sed
+# Plusargs go through as they are. The random start word is rewritten by the COV_SIM_OPTIONS sed
 # script, and a word left over that Verilator cannot take fails the test rather than running it
 # in another form.
 one() {
