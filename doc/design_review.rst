@@ -74,10 +74,11 @@ Faults found in the plan
      - ``R_swap`` is taken at the entry points from the newest round opened,
        counting an entry of the request cycle, and the bank is a function of
        the round alone.
-     - ``swap_race``; ``tb_zq_shot_tagger``; ``adc_swap_mid`` (ADC build: swap
-       requests in the cycle before, of and after triggers of one round on
-       different feedlines, kernels and shifts included); proofs
-       ``zq_swap.sby`` ``iq`` and ``adc`` (bank by round)
+     - ``swap_race``; ``tb_zq_shot_tagger``; ``adc_swap_mid_round`` (ADC
+       build: swap requests between and beside the triggers of an open round
+       on different feedlines); ``adc_swap_mid`` (requests between rounds,
+       kernels and shifts included); proofs ``zq_swap.sby`` ``iq`` and
+       ``adc`` (bank by round)
    * - With one or two checks per round, a header beat plus a payload beat per
        frame leaves more slowly than one record per clock arrives, so rounds
        are dropped with the decoder ready.
