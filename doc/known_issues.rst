@@ -57,7 +57,7 @@ Sign-off
   reset, and the cell's check compares its output alone. The cell is
   proved at its default ``ResetValue`` of 0, the only value the design
   uses.
-* The layout runs below were made on the final RTL with ``NPROC=2
+* The layout runs below were made with ``NPROC=2
   NUM_CORES=2`` (the lane and the assembler with one core each), by ``make
   pnr-unit PNR_UNIT=UNIT``. Every unit routed every net with no router
   violation, met setup and hold at both corners, and was proved equal to its
