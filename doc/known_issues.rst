@@ -57,7 +57,7 @@ Sign-off
   reset, and the cell's check compares its output alone. The cell is
   proved at its default ``ResetValue`` of 0, the only value the design
   uses.
-* The layout runs below were made on the final RTL with ``NPROC=2
+* The layout runs below were made with ``NPROC=2
   NUM_CORES=2`` (the lane and the assembler with one core each), by ``make
   pnr-unit PNR_UNIT=UNIT``. Every unit routed every net with no router
   violation, met setup and hold at both corners, and was proved equal to its
@@ -157,10 +157,10 @@ Sign-off
   induction needs the rounds in flight summed over the queue and did not
   finish within ten minutes. The frame properties and the head bound are
   proved to 43 cycles in ``make formal``, and unbounded only in ``make
-  formal-long``, which is not in CI. Its tasks take about 25 minutes
-  together by the times in the proof list, and the target has not been run
-  as a whole since the round buffer's deeper tasks were added. In the
-  queue proofs the head flag and the read data are free inputs.
+  formal-long``, which is not in CI. Its tasks take about 30 minutes
+  together by the times in the proof list (1,831 s), and the target has not
+  been run as a whole since the round buffer's deeper tasks were added. In
+  the queue proofs the head flag and the read data are free inputs.
 * The round buffer's proofs are bounded in part, at 4 slots of 2 words. The
   slot properties of both builds (tasks ``slots`` and ``iq``) are proved
   unbounded by abc pdr. The ADC build's owner round of a written record and
@@ -233,13 +233,14 @@ touch.
 
 On the RTL with the package's row product function but before the round
 buffer's sizing and the new registers the IQ build had given +38.8 ps and
-+146 ps in 74,008.4 um2, the same as before that function. The feedline's
-first run with the function, where the kernel tone cut each part product to
-the piece width before adding the two, had +26.8 ps with an ideal clock
-against +45.5 ps before the change, so the tone now adds at the function's
-width and cuts after the sum. The ADC build had +42.8 ps on the merged RTL
-just before the moments' select copies, and -2.4 ps on the same path in the
-first run with the function. Before those copies the IQ build missed by
++146 ps in 74,008.4 um2 (``make synth``), the same as before that function.
+The feedline's first run with the function (``make synth-fe``), where the
+kernel tone cut each part product to the piece width before adding the two,
+had +26.8 ps with an ideal clock against +45.5 ps before the change, so the
+tone now adds at the function's width and cuts after the sum. The ADC build
+(``make synth-adc``) had +42.8 ps on the merged RTL just before the moments'
+select copies, and -2.4 ps on the same path in the first run with the
+function. Before those copies the IQ build missed by
 7.4 ps and, in another run, by 16.2 ps with an ideal clock on the moments'
 add and product stages. The margins are smaller than the run-to-run spread
 of the ideal-clock figure.
@@ -659,7 +660,7 @@ Mutants
 
 * m008 left the table because its line is gone (the likelihood no longer
   builds its square in that function), and m031 was drawn for the lane in its
-  place, so 30 rows are active.
+  place, so 30 rows were then active.
 * m019 and m025 (reset values of two assembler registers that are reloaded
   before use) are the two waivers, each with its reason in the table.
 * m028 changes the reset value of the channel map's read register. No test
@@ -690,7 +691,7 @@ Mutants
   the kernel filter in its place. Over the 56 rows then active, ``make
   mutants`` gave 51 killed, 3 proved equivalent and 2 waived.
 * Six rows were drawn for the tagger's count of stray lead entries (m060 to
-  m065, seed 60, in the tagger's share), so 62 of the 65 rows are active.
+  m065, seed 60, in the tagger's share), so 62 of the 65 rows were then active.
   They were run alone, one job, from a table of those six rows (``make
   mutants MUTANTS_TABLE=... MUTANTS_ARGS=tagger JOBS=1``): five killed and one
   proved equivalent. ``tagger_adc_out_of_step`` kills four. m064 resets
