@@ -893,7 +893,8 @@ has been sent. The histogram bins are read directly at ``HIST[64 * y + x]``.
 ``HIST_SELECT``, ``HIST_OFFSET`` and ``HIST_SHIFT`` may be written only while
 ``FREEZE`` is set (a histogram clear may be running), and are otherwise refused (SLVERR, counted). The
 snapshot words ``MOMENT[i]`` can always be read. A ``MOMENT_SELECT`` write with
-state 3 is refused with SLVERR before any other check and is not counted.
+state 3, or with a channel past the build's last (32 or more in the ADC
+build), is refused with SLVERR before any other check and is not counted.
 Every statistics register resets to 0, so after reset nothing is frozen and
 the histogram takes channel 0, state 0.
 

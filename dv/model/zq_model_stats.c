@@ -655,7 +655,8 @@ int zqs_write(unsigned long long b_cycle, int addr, unsigned int data, int strb,
 
     /* checked first, not counted */
     if (strb != 0xf || !writable(addr) ||
-        (addr == ZQS_REG_MOMENT_SELECT && ((data >> 8) & 3) == 3)) {
+        (addr == ZQS_REG_MOMENT_SELECT &&
+         (((data >> 8) & 3) == 3 || (int)(data & 0xff) >= moment_channels))) {
         decide(dut_resp, CLEARING, what, &errors);
         return errors;
     }

@@ -89,8 +89,9 @@
 
   // REFUSALS OF THE SHARED REGISTER FILE
   // Each access is refused by the first check that applies to it. Value
-  // refusals (TIMEOUT of 0, MOMENT_SELECT state 3, a map index collision while
-  // drained) are not counted, and come before the state checks: a TIMEOUT of 0
+  // refusals (TIMEOUT of 0, MOMENT_SELECT state 3 or a channel past the last, a
+  // map index collision while drained) are not counted, and come before the
+  // state checks: a TIMEOUT of 0
   // while enabled and a MOMENT_SELECT state of 3 while not frozen or while the
   // moments clear runs stay uncounted. Statistics refusals (settings and
   // MOMENT_SELECT written and bins read while not frozen, capture reads while
@@ -155,6 +156,9 @@
     refused_stats_write(ZqRegMomentSelect, 32'(other_channel) | (32'd3 << 8), 1'b0);
     expect_stats_reg(ZqRegMomentSelect, moment_select);
     expect_snapshot(snapshot, "after a refused MOMENT_SELECT of state 3");
+    refused_stats_write(ZqRegMomentSelect, 32'(Channels + moment_channel), 1'b0);
+    expect_stats_reg(ZqRegMomentSelect, moment_select);
+    expect_snapshot(snapshot, "after a refused MOMENT_SELECT of a channel past the last");
     env_stats_ctrl(1'b0);
     refused_write(ZqRegTimeout, 32'h0, 1'b0);
     expect_model_reg(ZqRegTimeout);
