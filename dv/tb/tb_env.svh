@@ -72,6 +72,7 @@
     cfg_depth = 16;
     cfg_round_start = '0;
     swap_bank = 0;
+    frames_before_restart = 0;
     clear_tallies();
     reset_counter_timing();
   endfunction
@@ -301,14 +302,18 @@
   endtask
 
   // CONTROL
+  // A restart may find frames of the old run still in the output FIFO. A test
+  // that makes one sets frames_before_restart to their number, and the frame
+  // check takes up the new run once they have left (end_frame).
   task automatic on_restart();
     /* verilator no_inline_task */
     expected_shot = 0;
+    if (frame_beat != 0) fail("restart with a frame partly received");
+    if (frames_before_restart > 0) return;
     next_round = cfg_round_start;
     erase_prev();
     round_recs.delete();
     bank_of_round.delete();
-    if (frame_beat != 0) fail("restart with a frame partly received");
   endtask
 
   // Restart and enable in one write; the model restarts in the cycle the

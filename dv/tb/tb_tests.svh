@@ -665,6 +665,10 @@
       "handover_edge": test_handover_edge();
       "queue_full": test_queue_full();
       "wide_resync": test_wide_resync();
+      "disable_stream": test_disable_stream();
+      "drain_status": test_drain_status();
+      "restart_oor": test_restart_oor();
+      "restart_output": test_restart_output();
       default: run_stats_test(name);
     endcase
   endtask

@@ -106,6 +106,7 @@ module tb;
   longint unsigned frame_tally = 0;
   longint unsigned gap_frame_tally = 0;
   longint unsigned gap_round_tally = 0;
+  int frames_before_restart = 0;   // frames of the old run queued at a restart
   int prev_value[Channels];
   bit prev_erased[Channels];
   tb_round_recs round_recs[int];
@@ -336,6 +337,10 @@ module tb;
       check_entries(frame);
       next_round = frame.round + 16'd1;
     end
+    if (frames_before_restart > 0 && --frames_before_restart == 0) begin
+      next_round = cfg_round_start;
+      erase_prev();
+    end
   endfunction
 
   function automatic void erase_prev();
@@ -447,6 +452,7 @@ module tb;
   `include "tb_tests_stats.svh"
   `include "tb_tests_queue_full.svh"
   `include "tb_tests_wide.svh"
+  `include "tb_tests_drain.svh"
 
   initial begin
     longint unsigned limit;
