@@ -669,6 +669,8 @@
       "drain_status": test_drain_status();
       "restart_oor": test_restart_oor();
       "restart_output": test_restart_output();
+      "counter_statuses": test_counter_statuses();
+      "stat_skipped_timing": test_stat_skipped_timing();
       default: run_stats_test(name);
     endcase
   endtask

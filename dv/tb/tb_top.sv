@@ -453,6 +453,7 @@ module tb;
   `include "tb_tests_queue_full.svh"
   `include "tb_tests_wide.svh"
   `include "tb_tests_drain.svh"
+  `include "tb_tests_counters.svh"
 
   initial begin
     longint unsigned limit;
