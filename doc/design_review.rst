@@ -351,7 +351,8 @@ long random runs were added on further seeds.
        pending.
      - medium
      - Bad values are checked before the counted refusals.
-     - ``tb_zq_regfile``
+     - ``tb_zq_regfile``; ``drain_status`` (a zero ``TIMEOUT`` and a ``DEPTH``
+       of 17 while a round is held after ENABLE is cleared)
    * - Several long resynchronisations behind a stalled decoder merge into one
        gap frame of 2^15 rounds or more, which its first and last round cannot
        express.
