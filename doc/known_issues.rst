@@ -725,6 +725,19 @@ Weaknesses
   needs. ``top_wide_resync`` keeps its final round clear of those numbers,
   and the exact trace runs in the assembler's testbenches only.
 
+* No top-level test of the IQ build restarts with a swap pending. A restart
+  needs a drained block, and there every round below ``R_swap`` has been
+  handed over, so a swap completes within two cycles of the request's effect,
+  before the ``SWAP`` write is answered and the next write can be accepted.
+  The tagger's unit test and the cover ``c_swap_restart`` of the swap proof
+  reach the case. Once the round condition holds, an IQ build swap completes
+  within a cycle, so its keeping the condition shows at the ports only when
+  a resynchronisation moves the window base in that cycle, and no test aims
+  at it.
+* ``disable_stream`` holds ``b_ready`` high, so the response of the write that
+  clears ENABLE is taken in its first cycle. Whether a point may still be
+  accepted while that response waits for ``b_ready`` is not tested.
+
 * A stray lead entry near a clear of its ``OUT_OF_STEP`` bit may be counted
   on either side of the clear, as the specification allows. The design lets
   the clear win when both fall in one cycle, and the tests allow either.
@@ -938,8 +951,11 @@ Weaknesses
   bits), and each caller keeps the low bits it needs. Synthesis then merges
   the rows into the following sum only where the cut comes after that sum. A
   cut before it cost the kernel tone about 20 ps in a feedline run.
-* ``CNT_STAT_OVERFLOW`` and ``CNT_STAT_SKIPPED`` are read by the testbench
-  only at quiet points, so their delay bound of 16 cycles is not checked.
+* ``CNT_STAT_OVERFLOW`` is read by the testbench only at quiet points, so its
+  delay bound of 16 cycles is not checked. A saturating record needs 131,072
+  records of one entry first, which would make a test of the bound take
+  minutes. ``stat_skipped_timing`` holds ``CNT_STAT_SKIPPED`` to the bound, with
+  a skipped record on every clock and clears at random phases.
 * The statistics add about 24,800 um2, mostly 62 register-file macros.
   Packing two bins per 64-bit word would halve the histogram's macros.
 
