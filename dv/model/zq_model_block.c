@@ -1509,8 +1509,15 @@ static int bank_allowed(uint64_t t, uint16_t round, int joins, int status, int *
         *late = (out & OUT_OLD ? 1 : 0) | (out & OUT_SWAP_LATE ? 2 : 0);
         return late_mask | 1 << m.active | before;
     }
-    if (!m.pending)
+    /* A swap completed at once still leaves the old bank to every record that
+       takes its bank before the request takes effect, which can be as late as
+       the write response. */
+    if (!m.pending) {
+        if (m.req_valid && m.req_immediate && t + BASE_VIEW > m.req_accept &&
+            t <= m.req_response)
+            return 1 << m.active | 1 << m.req_old;
         return 1 << m.active;
+    }
     int old = m.active;
     int mask = 1 << swap_rule(round);
     if (swap_rule(round) == old) {

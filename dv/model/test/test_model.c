@@ -772,6 +772,21 @@ static void test_swap(void)
     CHECK_EQ(p.errors, 0);
     CHECK_EQ(p.llr, 25);
     CHECK_EQ(zqm_expected_counter(ZQM_CNT_SWAPS), 1);
+
+    /* UNMAPPED points of round R_swap accepted up to the response of such a
+       request may take their bank before it takes effect */
+    base_errors = swap_bench(w0, w1, 9);
+    zqm_swap_write(50);
+    CHECK_EQ(zqm_swap_requested(9, 50, 56), 0);
+    p = point(52, 49, 11, 9, 0, ZQM_ST_UNMAPPED, 0);
+    CHECK_EQ(p.errors, 0);
+    CHECK_EQ(p.mask, 3);
+    p = point(56, 49, 11, 9, 0, ZQM_ST_UNMAPPED, 0);
+    CHECK_EQ(p.errors, 0);
+    p = point(57, 49, 11, 9, 0, ZQM_ST_UNMAPPED, 0);
+    CHECK_EQ(p.errors, 1);
+    CHECK_EQ(p.mask, 2);
+    CHECK_EQ(zqm_errors() - base_errors, 1);
 }
 
 static void test_swap_due(void)
