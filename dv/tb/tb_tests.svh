@@ -669,6 +669,7 @@
       "drain_status": test_drain_status();
       "restart_oor": test_restart_oor();
       "restart_output": test_restart_output();
+      "swap_effect": test_swap_effect();
       "counter_statuses": test_counter_statuses();
       "stat_skipped_timing": test_stat_skipped_timing();
       default: run_stats_test(name);

@@ -306,3 +306,94 @@
     if (gap_frame_tally != 0) fail($sformatf("%0d gap frames", gap_frame_tally));
     expect_activity(2 * 50, 50);
   endtask
+
+  // SWAP THAT COMPLETES AT ONCE, BESIDE UNMAPPED RECORDS
+  // With no round opened since the restart and only UNMAPPED records, which
+  // read no bank, a swap completes in the cycle its request takes effect.
+  // CNT_SWAPS counts it from A + 6 for a SWAP write accepted in cycle A, the
+  // first cycle with the new bank active, so the request takes effect in
+  // A + 5. A record takes its bank three cycles after its point's acceptance,
+  // and in A + 5 that is still the old bank, so points accepted up to A + 2
+  // report the old bank and later ones the new bank.
+  task automatic test_swap_effect();
+    /* verilator no_inline_task */
+    logic [15:0] start;
+    logic [15:0] r_swap;
+    logic [1:0] resp;
+    logic [31:0] status;
+    logic [63:0] points[$];
+    longint unsigned accepted_at;
+    longint unsigned first;
+    int old_bank, new_bank, expected;
+    int channel;
+    int unsigned trials = 10;
+    int unsigned old_records = 0, new_records = 0;
+
+    reset_block();
+    start = 16'($urandom);
+    bring_up(2, 0, 1000, 16, start, 64'($urandom), 2, 0.0);
+    keep_fb_log = 1;
+    u_source.gap_percent = 0;
+    u_sink.set_mode(SinkAlways);
+    channel = unmapped_channel();
+    for (int trial = 0; trial < trials; trial++) begin
+      load_generated(64'($urandom), 2, 0.0);
+      fb_log.delete();
+      for (int k = 0; k < 120; k++)
+        points.push_back(make_point(channel, start + 16'($urandom_range(300, 0)) - 16'd150,
+                                    1'($urandom), $urandom_range(65535, 0) - 32768,
+                                    $urandom_range(65535, 0) - 32768, $urandom_range(3, 0)));
+      first = u_source.accepted;
+      foreach (points[k]) u_source.push(points[k]);
+      points.delete();
+      wait_cycles($urandom_range(30, 10) + trial);
+
+      old_bank = swap_bank;
+      u_axil.max_delay = 0;
+      request_swap(resp, r_swap);
+      u_axil.max_delay = 3;
+      accepted_at = u_axil.accept_cycle;
+      new_bank = swap_bank;
+      if (resp != ZqRespOkay) fail($sformatf("swap %0d refused", trial));
+      if (r_swap != start) fail($sformatf("R_SWAP %0d with no round opened, window base %0d",
+                                          r_swap, start));
+      read_status(status);
+      if (status[2] || int'(status[3]) != new_bank)
+        fail($sformatf("STATUS 0x%08h after a swap that completes at once", status));
+      reg_expect(ZqRegCounterBase + 4 * ZqCntSwaps, 32'(swap_tally));
+      u_source.wait_idle();
+      wait_cycles(40);
+
+      // banks by acceptance cycle
+      $display("swap effect: trial %0d, SWAP write accepted in cycle %0d, answered in cycle %0d",
+               trial, accepted_at, u_axil.response_cycle);
+      foreach (fb_log[n]) begin
+        if (fb_log[n].record.status != ZqStUnmapped) begin
+          fail($sformatf("record of status %0d on a disabled channel", fb_log[n].record.status));
+          continue;
+        end
+        expected = (fb_log[n].accepted + 3 <= accepted_at + 5) ? old_bank : new_bank;
+        if (expected == old_bank) old_records++;
+        else new_records++;
+        if (int'(fb_log[n].record.bank) != expected)
+          fail($sformatf({"swap %0d accepted in cycle %0d: UNMAPPED point accepted in cycle %0d ",
+                          "on bank %0d, expected %0d"}, trial, accepted_at, fb_log[n].accepted,
+                         fb_log[n].record.bank, expected));
+      end
+      if (u_source.accepted - first != 120) fail("stream cut short");
+
+      // a drained block and a restart, so that no round is opened
+      disable_block();
+      wait_drained();
+      start += 16'($urandom_range(1000, 1));
+      set_static(cfg_timeout, cfg_depth, start);
+      restart_enable();
+    end
+    send_rounds(start, 3);
+    finish_run();
+    $display("swap effect: %0d trials, %0d records on the old bank, %0d on the new", trials,
+             old_records, new_records);
+    if (old_records < trials * 5 || new_records < trials * 5)
+      fail($sformatf("%0d records on the old bank and %0d on the new", old_records, new_records));
+    expect_activity(trials * 120, 3);
+  endtask
