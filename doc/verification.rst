@@ -299,9 +299,10 @@ missed (``top_queue_full``, ``adc_refusals``, ``adc_kernel_256``,
 ``adc_depth_16`` and ``adc_swap_mid_round``). ``adc_zero_gap`` and
 ``adc_accuracy_2`` are in it for the likelihood tie of the ADC build, which
 each reaches once in the full run. It also holds the directed IQ tests of the
-drain, restart and counter timing rules (``top_disable_stream``,
+drain, restart, swap effect and counter timing rules (``top_disable_stream``,
 ``top_drain_status``, ``top_restart_oor``, ``top_restart_output``,
-``top_counter_statuses`` and ``top_stat_skipped_timing``), each about as
+``top_swap_effect``, ``top_counter_statuses`` and
+``top_stat_skipped_timing``), each about as
 short as ``top_smoke``. It shares its benches with ``make coverage``
 (``COV_BENCH_DIR``).
 
