@@ -443,6 +443,23 @@ and 26, which are now lines of their own:
   rule is stated for the ADC build only for triggers accepted after the
   request took effect. The design was not changed.
 
+``top_swap_effect`` failed in the simulator on its first run, on the
+reference model, not the design. Its first trial (seed 1) restarted the
+block, sent UNMAPPED points on every clock and requested a swap, with no
+round opened, so the swap completes in the cycle its request takes effect.
+The ``SWAP`` write was accepted in cycle 652 and answered in cycle 658, with
+``R_swap`` equal to the window base. The design gave the old bank to the
+points accepted up to cycle 654 and the new bank from cycle 655 on, which is
+what the section "Parameter banks and the swap" of the interface
+specification requires with the effect in cycle 657 (``A + 5``), the cycle
+before ``CNT_SWAPS`` counts the swap. The model allowed only the new bank
+for the points of cycles 652 and 654, whose rounds lay at or above
+``R_swap``: for a swap completed at once it dropped the allowance that a
+record accepted up to the write response may keep the old bank, which it
+makes for a pending swap. It now makes it in both cases, a model self-test
+covers it, and the test passes in both simulators. Nine of the ten trials
+of that run had one or two such points.
+
 The round buffer's proof of the IQ build without the limit on rounds in
 flight that its harness then had (task ``iq_span``) failed in cycle 4, on a
 fault of the design, now fixed:
