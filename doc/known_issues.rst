@@ -444,6 +444,23 @@ and 26, which are now lines of their own:
   rule is stated for the ADC build only for triggers accepted after the
   request took effect. The design was not changed.
 
+``top_swap_effect`` failed in the simulator on its first run, on the
+reference model, not the design. Its first trial (seed 1) restarted the
+block, sent UNMAPPED points on every clock and requested a swap, with no
+round opened, so the swap completes in the cycle its request takes effect.
+The ``SWAP`` write was accepted in cycle 652 and answered in cycle 658, with
+``R_swap`` equal to the window base. The design gave the old bank to the
+points accepted up to cycle 654 and the new bank from cycle 655 on, which is
+what the section "Parameter banks and the swap" of the interface
+specification requires with the effect in cycle 657 (``A + 5``), the cycle
+before ``CNT_SWAPS`` counts the swap. The model allowed only the new bank
+for the points of cycles 652 and 654, whose rounds lay at or above
+``R_swap``: for a swap completed at once it dropped the allowance that a
+record accepted up to the write response may keep the old bank, which it
+makes for a pending swap. It now makes it in both cases, a model self-test
+covers it, and the test passes in both simulators. Nine of the ten trials
+of that run had one or two such points.
+
 The round buffer's proof of the IQ build without the limit on rounds in
 flight that its harness then had (task ``iq_span``) failed in cycle 4, on a
 fault of the design, now fixed:
@@ -726,6 +743,19 @@ Weaknesses
   needs. ``top_wide_resync`` keeps its final round clear of those numbers,
   and the exact trace runs in the assembler's testbenches only.
 
+* No top-level test of the IQ build restarts with a swap pending. A restart
+  needs a drained block, and there every round below ``R_swap`` has been
+  handed over, so a swap completes within two cycles of the request's effect,
+  before the ``SWAP`` write is answered and the next write can be accepted.
+  The tagger's unit test and the cover ``c_swap_restart`` of the swap proof
+  reach the case. Once the round condition holds, an IQ build swap completes
+  within a cycle, so its keeping the condition shows at the ports only when
+  a resynchronisation moves the window base in that cycle, and no test aims
+  at it.
+* ``disable_stream`` holds ``b_ready`` high, so the response of the write that
+  clears ENABLE is taken in its first cycle. Whether a point may still be
+  accepted while that response waits for ``b_ready`` is not tested.
+
 * A stray lead entry near a clear of its ``OUT_OF_STEP`` bit may be counted
   on either side of the clear, as the specification allows. The design lets
   the clear win when both fall in one cycle, and the tests allow either.
@@ -939,8 +969,11 @@ Weaknesses
   bits), and each caller keeps the low bits it needs. Synthesis then merges
   the rows into the following sum only where the cut comes after that sum. A
   cut before it cost the kernel tone about 20 ps in a feedline run.
-* ``CNT_STAT_OVERFLOW`` and ``CNT_STAT_SKIPPED`` are read by the testbench
-  only at quiet points, so their delay bound of 16 cycles is not checked.
+* ``CNT_STAT_OVERFLOW`` is read by the testbench only at quiet points, so its
+  delay bound of 16 cycles is not checked. A saturating record needs 131,072
+  records of one entry first, which would make a test of the bound take
+  minutes. ``stat_skipped_timing`` holds ``CNT_STAT_SKIPPED`` to the bound, with
+  a skipped record on every clock and clears at random phases.
 * The statistics add about 24,800 um2, mostly 62 register-file macros.
   Packing two bins per 64-bit word would halve the histogram's macros.
 
