@@ -14,8 +14,8 @@ level of its build.
 The known-issues list holds no data corruption and no hang. The last one, a
 record of a round already handed over discarded by the round buffer once
 2^16 or more rounds are in flight, is fixed (see `Failing tests`_). Every
-test passes in the simulator and, in the full ``make coverage`` run or on a
-bench of its own, in Verilator.
+test passes in the simulator and, in the full ``make coverage`` run on the
+release RTL, in Verilator.
 
 Sign-off
 --------
@@ -512,8 +512,9 @@ cover task reaches 2^16 or more rounds in flight with a record of a handed
 over round written, which the buffer's range alone took as stale. The
 assertion ``a_owner_written`` checks the rule in every simulation.
 
-In the full ``make coverage`` run ``adc_out_of_step`` failed in Verilator
-only: ``OUT_OF_STEP`` read 0x7 where the test expected no bit of the three
+In the earlier full ``make coverage`` run, on the RTL before the round
+buffer's owner rule, ``adc_out_of_step`` failed in Verilator only:
+``OUT_OF_STEP`` read 0x7 where the test expected no bit of the three
 feedlines in step. The testbench was wrong. In the phase where the test
 feedline runs 40 rounds ahead, the feedline with the longest window drifted
 one window behind the others, so two of its far triggers (rounds 43876 and
@@ -523,10 +524,11 @@ feedline's rounds in cycle 18717, as the section "Tagging in the ADC build"
 of the interface specification requires, and the model did the same. The
 other three feedlines then were out of step, and their 16th stray lead
 entries set their bits. The test now places the other feedlines' windows
-before each far window of the test feedline, so in-range entries lie
-between its far lead entries. It passes in the simulator and in Verilator
-(seeds 1 to 4 on a bench built from the fixed tree). The simulator's random
-streams had never placed two far windows back to back.
+before each far window of the test feedline, so in-range entries lie between
+its far lead entries. It passes in the simulator and in Verilator (seeds 1
+to 4 on a bench built from the fixed tree, and in the full run on the
+release RTL). The simulator's random streams had never placed two far
+windows back to back.
 
 While a further ``always`` block stood in the ADC testbench module, the
 random streams of the test sequence moved, so ``adc_model_random_2`` and
@@ -590,15 +592,13 @@ trigger select's window base and swap-late flags for the second).
 Coverage
 ~~~~~~~~
 
-* ``make coverage JOBS=4`` over the whole list of 133 tests gives 99.2% of
-  lines and 98.3% of branches in the IQ build, 99.4% and 98.7% in the ADC
-  build, and 99.4% and 98.7% in the whole of ``rtl/``, and reaches every cover
-  point (40 of the IQ build, 75 of the ADC build). Its builds took 4,720 CPU s
-  (1,051 s wall) and its runs 3,649 CPU s (1,018 s wall) on a shared machine
-  of 8 cores. Only ``adc_out_of_step`` failed there, on a fault of its
-  testbench fixed since (see `Failing tests`_). The run was made on the RTL
-  before the round buffer's owner rule for the IQ build, which adds lines
-  that only the tests of more than 2^16 rounds in flight reach.
+* ``make coverage JOBS=3`` on the release RTL passes all 138 tests of the
+  list, gives 99.2% of lines and 98.3% of branches in the IQ build, 99.4% and
+  98.7% in the ADC build, and 99.4% and 98.7% in the whole of ``rtl/``, and
+  reaches every cover point (40 of the IQ build, 75 of the ADC build). It
+  took 86 minutes on a shared machine of 8 cores. Its builds took 4,712 CPU s
+  (2,363 s wall) and its runs 4,591 CPU s (2,788 s wall). The run is not in
+  CI, so a change after it is held only to ``make coverage-ci``.
 * In the coverage run the ADC build's bind of the swap mid-round point read
   the tagger's held flag by a name that the ADC top does not declare. The
   simulator took it as an implicit net that nothing drives (unknown in every
@@ -610,7 +610,8 @@ Coverage
   coverage-ci`` passed every test and gave 99.1% of lines and 97.9% of
   branches in the IQ build, 99.3% and 98.4% in the ADC build and in the whole
   of ``rtl/``, and missed one cover point, the ADC build's likelihood tie. The
-  two tests reach it in the full run, which is why they were added.
+  two tests reach it in the full run (once each), which is why they were
+  added.
 * In Verilator the ten ADC tests of the CI list no longer run the same
   stimulus for a given seed since the ADC environment's tasks are out of
   line. All pass before and after with the same cover points, but their

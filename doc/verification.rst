@@ -183,27 +183,40 @@ signals of one instance. The units with several instances in the ADC build
 Results
 -------
 
-``make coverage JOBS=4 COV_BUILD_JOBS=4`` ran over the whole test list (133
-lines, 40 unit and 93 top-level) on the present RTL, testbenches and model.
-All pass but ``adc_out_of_step``, which failed in Verilator only on a fault
-of its testbench, fixed since (see the known issues). Its data are not
-merged. Every cover point of both
-builds is reached: 40 of 40 in the IQ build and 75 of 75 in the ADC build.
-Nothing is excluded beyond ``dv/coverage.vlt``.
+``make coverage JOBS=3`` ran over the whole test list (138 lines, 43 unit and
+95 top-level) on the release RTL, testbenches and model, with every bench
+built from scratch. All 138 tests pass, so the data of every line are
+merged, and ``dv/tests/known_failing_verilator.list`` is empty. Every cover
+point of both builds is reached: 40 of 40 in the IQ build and 75 of 75 in
+the ADC build. Nothing is excluded beyond ``dv/coverage.vlt``.
 
 ========================  ===================  ===================  =====================
 scope                     lines                branches             make target
 ========================  ===================  ===================  =====================
-IQ build                  99.2% (1,429/1,440)  98.3% (700/712)      ``make coverage``
-ADC build                 99.4% (1,864/1,875)  98.7% (924/936)      ``make coverage``
-whole ``rtl/``            99.4% (1,868/1,879)  98.7% (932/944)      ``make coverage``
+IQ build                  99.2% (1,438/1,449)  98.3% (714/726)      ``make coverage``
+ADC build                 99.4% (1,873/1,884)  98.7% (938/950)      ``make coverage``
+whole ``rtl/``            99.4% (1,877/1,888)  98.7% (946/958)      ``make coverage``
 ========================  ===================  ===================  =====================
 
-The run took 1,051 s of wall time for its builds and 1,018 s for its runs on
-4 jobs, with a seed sweep in Verilator sharing the 8 cores (load 8 to 14).
-The builds took 4,720 CPU s and the runs 3,649.
+The run took 86 minutes, 2,363 s of wall time for its builds and 2,788 s for
+its runs, on 3 jobs. Three benches are built at a time, each with three
+compile jobs. Other jobs shared the 8 cores. The one-minute load average
+was 14 to 25 during the builds and 10 to 31 during the runs, against 0.2 when
+the run started. The builds took 4,712 CPU s (user and system), 571 in
+Verilator's step and 4,141 in the compiles. Of these the ADC bench took 191
+and 796, the swap testbench of the ADC build 193 and 612, and the detector
+assembler's unit testbench 16 and 525. The runs took 4,591 CPU s: 1,298 for
+the 54 IQ top-level tests, 3,052 for the 41 ADC ones and 241 for the 43 unit
+tests. The longest was ``adc_random_stress_4`` with 327 CPU s.
 
-The earlier run on the RTL before the version register, ``OUT_OF_STEP``, the
+The earlier full run, over 133 lines on the RTL before the round buffer's
+owner rule, gave the same percentages. The RTL has 9 more lines and 14 more
+branches since, and in each scope this run misses as many points as that one
+did, 11 lines and 12 branches (1,429 of 1,440 lines and 700 of 712 branches
+in the IQ build then). ``adc_out_of_step`` failed there on a fault of its
+testbench, fixed since (see the known issues).
+
+An earlier run on the RTL before the version register, ``OUT_OF_STEP``, the
 round buffer's sizing and the row product reached 39 of the IQ build's 40
 cover points and 64 of the ADC build's 75. The tests added since for the
 points it missed are ``top_queue_full`` (the IQ build's queue-full drop),
@@ -344,12 +357,11 @@ machine finish within its 120 minutes. Other jobs loaded the machine
 during part of the run, which raises the CPU time of each step, and the
 steps were not timed one by one.
 
-The full run above was made before the fixes of three unit testbenches
-(``lane``, ``regfile_adc`` and ``regfile_adc_2``), which then failed in
-Verilator only, so their data are not in its figures. Their testbenches had
-marked values they do not know with X, which Verilator reads as 0. With
-explicit flags in place of the marker, the three pass in Verilator (``make
-coverage COV_TESTS="lane regfile_adc regfile_adc_2"``) as in the simulator.
+Three unit tests (``lane``, ``regfile_adc`` and ``regfile_adc_2``) once
+failed in Verilator only. Their testbenches had marked values they do not
+know with X, which Verilator reads as 0. With explicit flags in place of the
+marker, the three pass in Verilator as in the simulator, and their data are
+in the figures of the full run above.
 
 Formal proofs
 -------------
