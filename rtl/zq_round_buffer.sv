@@ -562,6 +562,91 @@ module zq_round_buffer #(
         WordsPerSlot
     );
 
+  // SLOT OWNERS FROM THE PORTS
+  // The owner checks keep their own record of each slot's round, built from the handovers,
+  // leaves and restarts at the ports, so that a fault in the owner registers above cannot hide
+  // from them. A handover wins over the leave of the slot's previous round in the same cycle.
+  logic [Slots-1:0] rule_owned;
+  zq_round_t rule_round[Slots];
+  zq_gen_t rule_gen[Slots];
+  logic [Slots-1:0] rule_owned_q;
+  zq_round_t rule_round_q[Slots];
+  zq_gen_t rule_gen_q[Slots];
+
+  always_comb begin
+    for (int unsigned s = 0; s < Slots; s++) begin
+      rule_owned[s] = rule_owned_q[s];
+      rule_round[s] = rule_round_q[s];
+      rule_gen[s]   = rule_gen_q[s];
+      if (restart_i) begin
+        rule_owned[s] = 1'b0;
+      end else if (close_valid_i && close_i.kind == ZqCloseRound &&
+                   close_i.slot == ZqSlotW'(s)) begin
+        rule_owned[s] = 1'b1;
+        rule_round[s] = close_i.round;
+        rule_gen[s]   = close_i.generation;
+      end else if (leave_valid_i && leave_slot_i == SlotW'(s)) begin
+        rule_owned[s] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rule_owned_q <= '0;
+    end else begin
+      rule_owned_q <= rule_owned;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rule_round_q <= rule_round;
+    rule_gen_q   <= rule_gen;
+  end
+
+  // RECORDS AGAINST THE OWNERS
+  // A record is checked in the cycle after it arrives, against the owners after its arrival
+  // cycle. The generation is compared in the ADC build only.
+  logic arrival;
+  logic arrival_valid_q;
+  logic [SlotW-1:0] arrival_slot_q;
+  logic [PosW-1:0] arrival_position_q;
+  zq_round_t arrival_round_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  zq_gen_t arrival_gen_q;  // ADC build only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic arrival_owned;
+  logic arrival_own;
+
+  if (Cfg.build == ZqBuildAdc) begin : g_arrival_adc
+    assign arrival = res_valid_i && res_i.rec.in_frame;
+    assign arrival_own = arrival_owned &&
+        rule_round_q[arrival_slot_q] == arrival_round_q &&
+        rule_gen_q[arrival_slot_q] == arrival_gen_q;
+  end else begin : g_arrival_iq
+    assign arrival = res_valid_i && (res_i.rec.status inside {ZqStNormal, ZqStOverrun});
+    assign arrival_own = arrival_owned && rule_round_q[arrival_slot_q] == arrival_round_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_valid_q <= 1'b0;
+    end else begin
+      arrival_valid_q <= arrival;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arrival) begin
+      arrival_slot_q <= res_i.rec.slot[SlotW-1:0];
+      arrival_position_q <= res_i.rec.position[PosW-1:0];
+      arrival_round_q <= res_i.rec.round;
+      arrival_gen_q <= res_i.rec.generation;
+    end
+  end
+
+  assign arrival_owned = arrival_valid_q && rule_owned_q[arrival_slot_q];
+
   if (Cfg.build != ZqBuildAdc) begin : g_iq_checks
     // SLOT TAGS
     // A round holds its slot from its first record or its mask until it is read out, dropped or
@@ -789,27 +874,24 @@ module zq_round_buffer #(
           "zq_round_buffer: record for round %0d arrives while its frame is read", record_round_q
       );
 
-    // RECORDS OF THE QUEUED ROUND
-    // A record of the round queued at its slot, or handed over to it in the record's check
-    // cycle, is written however many rounds are in flight.
-    logic record_queued;
-    logic queued_dropped;
+    // RECORDS OF THE OWNER
+    // A record of its slot's owner is written in its check cycle, however many rounds are in
+    // flight.
+    logic owner_dropped;
 
-    assign record_queued = (mask_write && mask_slot_q == record_slot_q) ?
-      token_round_q == record_round_q :
-      queued_q[record_slot_q] && tag_q[record_slot_q] == record_round_q;
-    assign queued_dropped = record_valid_q && record_queued && !write;
+    assign owner_dropped = arrival_own && !(write && write_slot == arrival_slot_q &&
+        write_position == arrival_position_q);
 
     a_owner_written :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !queued_dropped)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !owner_dropped)
     else
       $error(
-          "zq_round_buffer: record of round %0d discarded, although its round holds slot %0d",
+          "zq_round_buffer: record of round %0d discarded, although its round owns slot %0d",
           $sampled(
-              record_round_q
+              arrival_round_q
           ),
           $sampled(
-              record_slot_q
+              arrival_slot_q
           )
       );
   end else begin : g_adc_checks
@@ -819,7 +901,6 @@ module zq_round_buffer #(
 
     logic [Slots-1:0] over;
     zq_round_t put_round_q;
-    zq_gen_t put_gen_q;
     logic late_put;
     logic start_wrong;
     logic claim_taken;
@@ -835,7 +916,6 @@ module zq_round_buffer #(
     always_ff @(posedge clk_i) begin
       if (record_valid_q) begin
         put_round_q <= record_round_q;
-        put_gen_q   <= g_adc.record_gen_q;
       end
     end
 
@@ -999,14 +1079,46 @@ module zq_round_buffer #(
     end
 
     // WRITES
+    // A record is written one cycle after its check. A record of its slot's owner is written
+    // there unless the owner leaves in the check cycle, and a record for a slot that another
+    // round owns is never written.
     logic outcome_wrong;
+    logic owner_leaving;
+    logic owner_record_q;
+    logic foreign_record_q;
+    logic [SlotW-1:0] checked_slot_q;
+    logic [PosW-1:0] checked_position_q;
+    zq_round_t checked_round_q;
+    zq_round_t checked_owner_q;
     logic put_foreign;
+    logic owner_dropped;
 
     assign outcome_wrong = (g_adc.put_q || g_adc.put_discard_q) != g_adc.put_valid_q ||
         (g_adc.put_q && g_adc.put_discard_q);
-    assign put_foreign = g_adc.put_q && g_adc.owned_q[g_adc.put_slot_q] &&
-        !(g_adc.owner_round_q[g_adc.put_slot_q] == put_round_q &&
-          g_adc.owner_gen_q[g_adc.put_slot_q] == put_gen_q);
+    assign owner_leaving = leave_valid_i && leave_slot_i == arrival_slot_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owner_record_q   <= 1'b0;
+        foreign_record_q <= 1'b0;
+      end else begin
+        owner_record_q   <= arrival_own && !owner_leaving && !restart_i;
+        foreign_record_q <= arrival_owned && !arrival_own && !restart_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (arrival_valid_q) begin
+        checked_slot_q <= arrival_slot_q;
+        checked_position_q <= arrival_position_q;
+        checked_round_q <= arrival_round_q;
+        checked_owner_q <= rule_round_q[arrival_slot_q];
+      end
+    end
+
+    assign put_foreign = foreign_record_q && write;
+    assign owner_dropped = owner_record_q && !(write && write_slot == checked_slot_q &&
+        write_position == checked_position_q);
 
     a_record_outcome :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !outcome_wrong)
@@ -1018,36 +1130,15 @@ module zq_round_buffer #(
       $error(
           "zq_round_buffer: record of round %0d written into slot %0d of round %0d",
           $sampled(
-              put_round_q
+              checked_round_q
           ),
           $sampled(
-              g_adc.put_slot_q
+              checked_slot_q
           ),
           $sampled(
-              g_adc.owner_round_q[g_adc.put_slot_q]
+              checked_owner_q
           )
       );
-
-    // A record of its slot's owner, or of the round handed over to the slot in its check cycle,
-    // is written, unless that round leaves in the check cycle.
-    logic owner_record;
-    logic owner_record_q;
-    logic owner_dropped;
-
-    assign owner_record = record_valid_q && !g_adc.leaving && (g_adc.claimed ?
-        g_adc.token_q.round == record_round_q && g_adc.token_q.generation == g_adc.record_gen_q :
-        g_adc.owned_q[record_slot_q] && g_adc.owner_round_q[record_slot_q] == record_round_q &&
-        g_adc.owner_gen_q[record_slot_q] == g_adc.record_gen_q);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        owner_record_q <= 1'b0;
-      end else begin
-        owner_record_q <= owner_record && !restart_i;
-      end
-    end
-
-    assign owner_dropped = owner_record_q && !g_adc.put_q;
 
     a_owner_written :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !owner_dropped)
@@ -1055,10 +1146,10 @@ module zq_round_buffer #(
       $error(
           "zq_round_buffer: record of round %0d discarded, although its round owns slot %0d",
           $sampled(
-              put_round_q
+              checked_round_q
           ),
           $sampled(
-              g_adc.put_slot_q
+              checked_slot_q
           )
       );
 
