@@ -60,3 +60,4 @@ rtl/zq_ram_1r1w.sv
 rtl/zq_round_buffer.sv
 dv/formal/zq_round_buffer_harness.sv
 dv/formal/zq_round_buffer_iq_harness.sv
+dv/formal/zq_round_buffer_model.svh

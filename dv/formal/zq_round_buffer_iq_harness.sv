@@ -44,17 +44,12 @@ module zq_round_buffer_iq_harness
     input logic [       SlotW-1:0] mask_slot_i
 );
 
-  localparam int unsigned MaskW = 2 ** ZqPosW;
-  localparam int unsigned DataW = 4 * $bits(zq_entry_t);
-  localparam int unsigned CountW = $clog2(Positions + 1);
-  localparam int unsigned TakenW = $clog2(Slots + 1);
-  localparam int unsigned Held = 1;
-  localparam int unsigned Reach = 2 * Held;  // rounds the tagger can still hold
-
   // Records of a round reach the buffer until 2 cycles after its handover, and the queue takes
   // the round from 4 cycles after it. In the chip these are 19 and 21 cycles.
   localparam logic [1:0] LastRecordAge = 2'd1;
   localparam logic [1:0] WaitAge = 2'd3;
+
+  `include "zq_round_buffer_model.svh"
 
   localparam zq_cfg_t Cfg = '{
       build: ZqBuildIq,
@@ -68,82 +63,8 @@ module zq_round_buffer_iq_harness
       out_fifo_depth: 4
   };
 
-  typedef logic [SlotW-1:0] slot_t;
-
-  function automatic logic [CountW-1:0] ones(logic [Positions-1:0] bits);
-    logic [CountW-1:0] total;
-    total = '0;
-    for (int unsigned p = 0; p < Positions; p++) begin
-      total = total + CountW'(bits[p]);
-    end
-    return total;
-  endfunction
-
-  // RESET
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
-
-  // TAGGER AND QUEUE MODEL
-  // A round token takes the next slot, and a skip keeps it for the first round after its range.
-  // Rounds and skips leave the queue in handover order, and the next round to emit follows the
-  // last round or skip range that left.
-  zq_round_t next_round_q;
-  slot_t next_slot_q;
-  slot_t oldest_q;
-  logic [TakenW-1:0] taken_q;
-  zq_round_t next_emit_q;
-
-  logic [Slots-1:0] owned_q;
-  zq_round_t owner_round_q[Slots];
-  logic [Positions-1:0] owner_mask_q[Slots];
+  // AGE OF EACH HANDOVER
   logic [1:0] age_q[Slots];  // cycles since the handover, less one, saturating
-
-  // Skips waiting, front first, each with the rounds handed over ahead of it
-  logic [1:0] skip_valid_q;
-  zq_round_t skip_last_q[2];
-  logic [TakenW-1:0] skip_ahead_q[2];
-  logic [1:0] skip_kept_valid;
-  zq_round_t skip_kept_last[2];
-  logic [TakenW-1:0] skip_kept_ahead[2];
-
-  logic claim_in;
-  logic skip_in;
-  logic leave_head;
-  logic skip_front;
-  logic skip_out;
-  zq_close_t close;
-  logic [MaskW-1:0] close_mask;
-  slot_t leave_slot;
-  logic [TakenW-1:0] taken_left;
-
-  assign claim_in = close_valid_i && !close_skip_i;
-  assign skip_in = close_valid_i && close_skip_i;
-  assign leave_slot = oldest_q;
-  assign skip_front = skip_valid_q[0] && skip_ahead_q[0] == '0;
-  assign leave_head = leave_valid_i;
-  assign skip_out = skip_leave_i;
-  assign taken_left = taken_q - TakenW'(leave_head);
-
-  // skips after this cycle's departures
-  always_comb begin
-    skip_kept_valid = skip_out ? {1'b0, skip_valid_q[1]} : skip_valid_q;
-    skip_kept_last[0] = skip_out ? skip_last_q[1] : skip_last_q[0];
-    skip_kept_last[1] = skip_last_q[1];
-    skip_kept_ahead[0] = skip_out ? skip_ahead_q[1] : skip_ahead_q[0];
-    skip_kept_ahead[1] = skip_ahead_q[1];
-    for (int unsigned k = 0; k < 2; k++) begin
-      if (leave_head && skip_kept_ahead[k] != '0) begin
-        skip_kept_ahead[k] = skip_kept_ahead[k] - TakenW'(1);
-      end
-    end
-  end
 
   always_comb begin
     close = '0;
@@ -154,91 +75,22 @@ module zq_round_buffer_iq_harness
     close.final_round = 1'b0;
     close.arrived = close_skip_i ? '0 : ZqCountW'(ones(close_mask_i));
     close.generation = '0;
-    close_mask = close_skip_i ? '0 : MaskW'(close_mask_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_round_q <= '0;
-      next_slot_q <= '0;
-      oldest_q <= '0;
-      taken_q <= '0;
-      next_emit_q <= '0;
-      owned_q <= '0;
-      skip_valid_q <= '0;
       for (int unsigned s = 0; s < Slots; s++) begin
         age_q[s] <= '0;
       end
-    end else if (restart_i) begin
-      next_round_q <= round_start_i;
-      next_slot_q <= '0;
-      oldest_q <= '0;
-      taken_q <= '0;
-      next_emit_q <= round_start_i;
-      owned_q <= '0;
-      skip_valid_q <= '0;
-    end else begin
+    end else if (!restart_i) begin
       for (int unsigned s = 0; s < Slots; s++) begin
         if (owned_q[s] && age_q[s] != WaitAge) begin
           age_q[s] <= age_q[s] + 2'd1;
         end
       end
-
-      if (close_valid_i) begin
-        next_round_q <= close.last + zq_round_t'(1);
-      end
       if (claim_in) begin
-        next_slot_q <= next_slot_q + slot_t'(1);
-        owned_q[next_slot_q] <= 1'b1;
-        owner_round_q[next_slot_q] <= close.round;
-        owner_mask_q[next_slot_q] <= close_mask_i;
         age_q[next_slot_q] <= '0;
       end
-      if (leave_head) begin
-        oldest_q <= oldest_q + slot_t'(1);
-        next_emit_q <= owner_round_q[leave_slot] + zq_round_t'(1);
-        if (!(claim_in && next_slot_q == leave_slot)) begin
-          owned_q[leave_slot] <= 1'b0;
-        end
-      end
-      if (skip_out) begin
-        next_emit_q <= skip_last_q[0] + zq_round_t'(1);
-      end
-      taken_q <= taken_left + TakenW'(claim_in);
-
-      // skips in order, each counting the rounds still ahead of it
-      skip_valid_q <= skip_kept_valid;
-      skip_last_q <= skip_kept_last;
-      skip_ahead_q <= skip_kept_ahead;
-      if (skip_in) begin
-        skip_valid_q[skip_kept_valid[0]] <= 1'b1;
-        skip_last_q[skip_kept_valid[0]]  <= close_last_i;
-        skip_ahead_q[skip_kept_valid[0]] <= taken_left;
-      end
-    end
-  end
-
-  // ROUNDS IN FLIGHT
-  // From the next round to emit to the end of the newest handover, counted without wrapping. A
-  // skip covers at most 2^15 rounds, so each step fits the round width.
-  localparam int unsigned SpanW = ZqRoundW + 2;
-  localparam logic [SpanW-1:0] Wrap = SpanW'(1) << ZqRoundW;
-
-  zq_round_t span_in;
-  zq_round_t span_out;
-  logic [SpanW-1:0] span_q;
-
-  assign span_in = close_valid_i ? close.last + zq_round_t'(1) - next_round_q : '0;
-  assign span_out = skip_out ? skip_last_q[0] + zq_round_t'(1) - next_emit_q :
-      zq_round_t'(leave_head);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      span_q <= '0;
-    end else if (restart_i) begin
-      span_q <= '0;
-    end else begin
-      span_q <= span_q + SpanW'(span_in) - SpanW'(span_out);
     end
   end
 
@@ -248,13 +100,9 @@ module zq_round_buffer_iq_harness
   // of the rounds that a skip abandoned may still come, before any record of a later round, at
   // the slots those rounds would have taken. Each position of a round is filled once, and the
   // arrival mask of a round names exactly the positions its records fill.
-  logic record;
-  logic record_owner;
-  logic record_next;
   logic record_abandoned;
   zq_round_t ahead;
   zq_round_t behind;
-  logic [Slots-1:0][Positions-1:0] sent_q;
   logic [Positions-1:0] sent_before;
   logic abandon_open_q;
   zq_round_t abandon_round_q;
@@ -262,7 +110,6 @@ module zq_round_buffer_iq_harness
   logic [Slots-1:0] fresh_q;  // handed over since the abandoned rounds were opened
   zq_result_t res;
 
-  assign record = rst_ni && res_valid_i && res_in_frame_i;
   assign record_owner = owned_q[res_slot_i] && owner_round_q[res_slot_i] == res_round_i &&
       age_q[res_slot_i] <= LastRecordAge && owner_mask_q[res_slot_i][res_position_i];
   assign ahead = res_round_i - next_round_q;
@@ -271,7 +118,7 @@ module zq_round_buffer_iq_harness
   assign behind = res_round_i - abandon_round_q;
   assign record_abandoned = abandon_open_q && behind < zq_round_t'(Reach) &&
       res_slot_i == abandon_slot_q + slot_t'(behind) && (!owned_q[res_slot_i] || fresh_q[res_slot_i]);
-  assign sent_before = (leave_head && leave_slot == next_slot_q) ? '0 : sent_q[next_slot_q];
+  assign sent_before = (leave_valid_i && leave_slot == next_slot_q) ? '0 : sent_q[next_slot_q];
 
   always_comb begin
     res = '0;
@@ -287,26 +134,12 @@ module zq_round_buffer_iq_harness
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_q <= '0;
       abandon_open_q <= 1'b0;
       fresh_q <= '0;
     end else if (restart_i) begin
-      sent_q <= '0;
       abandon_open_q <= 1'b0;
       fresh_q <= '0;
     end else begin
-      if (record && (record_owner || record_next)) begin
-        sent_q[res_slot_i][res_position_i] <= 1'b1;
-      end
-      for (int unsigned s = 0; s < Slots; s++) begin
-        if (skip_in && !owned_q[s]) begin
-          sent_q[s] <= '0;
-        end
-      end
-      if (leave_head) begin
-        sent_q[leave_slot] <= '0;
-      end
-
       if (claim_in) begin
         fresh_q[next_slot_q] <= 1'b1;
       end
@@ -335,22 +168,17 @@ module zq_round_buffer_iq_harness
 
   always_comb begin
     if (rst_ni) begin
-      // A round token finds its slot free and its mask holding the positions filled so far. A
-      // skip covers every round the tagger can hold, and skips wait in the queue two at most.
-      assume (!(claim_in && owned_q[next_slot_q] && !(leave_head && leave_slot == next_slot_q)));
+      // A round token's mask holds the positions filled so far, and a skip covers every round
+      // the tagger can hold.
       assume (!(claim_in && (sent_before & ~close_mask_i) != '0));
       assume (!(skip_in && int'(round_diff(close_last_i, next_round_q)) < int'(Reach) - 1));
-      assume (!(skip_in && skip_kept_valid[1]));
 
-      // the oldest round leaves once it waits, and a skip once every round ahead of it has left
-      assume (!(leave_head && (taken_q == '0 || !owned_q[leave_slot] ||
-                               age_q[leave_slot] != WaitAge || skip_front)));
-      assume (!(skip_out && (!skip_front || leave_head)));
+      // the oldest round leaves once it waits
+      assume (!(leave_valid_i && (!owned_q[leave_slot] || age_q[leave_slot] != WaitAge)));
 
       // records
       assume (!(record && !(record_owner || record_next || record_abandoned)));
       assume (!(record && (record_owner || record_next) && record_abandoned));
-      assume (!(record && (record_owner || record_next) && sent_q[res_slot_i][res_position_i]));
       assume (!(record && record_next && claim_in && ahead == '0 && !close_mask_i[res_position_i]));
       for (int unsigned s = 0; s < Slots; s++) begin
         assume (!(owned_q[s] && age_q[s] > LastRecordAge && sent_q[s] != owner_mask_q[s]));
@@ -368,7 +196,6 @@ module zq_round_buffer_iq_harness
   logic busy;
   logic [DataW-1:0] word;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [MaskW-1:0] mask;
   logic head_done;
 
   zq_round_buffer #(
@@ -397,7 +224,7 @@ module zq_round_buffer_iq_harness
       .start_round_i  ('0),
       .start_slot_i   ('0),
       .start_arrived_i('0),
-      .leave_valid_i  (leave_head),
+      .leave_valid_i  (leave_valid_i),
       .leave_slot_i   (leave_slot),
       .head_slot_i    (oldest_q),
       .head_done_o    (head_done),
@@ -453,7 +280,7 @@ module zq_round_buffer_iq_harness
       arrived_q <= '0;
     end else begin
       for (int unsigned s = 0; s < Slots; s++) begin
-        if ((leave_head && leave_slot == slot_t'(s)) || (skip_in && !owned_q[s])) begin
+        if ((leave_valid_i && leave_slot == slot_t'(s)) || (skip_in && !owned_q[s])) begin
           arrived_q[s] <= '0;
         end else if (write && write_slot == slot_t'(s) && pipe_own_q && !pipe_abandoned_q) begin
           arrived_q[s][write_position] <= 1'b1;
@@ -463,20 +290,7 @@ module zq_round_buffer_iq_harness
   end
 
   // Mask read of a slot whose mask has been written
-  logic mask_check_q;
-  logic [Positions-1:0] mask_expected_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mask_check_q <= 1'b0;
-    end else begin
-      mask_check_q <= mask_read_i && owned_q[mask_slot_i] && age_q[mask_slot_i] != '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    mask_expected_q <= owner_mask_q[mask_slot_i];
-  end
+  assign mask_known = owned_q[mask_slot_i] && age_q[mask_slot_i] != '0;
 
   logic head_waits;
 
@@ -505,10 +319,7 @@ module zq_round_buffer_iq_harness
         assert (!arrived_q[write_slot][write_position]);
       end
 
-      // the mask read of a slot is the mask handed over with its round
-      if (mask_check_q) begin
-        assert (mask == MaskW'(mask_expected_q));
-      end
+      // a waiting head round has its flag raised
       if (head_waits) begin
         assert (head_done);
       end
@@ -530,10 +341,10 @@ module zq_round_buffer_iq_harness
   // COVER POINTS
   always_comb begin
     if (rst_ni && Part == 0) begin
-      cover (leave_head && owner_mask_q[leave_slot] != '0);
+      cover (leave_valid_i && owner_mask_q[leave_slot] != '0);
       cover (head_waits && head_done && arrived_q[oldest_q] != '0);
       cover (discard);
-      cover (skip_out && leave_head == 1'b0 && taken_q != '0);
+      cover (skip_leave_i && leave_valid_i == 1'b0 && taken_q != '0);
       cover (write && pipe_abandoned_q && owned_q[write_slot]);
 
       // 2^16 or more rounds in flight, and a record of a round handed over is kept though
