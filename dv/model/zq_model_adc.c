@@ -2989,6 +2989,25 @@ static int call_choosing(world_call_t call, const void *arg, uint64_t now)
 /* read from the first world */
 #define FIRST() (ensure_alloc(), W = world[0])
 
+/* Drops the outcomes that disagree with what a port showed, if any outcome
+ * agrees, and keeps them all when none does. Returns whether one agreed. */
+static int keep_agreeing(int (*agrees)(const void *arg), void (*report)(const void *arg),
+                         const void *arg)
+{
+    int agree = 0;
+    ensure_alloc();
+    for (int i = 0; i < worlds && !agree; i++) {
+        W = world[i];
+        agree = agrees(arg);
+    }
+    if (agree) {
+        EACH(if (!agrees(arg)) report(arg));
+        call_end();
+    }
+    FIRST();
+    return agree;
+}
+
 /* PUBLIC INTERFACE */
 void zqma_reset(void)
 {
@@ -3264,24 +3283,27 @@ int zqma_room(int f)
     return wk_room(f);
 }
 
+typedef struct {
+    int f, ready, low_is_error;
+} room_seen_t;
+
+static int room_agrees(const void *arg)
+{
+    const room_seen_t *a = (const room_seen_t *)arg;
+    int room = wk_room(a->f);
+    return !(a->ready && !room) && !(!a->ready && room && a->low_is_error);
+}
+
+static void room_report(const void *arg)
+{
+    const room_seen_t *a = (const room_seen_t *)arg;
+    error("trig_ready_o[%d] %d against the room of this outcome", a->f, a->ready);
+}
+
 int zqma_room_seen(int f, int ready, int low_is_error)
 {
-    int agree = 0;
-    ensure_alloc();
-    for (int i = 0; i < worlds && !agree; i++) {
-        W = world[i];
-        int room = wk_room(f);
-        agree = !(ready && !room) && !(!ready && room && low_is_error);
-    }
-    if (agree) {
-        EACH({
-            int room = wk_room(f);
-            if ((ready && !room) || (!ready && room && low_is_error))
-                error("trig_ready_o[%d] %d against the room of this outcome", f, ready);
-        });
-        call_end();
-    }
-    FIRST();
+    room_seen_t a = {f, ready, low_is_error};
+    keep_agreeing(room_agrees, room_report, &a);
     return wk_room(f);
 }
 
@@ -3344,29 +3366,29 @@ long long zqma_counter(int index, long long *hi)
     return wk_counter(index, hi);
 }
 
-static int counter_agrees(int index, long long value)
+typedef struct {
+    int index;
+    long long value;
+} counter_seen_t;
+
+static int counter_agrees(const void *arg)
 {
-    long long hi, lo = wk_counter(index, &hi);
-    return value >= (lo & 0xffffffffLL) && value <= (hi & 0xffffffffLL);
+    const counter_seen_t *a = (const counter_seen_t *)arg;
+    long long hi, lo = wk_counter(a->index, &hi);
+    return a->value >= (lo & 0xffffffffLL) && a->value <= (hi & 0xffffffffLL);
 }
 
-/* Drops the outcomes whose count the read rules out. The caller reports a read
- * that every outcome rules out. */
+static void counter_report(const void *arg)
+{
+    const counter_seen_t *a = (const counter_seen_t *)arg;
+    error("counter %d is %lld against this outcome", a->index, a->value);
+}
+
+/* The caller reports a read that every outcome rules out. */
 int zqma_counter_seen(int index, long long value)
 {
-    int agree = 0;
-    ensure_alloc();
-    for (int i = 0; i < worlds && !agree; i++) {
-        W = world[i];
-        agree = counter_agrees(index, value);
-    }
-    if (agree) {
-        EACH(if (!counter_agrees(index, value))
-                 error("counter %d is %lld against this outcome", index, value));
-        call_end();
-    }
-    FIRST();
-    return !agree;
+    counter_seen_t a = {index, value};
+    return !keep_agreeing(counter_agrees, counter_report, &a);
 }
 
 int zqma_check_run(void)
