@@ -510,7 +510,8 @@ that a record of a slot's owner is written (run in task ``writes`` for that
 check, and proved unbounded in task ``slots``). Each
 cover task reaches 2^16 or more rounds in flight with a record of a handed
 over round written, which the buffer's range alone took as stale. The
-assertion ``a_owner_written`` checks the rule in every simulation.
+assertion ``a_owner_written`` checks the rule in every simulation, against
+slot owners that it keeps from the ports.
 
 In the full ``make coverage`` run ``adc_out_of_step`` failed in Verilator
 only: ``OUT_OF_STEP`` read 0x7 where the test expected no bit of the three
@@ -921,19 +922,26 @@ Weaknesses
   added, the round buffer's formal harness restates the buffer's slot rules
   as its model of the inputs, and the new assertion helpers of the round
   buffer and the out-of-step counts read like counter code elsewhere. The
-  IQ build's round buffer harness repeats about 40 lines of the ADC build's
-  harness (its input rules and mask checks) and several shorter runs, and
-  the model self-test repeats its stray-entry sequences. A shared include
-  for the two harnesses was not written. The round buffer's owner rule for
-  the IQ build repeats the shape of the ADC build's owner registers (the
-  per-slot owned flags and the owner read with a handover forwarded) instead
-  of sharing one section. The ADC build also keeps its own registered copy of
-  the handover token beside the shared handover registers that the IQ
-  build's owner rule reads, so the round and slot of a handover are held
-  twice there. Merging either would change the netlists that the sign-off
-  runs were made on, so it waits for the next RTL change. The ADC model's
-  checks of a trigger ready and of a counter read against its kept outcomes
-  repeat one pattern (find an outcome that agrees, then drop the others).
+  two round buffer harnesses now include one file for what they shared
+  (the model of the tagger and the queue, the rounds in flight, the
+  positions sent, their common input rules and the mask read check). Their
+  record rules, arrival bits and properties differ by build and stay in
+  each harness, where the records on their way and the cover point of 2^16
+  rounds in flight still read alike. The model self-test repeats its
+  stray-entry sequences. The round buffer's owner rule for the IQ build
+  repeats the shape of the ADC build's owner registers (the per-slot owned
+  flags and the owner read with a handover forwarded) instead of sharing
+  one section. The ADC build also keeps its own registered copy of the
+  handover token beside the shared handover registers that the IQ build's
+  owner rule reads, so the round and slot of a handover are held twice
+  there. Merging either would change the netlists that the sign-off runs
+  were made on, so it waits for the next RTL change. The owner checks
+  ``a_owner_written`` and ``a_put_owner`` keep a third record of each
+  slot's owner in the assertion section, built from the ports. It is kept
+  apart on purpose, because the checks must not read the registers they
+  check. The ADC model's checks of a trigger ready and of a counter read
+  now share one helper that keeps the outcomes agreeing with the port. The
+  scan has not been run again since these changes.
 * The package's row product works at the widest parts in use (10 rows, 20
   bits), and each caller keeps the low bits it needs. Synthesis then merges
   the rows into the following sum only where the cut comes after that sum. A

@@ -461,6 +461,22 @@ or at a skip while the slot has no owner. Rounds, slots and arrivals are
 compared with the buffer's own registers. It also counts the rounds in
 flight without wrapping, for a cover point.
 
+Both round buffer harnesses include one file, ``zq_round_buffer_model.svh``,
+which holds what they share: the reset, the model of the tagger and the
+queue (slots, owner rounds and masks, waiting skips and the next round to
+emit), the count of rounds in flight, the positions already sent, the input
+rules common to both builds and the check of mask reads. Each harness adds
+the fields of its own build (generations, counts and left rounds in the ADC
+build, the age of each handover in the IQ build), its record rules and its
+properties. On the shared file every round buffer task of ``make formal``
+passed again, each cover task with every cover point reached. Those tasks
+were run one by one with ``sby``, two at a time, so the times in the proof
+list are still those of the earlier runs. The round buffer tasks of ``make
+formal-long`` were run the same way and passed, except that
+``arrivals_long`` was stopped at the target's limit of 900 s while
+``abandoned_long`` ran beside it on a machine loaded by other jobs. Run
+alone, it passed in 747 s.
+
 The slot properties (task ``slots``) are proved unbounded by abc pdr. They
 include the rule that a record of the round that owns its slot, or of the
 round handed over to the slot in the record's check cycle, is written unless
@@ -487,7 +503,7 @@ Round buffer of the IQ build
 
 The harness ``zq_round_buffer_iq_harness`` holds the round buffer of the IQ
 build, unchanged, at the same size. The harness keeps the round of each slot
-itself. Its model of the tagger and the queue:
+itself, in the model it shares with the ADC harness. Its rules:
 
 * A round token takes the next slot, which must be free or leaving in that
   cycle, with an arrival mask that holds every position already filled for
@@ -793,7 +809,7 @@ Concurrent assertions in the RTL
        slot's mask
    * - every record written or discarded, into its own round's slot
      - ``a_record_outcome``, ``a_put_owner`` and ``a_record_ahead`` (round
-       buffer, ADC build)
+       buffer, ADC build). ``a_put_owner`` takes the slot's owner as below.
    * - arrival bits, slot counts and head flag
      - ``a_arrival_once`` and ``a_arrival_count`` (owned slots only, the
        count at the head and the written slot) and ``a_head_done`` (round
@@ -806,4 +822,33 @@ Concurrent assertions in the RTL
        ``a_start_count`` (round buffer, IQ build)
    * - a record of the round that owns its slot is written, never discarded
      - ``a_owner_written`` (round buffer, both builds). The ADC build
-       excepts a round that leaves in the record's check cycle.
+       excepts a round that leaves in the record's check cycle. It and
+       ``a_put_owner`` take each slot's owner from a record of their own,
+       built from the handover, leave, restart and record ports as the
+       specification states the rule (Detector frames, Round buffer, and
+       Frames in the ADC build), not from the owner registers they check.
+
+The two owner checks were run in the simulator on copies of the round
+buffer with a fault planted in its owner registers. The copies are not kept.
+
+* ADC build, the owner round loaded one higher at a handover:
+  ``a_owner_written`` fired in ``assembler_adc_1`` and
+  ``assembler_adc_span``. With the checks that read the owner registers,
+  no round buffer assertion fired on the same copy.
+* ADC build, the owner round not loaded at handovers of rounds with bit 2
+  set, in a directed bench of 4 slots, not kept either: a late record
+  of the round that had left slot 0 was written into it once round 4 owned
+  it, and ``a_put_owner`` fired, and a record of round 4 was discarded and
+  ``a_owner_written`` fired. The former checks stayed silent. In the test
+  runs of the other ADC copies ``a_put_owner`` did not fire.
+* IQ build, the owner round not loaded, the owned flag not set, or the
+  handover's slot register one higher: ``a_owner_written`` fired in
+  ``assembler_span`` (and in ``top_wide_resync`` for the first). The
+  former check fired on the first two and, once only, on the third.
+  ``assembler`` passes with the owned flag fault, because its kept range
+  holds every round in flight.
+
+An ADC copy whose owned flag is never set was caught in ``assembler_adc_1``
+and ``assembler_adc_span`` by ``a_leave_owned`` and by the round queue's
+``a_records_arrive``, and not by the owner checks, before both runs stopped
+at 2,000 errors.
