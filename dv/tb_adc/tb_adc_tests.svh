@@ -319,6 +319,7 @@
   `include "tb_adc_tests_swap_effect.svh"
   `include "tb_adc_tests_limits.svh"
   `include "tb_adc_tests_wide.svh"
+  `include "tb_adc_tests_directed.svh"
 
   task automatic run_test(input string name);
     env_keep_log = 1;
@@ -352,6 +353,12 @@
       "adc_depth_16": test_adc_depth_16();
       "adc_swap_mid_round": test_adc_swap_mid_round();
       "adc_wide_resync": test_adc_wide_resync();
+      "adc_ready_writes": test_adc_ready_writes();
+      "adc_restart_order": test_adc_restart_order();
+      "adc_stray_count": test_adc_stray_count();
+      "adc_drain_busy": test_adc_drain_busy();
+      "adc_restart_swap": test_adc_restart_swap();
+      "adc_pending_writes": test_adc_pending_writes();
       default: env_fail($sformatf("unknown test %s", name));
     endcase
   endtask
