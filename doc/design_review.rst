@@ -48,7 +48,8 @@ Faults found in the plan
      - The swap completes when the base reaches ``R_swap`` and no old-bank
        record is in flight, at once when no round has opened, and on restart.
      - ``swap_after_run``; ``tb_zq_shot_tagger``; proofs ``zq_swap.sby``
-       ``iq`` and ``adc`` (completion bound)
+       ``iq`` and ``adc`` (completion bound); ``adc_restart_swap`` (ADC
+       build: at once after a restart that follows a run)
    * - ADC build. A silent feedline or a 15-round jump puts up to 480 timeout
        erasures into the lanes at once, a lane FIFO overflows and a round
        never completes.
@@ -133,7 +134,8 @@ Cases from the second reading
      - medium
      - Reads and writes of the parameter window are refused with SLVERR while
        a swap is pending, and counted.
-     - ``shadow_read_pending``; ``tb_zq_regfile``
+     - ``shadow_read_pending``; ``tb_zq_regfile``; ``adc_pending_writes``
+       (ADC build: both banks unchanged, staging included)
    * - Erasure records without an IQ point would enter the calibration
        moments with I and Q of 0.
      - medium
@@ -174,8 +176,9 @@ specification.
        expander, record, lane and merge FIFOs, and every handed-over round
        waiting or gone. RESTART advances a generation that records carry, so
        records from before it never match a slot.
-     - ``adc_drain_restart``; round buffer proofs ``zq_round_buffer.sby``
-       ``slots`` (unbounded) and ``writes`` (12 cycles)
+     - ``adc_drain_restart``; ``adc_drain_busy`` (OVERRUN records in
+       flight); round buffer proofs ``zq_round_buffer.sby`` ``slots``
+       (unbounded) and ``writes`` (12 cycles)
    * - Stalled decoder, DEPTH 1. Round r's window records are still inside a
        1,200-cycle window while rounds r+1 and r+2 complete from OVERRUN
        erasures, so r+1 is dropped and its gap frame leaves before frame r.
