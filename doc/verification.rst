@@ -115,6 +115,25 @@ Tests that fail in Verilator only are listed with their reason in
 ``dv/tests/known_failing_verilator.list``. They are counted as failed and
 their data are not merged, but they do not fail the run.
 
+Directed tests of the ADC build
+-------------------------------
+
+The ADC top-level tests are checked against the block model on every record,
+frame and counter. The tests below also hold one rule each to values worked
+out from the specification, for cases that the other tests leave to the model
+alone or do not reach. Their stimulus is described with the ADC testbench.
+
+=======================  =========================================================================
+test                     rule
+=======================  =========================================================================
+``adc_ready_writes``     trigger ready falls only in the cycle a swap request takes effect
+``adc_restart_order``    a restart points both grant pointers at feedline 3 (shots, grant cycles)
+``adc_stray_count``      only lead entries count as stray, and NORMAL leads and restarts zero it
+``adc_drain_busy``       not drained while OVERRUN records are still to reach the lanes
+``adc_restart_swap``     a restart clears the highest round and the pending far entries
+``adc_pending_writes``   refused shadow writes change neither bank nor the PARAM staging words
+=======================  =========================================================================
+
 Cover points
 ------------
 
