@@ -5,16 +5,11 @@
   // after the set-up is a task of its own.
 
   // TRIGGER READY AROUND REGISTER WRITES
+  // The MONITORS block logs trig_ready_o of every cycle while ready_log_on is
+  // set. With a logging process of the test's own beside env_swap, whose fork
+  // ends in disable fork, the test hung in the coverage model.
   bit ready_log_on = 0;
-  logic [Feedlines-1:0] ready_seen[longint unsigned];  // trig_ready_o by cycle while watched
-
-  task automatic log_ready();
-    /* verilator no_inline_task */
-    while (ready_log_on) begin
-      @(negedge clk);
-      if (cycle_valid) ready_seen[cycle] = trig_ready;
-    end
-  endtask
+  logic [Feedlines-1:0] ready_seen[longint unsigned];  // trig_ready_o by cycle while logged
 
   // Ready high on every feedline from cycle first to cycle last, except
   // low on all of them in cycle low_at when has_low is set.
@@ -56,27 +51,22 @@
     u_axil.b_delay = 40;
     ready_seen.delete();
     ready_log_on = 1;
-    fork
-      log_ready();
-      begin
-        wait_cycles(12);
-        case (kind)
-          0: begin
-            env_swap(ok);
-            if (!ok) env_fail($sformatf("test: %s: SWAP write refused", what));
-          end
-          1: env_clear_counters();
-          2: begin
-            ctrl_write(ZqRegSwap, 32'd1, resp);
-            if (resp != ZqRespSlverr) env_fail($sformatf("test: %s: SWAP write taken", what));
-            else env_refused++;
-          end
-          default: env_enable(1'b1);
-        endcase
-        wait_cycles(12);
-        ready_log_on = 0;
+    wait_cycles(12);
+    case (kind)
+      0: begin
+        env_swap(ok);
+        if (!ok) env_fail($sformatf("test: %s: SWAP write refused", what));
       end
-    join
+      1: env_clear_counters();
+      2: begin
+        ctrl_write(ZqRegSwap, 32'd1, resp);
+        if (resp != ZqRespSlverr) env_fail($sformatf("test: %s: SWAP write taken", what));
+        else env_refused++;
+      end
+      default: env_enable(1'b1);
+    endcase
+    wait_cycles(12);
+    ready_log_on = 0;
     u_axil.b_delay = 0;
     u_axil.max_delay = saved;
     expect_at_least({what, ": cycles from acceptance to response"},
@@ -308,8 +298,12 @@
     f = $urandom_range(Feedlines - 1, 0);
     setup = env_default_setup();
     index = 0;
-    for (int c = 0; c < Channels; c++)
-      setup.map[c] = (c == 8 * f) ? '0 : map_word(ZqRoleCheck, index++, c + 100);
+    for (int c = 0; c < Channels; c++) begin
+      setup.map[c] = '0;
+      if (c == 8 * f) continue;
+      setup.map[c] = map_word(ZqRoleCheck, index, c + 100);
+      index++;
+    end
     for (int g = 0; g < Feedlines; g++) set_window(setup, g, 4, 60, $urandom_range(31, 0));
     setup.timeout = 600;
     begin_run(setup);
@@ -427,7 +421,7 @@
     /* verilator no_inline_task */
     logic [31:0] value, swaps_before, status;
     logic [1:0] resp;
-    int rs, f, bank_before, start, far;
+    int rs, f, bank_before, start, far_round;
     bit ok;
     rs = int'(cur.round_start);
     f = $urandom_range(Feedlines - 1, 0);
@@ -435,8 +429,8 @@
       send_round(rs + r, 1'b0, $urandom_range(8, 0));
       pace();
     end
-    far = rs + 110;
-    window_after(f, 0, 8'h01, far, 1'b0, 0);
+    far_round = rs + 110;
+    window_after(f, 0, 8'h01, far_round, 1'b0, 0);
     env_wait_accepted(-1);
     wait_cycles(200);
     env_enable(1'b0);
@@ -478,20 +472,20 @@
     expect_equal("CNT_SWAPS after the swap", longint'(value - swaps_before), 1);
 
     // the pending entry went with the restart
-    window_after(f, 0, 8'h01, far, 1'b0, 0);
+    window_after(f, 0, 8'h01, far_round, 1'b0, 0);
     env_wait_accepted(f);
     wait_cycles(120);
     counter_value(ZqCntResync, value);
     expect_equal("CNT_RESYNC after a far trigger of the round pending before the restart",
                  longint'(value), 0);
     reg_expect(ZqRegWindow, 32'(16'(start)), 32'h0000_ffff);
-    window_after(f, 0, 8'h01, far + 1, 1'b0, 0);
+    window_after(f, 0, 8'h01, far_round + 1, 1'b0, 0);
     env_wait_accepted(f);
     wait_cycles(120);
     counter_value(ZqCntResync, value);
     expect_equal("CNT_RESYNC after the second far trigger", longint'(value), 1);
-    reg_expect(ZqRegWindow, 32'(16'(far + 2)), 32'h0000_ffff);
-    for (int r = far + 2; r < far + 6; r++) begin
+    reg_expect(ZqRegWindow, 32'(16'(far_round + 2)), 32'h0000_ffff);
+    for (int r = far_round + 2; r < far_round + 6; r++) begin
       send_round(r, 1'b0, $urandom_range(8, 0));
       pace();
     end

@@ -147,6 +147,7 @@ module tb_adc;
       for (int f = 0; f < ZqFeedlines; f++)
         if (trig_valid[f] && trig_ready[f] && !may_accept)
           env_fail($sformatf("trigger accepted on feedline %0d while the block is not enabled", f));
+      if (ready_log_on) ready_seen[cycle] = trig_ready;
     end
   end
 
