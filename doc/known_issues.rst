@@ -259,6 +259,17 @@ The coverage run in Verilator (``make coverage``), whose random streams
 differ from the simulator's and so give other scenarios for the same seeds,
 found these:
 
+* ``adc_ready_writes`` passes in the simulator (seeds 1 to 4) and does not
+  finish in Verilator. Run from the coverage bench with a watchdog of 40,000
+  cycles, it completes its first trial (a ``SWAP`` write that completes at
+  once, its response held off for 40 cycles) and then waits in the ``SWAP``
+  write of the second trial until the watchdog ends it. The cause was not
+  found. The first version of the test logged ``trig_ready_o`` from a process
+  of its own beside ``env_swap``, and the present one from the MONITORS
+  block, and both hang at the same point. The test is listed in
+  ``dv/tests/known_failing_verilator.list`` and left out of the CI list,
+  because each run in Verilator lasts until the time-out.
+
 * ``top_random_4`` and ``top_random_32`` failed in Verilator: a record took
   bank 0 where the reference model allowed only bank 1, during a swap. The
   cause was the reference model, not the design or a testbench race. Rerun

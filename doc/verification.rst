@@ -318,7 +318,8 @@ missed (``top_queue_full``, ``adc_refusals``, ``adc_kernel_256``,
 ``adc_depth_16`` and ``adc_swap_mid_round``). ``adc_zero_gap`` and
 ``adc_accuracy_2`` are in it for the likelihood tie of the ADC build, which
 each reaches once in the full run. The directed tests of the ADC build (see
-above) are short and are in it too. It shares its benches with ``make
+above) are short and are in it too, but for ``adc_ready_writes``, which does
+not finish in Verilator (see the known issues). It shares its benches with ``make
 coverage`` (``COV_BENCH_DIR``).
 
 The clean-clone run of ``make coverage-ci`` above passed all its 58 tests.
