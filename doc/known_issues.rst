@@ -264,9 +264,9 @@ found these:
   cycles, it completes its first trial (a ``SWAP`` write that completes at
   once, its response held off for 40 cycles) and then waits in the ``SWAP``
   write of the second trial until the watchdog ends it. The cause was not
-  found. The first version of the test logged ``trig_ready_o`` from a process
-  of its own beside ``env_swap``, and the present one from the MONITORS
-  block, and both hang at the same point. The test is listed in
+  found. The first version of the test, which logged ``trig_ready_o`` from a
+  process of its own beside ``env_swap`` rather than from the MONITORS block,
+  did not finish either; where it waited was not traced. The test is listed in
   ``dv/tests/known_failing_verilator.list`` and left out of the CI list,
   because each run in Verilator lasts until the time-out.
 
