@@ -41,7 +41,11 @@ COV_DIR := $(B)/coverage
 COV_CI_DIR := $(B)/coverage_ci
 COV_CI_LIST := dv/tests/coverage_ci.list
 COV_TESTS ?=
-COV_OPT ?= -O1
+# The long-running benches are compiled at -O1 and the rest at -O0, which
+# costs the least build and run time together (see the verification notes).
+COV_OPT ?= -O0
+COV_OPT_BENCHES ?= tb=-O1 tb_adc=-O1 tb_zq_adc_feedline=-O1 tb_zq_nco_mixer=-O1 tb_zq_sample_ingress=-O1 \
+  tb_zq_cal_stats=-O1
 
 MACRO_NAMES = $(shell cut -d' ' -f1 $(B)/macros.txt)
 MACRO_FILES = $(shell cut -d' ' -f2 $(B)/macros.txt)
@@ -246,16 +250,15 @@ accuracy-adc:
 	dv/tests/accuracy_report.sh $(ACCURACY_ADC_LIST) 100000
 
 # coverage
-# Each testbench is built once and runs all its test lines. COV_OPT is the level of the C++;
-# the verification notes give the measurements behind it. coverage-ci runs the CI list with
+# Each testbench is built once and runs all its test lines. coverage-ci runs the CI list with
 # the same thresholds, and shares its benches with coverage.
 coverage:
-	COV_OPT=$(COV_OPT) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
-	  PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_DIR) $(COV_TESTS)
+	COV_OPT=$(COV_OPT) COV_OPT_BENCHES='$(COV_OPT_BENCHES)' COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' \
+	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) dv/tests/run_coverage.sh $(COV_DIR) $(COV_TESTS)
 
 coverage-ci: $(COV_CI_LIST)
-	COV_OPT=$(COV_OPT) COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) \
-	  PYTHON=$(PYTHON) COV_BENCH_DIR=$(COV_DIR)/bench dv/tests/run_coverage.sh $(COV_CI_DIR) \
+	COV_OPT=$(COV_OPT) COV_OPT_BENCHES='$(COV_OPT_BENCHES)' COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' \
+	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) COV_BENCH_DIR=$(COV_DIR)/bench dv/tests/run_coverage.sh $(COV_CI_DIR) \
 	  $$(sed -e 's/#.*//' $(COV_CI_LIST))
 
 # proofs and their cover tasks, in CI; a task fails unless sby ends in PASS with every cover reached
@@ -312,7 +315,7 @@ SWEEP_SIMULATORS ?= sim verilator
 SWEEP_TESTS ?=
 sweep:
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_TEST=$(SIM_TEST) COV_DIR=$(COV_DIR) COV_OPT=$(COV_OPT) \
-	  COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' SWEEP_SEEDS=$(SWEEP_SEEDS) SWEEP_FIRST=$(SWEEP_FIRST) \
+	  COV_OPT_BENCHES='$(COV_OPT_BENCHES)' COV_SIM_OPTIONS='$(COV_SIM_OPTIONS)' SWEEP_SEEDS=$(SWEEP_SEEDS) SWEEP_FIRST=$(SWEEP_FIRST) \
 	  SWEEP_SIMULATORS="$(SWEEP_SIMULATORS)" \
 	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) dv/tests/sweep.sh $(SWEEP_TESTS)
 

@@ -12,11 +12,15 @@ minimum=${COV_MIN:-90}
 # of LIST_coverage.f beside its file list (cover points, waivers) are compiled in. Verilator
 # skips its own step when no source changed, and its make rebuilds only what did. The C++ is
 # split into many files and functions so that the compile runs in parallel and no single
-# function dominates it. Each step's wall and CPU time go to TIMES in the bench folder.
+# function dominates it. Each step's wall and CPU time go to TIMES in the bench folder. The C++
+# is compiled at COV_OPT, or at the level that COV_OPT_BENCHES gives the bench (BENCH=LEVEL).
 build() {
-  local bench=$1 flist=$2 top=$3 dir cover runtime copy
+  local bench=$1 flist=$2 top=$3 dir cover runtime copy opt=${COV_OPT:--O0} pair
   local TIMEFORMAT
   shift 3
+  for pair in ${COV_OPT_BENCHES:-}; do
+    [[ ${pair%%=*} != "$bench" ]] || opt=${pair#*=}
+  done
   dir=${COV_BENCH_DIR:-$out/bench}/$bench
   mkdir -p "$dir"
   cover=${flist%.f}_coverage.f
@@ -32,9 +36,9 @@ build() {
     "$root/dv/coverage.vlt" -f "$dir/files.f" "${@/#/$root/}" >"$dir/build.log" 2>&1; } 2>"$dir/times" ||
     return 0
   # make does not see a change of level, so the objects of another level are removed
-  if [[ $(cat "$dir/opt" 2>/dev/null) != "${COV_OPT:--O1}" ]]; then
+  if [[ $(cat "$dir/opt" 2>/dev/null) != "$opt" ]]; then
     rm -f "$dir"/obj/*.o "$dir"/obj/*.gch "$dir/obj/sim"
-    echo "${COV_OPT:--O1}" >"$dir/opt"
+    echo "$opt" >"$dir/opt"
   fi
   # Verilator's runtime is compiled with the same options for every bench, so its objects are
   # compiled once and copied into the other benches. The copies are newer than the bench's
@@ -51,9 +55,9 @@ build() {
       echo "$object: override VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)"
       echo "$object: \$(VK_PCH_H).slow.gch"
     done >"$dir/obj/big_files.mk"
-  TIMEFORMAT="compile %R s wall, %U s user, %S s sys, load $(cut -d' ' -f1 /proc/loadavg), OPT_FAST ${COV_OPT:--O1}"
+  TIMEFORMAT="compile %R s wall, %U s user, %S s sys, load $(cut -d' ' -f1 /proc/loadavg), OPT_FAST $opt"
   { time make -C "$dir/obj" -f "V$top.mk" -f big_files.mk -j "${COV_BUILD_JOBS:-$jobs}" \
-    OPT_FAST="${COV_OPT:--O1}" >>"$dir/build.log" 2>&1; } 2>>"$dir/times" || return 0
+    OPT_FAST="$opt" >>"$dir/build.log" 2>&1; } 2>>"$dir/times" || return 0
   if [[ ! -d $runtime ]]; then
     copy=$(mktemp -d "$runtime.XXXXXX")
     cp -p "$dir"/obj/verilated*.o "$dir"/obj/verilated*.d "$copy/"
