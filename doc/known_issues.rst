@@ -146,9 +146,9 @@ Sign-off
   with an empty HOME passed every step and reported 10,118 CPU s, 1% over
   the budget of about 10,000 that a two-core CI machine allows, in 42
   minutes on 8 cores that other jobs shared for part of the run. The steps
-  were not timed one by one. The first candidates to cut are the builds of
-  the unit benches for coverage, whose optimization level was chosen from
-  the IQ bench alone.
+  were not timed one by one. The coverage benches now take their level from
+  per-bench measurements (see Coverage below), but ``.ci/run`` has not been
+  timed again, so it is not shown to be within the budget.
 * The proofs of ``make formal`` (listed in the verification notes, Formal
   proofs) are partial. Round order and drops are proved unbounded by
   k-induction, but only at the proof's size (8 output beats, 2 checks,
@@ -635,14 +635,33 @@ Coverage
   counts of combinational lines that read the AXI4-Lite request in the
   top-level testbenches can include states that the design never held at a
   clock edge.
-* ``make coverage-ci`` took 4,613 CPU s from a clean clone (3,991 of builds
-  and 613 of runs). The unit benches now take 3,034 CPU s of the builds,
-  the swap testbench of the ADC build 822 of them, because it holds the
-  whole ADC top. The test tasks of the top-level testbenches and the tasks of
-  the detector assembler's unit testbench are still copied by Verilator.
-  ``-O1`` was chosen over ``-O0`` from the IQ bench alone (two tests, before
-  its tasks were out of line). The unit benches at ``-O0`` and ``-O2`` were
-  not measured.
+* The coverage testbenches are compiled at ``-O1`` (both top-level benches
+  and the feedline, NCO mixer, sample ingress and statistics benches) or
+  ``-O0`` (the other 15), by the build and run CPU time measured per bench on
+  the CI list (see the verification notes, Build and run times). Summed at
+  those levels the list takes about 4,940 CPU s, 3,630 of builds and 1,310
+  of runs, measured in pieces at loads of 8 to 27 on a shared machine
+  (``make coverage-ci COV_OPT=-O0``, ``make coverage-ci COV_OPT=-O1`` and
+  ``make coverage COV_OPT=-O1 COV_TESTS=...``, ``JOBS=2``). This is not a
+  clean-clone run, and it is more than the 4,613 CPU s of the earlier run
+  at ``-O1``, whose list lacked seven of the present tests (372 CPU s of
+  ADC runs at ``-O1``).
+* Not every bench was measured at every level. Seven of the 15 ``-O0``
+  benches were compiled at ``-O1`` and one of them run, the ADC swap
+  testbench was taken at ``-O1`` from the earlier run, and the ``-O0`` run
+  was stopped after 5 of the 16 ADC tests. ``-O2`` was measured on the IQ
+  top bench and the feedline bench only (``make coverage COV_OPT=-O2
+  COV_TESTS=...``), and ``-Os`` not at all.
+* The ADC top is built twice in the list, in its own testbench and in the
+  ADC swap testbench, which together take about 1,660 CPU s of builds.
+  Building it once would need the swap test in the ADC top's testbench, a
+  change of testbench that was not made.
+* The other CI steps (``make lint``, ``make elab``, ``make test``, ``make
+  mutants``, ``make mutants-equiv``, ``make formal``) were not timed one by
+  one, so the CPU time of ``.ci/run`` at the new levels is not known. The
+  clean-clone total was 10,118 CPU s. ``make mutants`` runs each of its
+  tests once without a fault, as a control, which repeats 16 tests of
+  ``make test``.
 * A bench's ``times`` file holds the last build only. A later run that finds
   the bench up to date writes the skipped steps' times (under a second) over
   the real ones, and two runs that build the same bench folder at once

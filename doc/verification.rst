@@ -20,8 +20,11 @@ LLR and spur dumps it leaves, as in the simulator.
 
 Verilator writes each model in files of at most 20,000 statements and
 functions of at most 2,000 (``--output-split``, ``--output-split-cfuncs``),
-and its make compiles them with ``COV_BUILD_JOBS`` jobs at ``COV_OPT``
-(``-O1``). The test sequence of a top-level testbench is one coroutine that
+and its make compiles them with ``COV_BUILD_JOBS`` jobs. The level is set
+per testbench (see Build and run times below): ``COV_OPT_BENCHES`` names the
+testbenches compiled at ``-O1`` (the two top-level testbenches and those of
+the feedline, the NCO mixer, the sample ingress and the statistics), and the
+others are compiled at ``COV_OPT`` (``-O0``). The test sequence of a top-level testbench is one coroutine that
 no split can cut (6.9 MB of C++ in the IQ build, 10 MB in the ADC build), so
 a file over 4 MB is compiled without optimization, as the slow files are. The
 objects
@@ -219,9 +222,73 @@ IQ build's bind does.
 Build and run times
 ~~~~~~~~~~~~~~~~~~~
 
-We ran ``make coverage-ci JOBS=2 NPROC=2 COV_BUILD_JOBS=2`` once from a clean
-clone, on a machine of 8 cores that other jobs shared. It took 4,613 CPU s
-(make and its children, user and system) and 2,716 s wall. The load average
+Each testbench is compiled at the level that costs the least build and run
+time together. We measured the CI list at ``-O0`` (``make coverage-ci
+COV_OPT=-O0``) and at ``-O1`` (``make coverage-ci COV_OPT=-O1``, stopped
+after six unit benches had compiled, then ``make coverage COV_OPT=-O1
+COV_TESTS=...`` on 43 tests, those of the long-running benches and of the
+kernel filter), all with
+``JOBS=2 NPROC=2 COV_BUILD_JOBS=2``, on 8 cores that other jobs shared.
+Verilator's own step does not depend on the level, so it was measured once,
+in the ``-O0`` run, and the ``-O1`` runs reused its output. Build is that
+step plus the compile, in CPU s (user and system) from each bench's
+``times``, and runs are the tests' own CPU s.
+
+=====================  =====  ==========  =========  ==========  =========  =====
+testbenches            tests  -O0 build   -O0 runs   -O1 build   -O1 runs   level
+=====================  =====  ==========  =========  ==========  =========  =====
+IQ top                 9      180         417        202         157        -O1
+ADC top                16     769         507 (5)    1,011       749        -O1
+four long-running      17     365         1,257      439         236        -O1
+other 13 unit          23     1,260       131        (six only)  (one)      -O0
+two swap               2      721         36         (IQ only)   \-         -O0
+=====================  =====  ==========  =========  ==========  =========  =====
+
+The four long-running unit benches are those of the feedline, the NCO mixer,
+the sample ingress and the statistics. The load average was 8 to 27 during
+the ``-O0`` builds and 16 to 24 during its runs, 15 to 24 during the ``-O1``
+builds and 9 to 16 during its runs. A
+higher load raises the CPU time of a step, so the ``-O0`` figures are, if
+anything, too high. The ``-O0`` run was stopped after 5 of the 16 ADC tests,
+so its ADC runs are those five (``adc_smoke``, ``adc_registers``,
+``adc_resync``, ``adc_same_end``, ``adc_stuck_trigger``), which took 90 CPU
+s at ``-O1``. The first figure of the other unit benches holds the one
+compile of Verilator's runtime.
+
+* At ``-O1`` the tests run 2.5 to 3 times faster in the IQ build and 5 to 9
+  times faster in the ADC build and the feedline, NCO, ingress and
+  statistics benches. Their compile takes 13% to 45% more.
+* Of the other unit benches, six were compiled at ``-O1``: 544 CPU s against
+  393 at ``-O0`` for the same six (wrappers, lane, both taggers, the ADC
+  assembler and the kernel filter). Their runs at ``-O0`` take 131 CPU s in
+  all, so ``-O1`` cannot win them back. The IQ swap testbench compiled in 71
+  CPU s at ``-O1`` against 63. The ADC swap testbench, which holds the whole
+  ADC top for one test of 34 CPU s, was not compiled at ``-O1`` in this
+  round, and the clean-clone run below took 822 CPU s for it at ``-O1``
+  against 650 now at ``-O0``.
+* ``-O2`` was measured on the IQ top and feedline benches only (``make
+  coverage COV_OPT=-O2 COV_TESTS=...``, load 9 to 10). Their tests ran 12%
+  and 8% faster than at ``-O1``, but the compile took 19% and 23% more, so
+  build and run came to 377 and 436 CPU s against 359 and 415 at ``-O1``,
+  though at about half the load.
+* Each of the 33 tests run at ``-O0`` and ``-O1``, and each of the 22 run at
+  ``-O1`` and ``-O2``, wrote the same coverage data, point for point and
+  count for count. The 65 runs at the chosen levels (the ``-O0`` benches from
+  ``make coverage-ci COV_OPT=-O0``, the ``-O1`` benches from ``make coverage
+  COV_OPT=-O1``), summed up again with ``--report``, pass and give the
+  figures of the clean-clone run below: 99.1% of lines and 97.9% of branches
+  in the IQ build, 99.3% and 98.4% in the ADC build and in the whole of
+  ``rtl/``, and every cover point (40 and 75).
+* Summed over the benches at their chosen levels, the CI list takes about
+  4,940 CPU s (3,630 of builds, 1,310 of runs, with the merge and the SciPy
+  checks not counted). These are sums of the figures above, not one run.
+
+Before the levels were set per testbench, we ran ``make coverage-ci JOBS=2
+NPROC=2 COV_BUILD_JOBS=2`` once from a clean clone, all at ``-O1``, on a
+machine of 8 cores that other jobs shared. It took 4,613 CPU s (make and its
+children, user and system) and 2,716 s wall, on the CI list before seven of
+its present tests (``top_queue_full`` and six ADC tests, which now take 372
+CPU s at ``-O1``). The load average
 is given with each step, because the wall times depend on it far more than
 the CPU times do. Two benches are built at a time, each with two compile
 jobs.
@@ -278,9 +345,7 @@ We measured where the build time goes:
   both levels, with one job and the test sequence unoptimized in both. Its
   compile took 349 CPU s at ``-O0`` (load 14) and about 470 at ``-O1`` (load
   17). ``top_smoke`` then ran in 58.7 CPU s at ``-O0`` and 24.4 at ``-O1``,
-  and ``top_registers`` in 58.5 and 21.5, so ``-O1`` is the default.
-  ``-O2``, the ADC bench at ``-O0`` and the unit benches at ``-O0`` were not
-  measured.
+  and ``top_registers`` in 58.5 and 21.5.
 * A hierarchical Verilator step for the repeated feedline, lane and tone was
   not tried.
 
