@@ -261,7 +261,9 @@ compile of Verilator's runtime.
 * Of the other unit benches, six were compiled at ``-O1``: 544 CPU s against
   393 at ``-O0`` for the same six (wrappers, lane, both taggers, the ADC
   assembler and the kernel filter). Their runs at ``-O0`` take 131 CPU s in
-  all, so ``-O1`` cannot win them back. The IQ swap testbench compiled in 71
+  all, so ``-O1`` cannot win them back as a class. Only the lane bench
+  compiled as fast at ``-O1`` (79 against 83 CPU s), and its one test takes
+  3 CPU s, so it stays at ``-O0`` with the others. The IQ swap testbench compiled in 71
   CPU s at ``-O1`` against 63. The ADC swap testbench, which holds the whole
   ADC top for one test of 34 CPU s, was not compiled at ``-O1`` in this
   round, and the clean-clone run below took 822 CPU s for it at ``-O1``
