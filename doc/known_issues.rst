@@ -652,6 +652,8 @@ Coverage
   was stopped after 5 of the 16 ADC tests. ``-O2`` was measured on the IQ
   top bench and the feedline bench only (``make coverage COV_OPT=-O2
   COV_TESTS=...``), and ``-Os`` not at all.
+* The test tasks of the top-level testbenches and the tasks of the detector
+  assembler's unit testbench are still copied by Verilator.
 * The ADC top is built twice in the list, in its own testbench and in the
   ADC swap testbench, which together take about 1,660 CPU s of builds.
   Building it once would need the swap test in the ADC top's testbench, a
