@@ -255,9 +255,10 @@ so its ADC runs are those five (``adc_smoke``, ``adc_registers``,
 s at ``-O1``. The first figure of the other unit benches holds the one
 compile of Verilator's runtime.
 
-* At ``-O1`` the tests run 2.5 to 3 times faster in the IQ build and 5 to 9
-  times faster in the ADC build and the feedline, NCO, ingress and
-  statistics benches. Their compile takes 13% to 45% more.
+* At ``-O1`` the tests run 2.2 to 2.8 times faster in the IQ top bench, 4.8
+  to 6.2 times in the ADC top bench and 3.4 to 9.7 times in the unit benches
+  run at both levels. The compile of the benches at ``-O1`` takes 13% to 45%
+  more.
 * Of the other unit benches, six were compiled at ``-O1``: 544 CPU s against
   393 at ``-O0`` for the same six (wrappers, lane, both taggers, the ADC
   assembler and the kernel filter). Their runs at ``-O0`` take 131 CPU s in
