@@ -658,10 +658,11 @@ Coverage
   ADC swap testbench, which together take about 1,660 CPU s of builds.
   Building it once would need the swap test in the ADC top's testbench, a
   change of testbench that was not made.
-* The other CI steps (``make lint``, ``make elab``, ``make test``, ``make
-  mutants``, ``make mutants-equiv``, ``make formal``) were not timed one by
-  one, so the CPU time of ``.ci/run`` at the new levels is not known. The
-  clean-clone total was 10,118 CPU s. ``make mutants`` runs each of its
+* Of the other CI steps, ``make mutants-equiv`` took 357 CPU s (all four
+  proofs pass), ``make lint`` 84 and ``make elab`` 3, each timed once with
+  ``JOBS=2`` at a load of 7 to 26. ``make test``, ``make mutants`` and
+  ``make formal`` were not timed, so the CPU time of ``.ci/run`` at the new
+  levels is not known. The clean-clone total was 10,118 CPU s. ``make mutants`` runs each of its
   tests once without a fault, as a control, which repeats 16 tests of
   ``make test``.
 * A bench's ``times`` file holds the last build only. A later run that finds
