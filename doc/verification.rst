@@ -264,8 +264,8 @@ compile of Verilator's runtime.
   assembler and the kernel filter). Their runs at ``-O0`` take 131 CPU s in
   all, so ``-O1`` cannot win them back as a class. Only the lane bench
   compiled as fast at ``-O1`` (79 against 83 CPU s), and its one test takes
-  3 CPU s, so it stays at ``-O0`` with the others. The IQ swap testbench compiled in 71
-  CPU s at ``-O1`` against 63. The ADC swap testbench, which holds the whole
+  3 CPU s, so it stays at ``-O0`` with the others. The IQ swap testbench
+  compiled in 71 CPU s at ``-O1`` against 63. The ADC swap testbench, which holds the whole
   ADC top for one test of 34 CPU s, was not compiled at ``-O1`` in this
   round, and the clean-clone run below took 822 CPU s for it at ``-O1``
   against 650 now at ``-O0``.
@@ -279,7 +279,7 @@ compile of Verilator's runtime.
   count for count. The 65 runs at the chosen levels (the ``-O0`` benches from
   ``make coverage-ci COV_OPT=-O0``, the ``-O1`` benches from ``make coverage
   COV_OPT=-O1``), summed up again with ``--report``, pass and give the
-  figures of the clean-clone run below: 99.1% of lines and 97.9% of branches
+  figures of the clean-clone run of ``.ci/run`` below: 99.1% of lines and 97.9% of branches
   in the IQ build, 99.3% and 98.4% in the ADC build and in the whole of
   ``rtl/``, and every cover point (40 and 75).
 * Summed over the benches at their chosen levels, the CI list takes about
@@ -291,10 +291,9 @@ NPROC=2 COV_BUILD_JOBS=2`` once from a clean clone, all at ``-O1``, on a
 machine of 8 cores that other jobs shared. It took 4,613 CPU s (make and its
 children, user and system) and 2,716 s wall, on the CI list before seven of
 its present tests (``top_queue_full`` and six ADC tests, which now take 372
-CPU s at ``-O1``). The load average
-is given with each step, because the wall times depend on it far more than
-the CPU times do. Two benches are built at a time, each with two compile
-jobs.
+CPU s at ``-O1``). The load average is given with each step, because the
+wall times depend on it far more than the CPU times do. Two benches are built
+at a time, each with two compile jobs.
 
 ==============================  ============  ========  ========  ========
 step                            C++           CPU s     wall s    load
