@@ -62,7 +62,8 @@ while read -r name flist top words; do
   done
 done <<<"$configs"
 
-rm -rf "$out" && mkdir -p "$out/verilator/tests"
+# The simulator half keeps its runs in build/test and leaves OUT to a Verilator half beside it.
+[[ $simulators != *verilator* ]] || { rm -rf "$out" && mkdir -p "$out/verilator/tests"; }
 start=$(date +%s)
 
 # VERILATOR BENCHES
