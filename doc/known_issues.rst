@@ -984,7 +984,7 @@ ADC build
   noise reaches every other tone's point through the mixer, so by our
   estimate each point carries the noise of all eight tones and lies farther
   from its state's mean than the mixture says. ``make accuracy-adc`` fits
-  the LLR scale of most channels, and still only 34% to 43% of its LLRs are
+  the LLR scale of most channels, and still only 34% to 42% of its LLRs are
   under 15 nat (the others lie at 15 nat or beyond, where the limit does
   not apply). The swap and restart tests use
   kernels of at most 24 taps.

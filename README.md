@@ -141,7 +141,7 @@ sections (assertions and their registers), which synthesis does not read.
 | LLR error against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB | worst 0.56 LSB, no miss, in 4 runs of 100,032 shots (2 and 3 states, condition numbers 1 to 100) | `make test` |
 | the same LLRs checked independently with SciPy | at most 1 LSB | worst 0.56 LSB, no miss | `make test` |
 | hard decision against LLR sign | always agrees | agrees on every record | `make test` |
-| ADC build LLRs against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB, 100,000 shots per seed | worst 0.551 LSB, no miss, in four runs of 102,400 classified records (2 and 3 states, two seeds each), on the RTL before the package row product; on the release RTL no miss in the CI-sized `adc_accuracy_2` and `adc_accuracy_3` (19,200 records each) | `make accuracy-adc`, `make test` |
+| ADC build LLRs against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB, 100,000 shots per seed | worst 0.540 LSB, no miss, in four runs of 102,400 classified records (2 and 3 states, two seeds each), of which 34% to 42% are under 15 nat | `make accuracy-adc` |
 | calibration statistics (moments, histogram bins, capture) against the model | exact | exact at the end of every IQ top-level test and of the ADC statistics and model tests | `make test` |
 | unit and top-level tests | all pass | 138 passed, 0 failed, with the model self-tests | `make test` |
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
