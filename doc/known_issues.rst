@@ -795,34 +795,29 @@ Weaknesses
   where a queue-full drop takes only the oldest waiting round, and a round
   waits only once every record the tagger counted for it has reached its
   slot.
-* ``make sweep`` has run all eight random settings over seeds 1 to 40 in
-  the simulator (320 runs). Six settings (the IQ build's three, and the ADC
-  build's random, model-random and jump settings) ran on an earlier model
-  and gave one failure, the jump setting with seed 30, a fault of the
-  reference model, now ``adc_model_random_30``. The settings with OVERRUN
-  triggers and swaps and the stress setting (``make sweep
-  SWEEP_SIMULATORS=sim SWEEP_TESTS="adc_model_random_4 adc_random_stress_4"``,
-  80 runs, 4,424 s on two jobs) failed for seeds 14, 26, 38 and 40 of the
+* On the release tree ``make sweep`` has run all eight random settings in
+  the simulator over seeds 1 to 20 (160 runs, ``make sweep
+  SWEEP_SIMULATORS=sim JOBS=2`` in parts of ten and five seeds), and in
+  Verilator over seeds 1 to 3 (``make sweep SWEEP_SIMULATORS=verilator JOBS=1``,
+  one seed a run) and 35 to 40 (``SWEEP_FIRST=35 SWEEP_SEEDS=6 JOBS=6``), 72
+  runs in all. None failed. The simulator's seeds 21 to 40 and
+  Verilator's seeds 4 to 34 were not run on the release tree. The
+  run times are in the verification notes (Runs outside CI).
+* Before that, all eight settings had run over seeds 1 to 40 in the
+  simulator on earlier models (320 runs). Six settings (the IQ build's
+  three, and the ADC build's random, model-random and jump settings) gave
+  one failure, the jump setting with seed 30, a fault of the reference
+  model, now ``adc_model_random_30``. The settings with OVERRUN triggers and
+  swaps and the stress setting failed for seeds 14, 26, 38 and 40 of the
   first. Seeds 14 and 26 are now ``adc_model_random_14`` and
-  ``adc_model_random_26`` (see `Failing tests`_). With both fixes, seeds 1 to
-  40 of that setting pass in the simulator (``make sweep SWEEP_SIMULATORS=sim
-  SWEEP_TESTS=adc_model_random_4``, run in two parts, seeds 1 to 38 and 39
-  to 40, because the first run was stopped after seed 38), and seeds 4, 6,
-  14, 26, 38 and 40 pass again on the present model. The six settings of the
-  first run were not swept again on the present model, which has changed
-  since in its swap, queue-full, ``OUT_OF_STEP`` and bank rules.
-* The Verilator half of the sweep (``make sweep SWEEP_SIMULATORS=verilator
-  JOBS=2``, run in parts) has run all eight random settings of both builds
-  on the release RTL, with the ADC model from before it kept the timer
-  interval open, over seeds 1 to 34 (272 runs). Seeds 35 to 40 of all eight
-  settings then ran on the release tree with the present model (``make sweep
-  SWEEP_SIMULATORS=verilator SWEEP_FIRST=35 SWEEP_SEEDS=6 JOBS=6``, 48 runs,
-  769 s) and passed. For seeds 1 to 34 the benches took 1,170 CPU s to
-  build (the ADC bench 945 of them) and the runs 15,084 CPU s. Two of those
-  runs failed, both on that model's earliest timer expiry, and neither seed
-  is a line of the test list. The earlier runs over seeds 5 to 11, on
-  benches built before the testbench tasks were kept out of line, gave other
-  stimulus.
+  ``adc_model_random_26`` (see `Failing tests`_), and with both fixes seeds
+  38 and 40 pass.
+* Verilator's seeds 1 to 34 of all eight settings had run on the release RTL
+  with the ADC model from before it kept the timer interval open (272
+  runs). Two of those runs failed, both on that model's earliest timer
+  expiry, and neither seed is a line of the test list. The earlier runs over
+  seeds 5 to 11, on benches built before the testbench tasks were kept out
+  of line, gave other stimulus.
 * Seed 13 of the ADC model test (the setting of ``adc_model_random_1``)
   failed on the model's own check for an entry that met its round within the
   timer's interval: feedback port 2 gave a NORMAL record for channel 18,

@@ -351,6 +351,51 @@ marked values they do not know with X, which Verilator reads as 0. With
 explicit flags in place of the marker, the three pass in Verilator (``make
 coverage COV_TESTS="lane regfile_adc regfile_adc_2"``) as in the simulator.
 
+Runs outside CI
+---------------
+
+Two targets are too long for CI. ``make accuracy-adc`` checks the ADC
+build's LLRs against the double-precision model at the requirements' size,
+and ``make sweep`` runs the eight random top-level settings of both builds
+over many seeds, in the simulator and in Verilator, whose random streams
+differ (testbench notes, Seed sweep). On the release tree they gave:
+
+==============================  ====================  =====  ========  ==============================================
+run                             seeds                 runs   failures  make target
+==============================  ====================  =====  ========  ==============================================
+ADC accuracy, 2 and 3 states    1 and 2               4      0         ``make accuracy-adc JOBS=2``
+sweep, simulator                1 to 20               160    0         ``make sweep SWEEP_SIMULATORS=sim JOBS=2``
+sweep, Verilator                1 to 3, 35 to 40      72     0         ``make sweep SWEEP_SIMULATORS=verilator``
+==============================  ====================  =====  ========  ==============================================
+
+The accuracy runs found no miss, with a worst error of 0.540 LSB (the table
+of the ADC testbench notes, Accuracy at the requirements' size). The
+simulator half ran in parts of ten and five seeds (``SWEEP_FIRST``,
+``SWEEP_SEEDS``), so that every setting had the same seeds when the run was
+stopped, and the Verilator half one seed at a time on one job. The
+simulator's seeds 21 to 40 and Verilator's seeds 4 to 34 were not run on the
+release tree. The runs on earlier trees and their failures are listed in
+the known issues (Weaknesses).
+
+Every run below shared a machine of 8 cores with other jobs, at a load of
+12 to 24:
+
+* ``make accuracy-adc JOBS=2`` took 253 s of wall time and 419 CPU s.
+* Seeds 1 to 10 of the simulator half took 4,545 s on two jobs and
+  6,064 CPU s, seeds 11 to 15 1,234 s (3,135 CPU s) and seeds 16 to 20
+  1,144 s (2,654 CPU s). A run of the IQ build took 7 to 47 s, and one of
+  the ADC build 18 to 387 s.
+* The Verilator benches were built with one job: the IQ bench in 596 s
+  (232 CPU s) and the ADC bench in 2,955 s (977 CPU s, of which Verilator's
+  own step took 195).
+* Seed 1 of the Verilator half took 1,541 s on one job, of which the eight
+  runs took 1,534 s and 838 CPU s. A run of the IQ build took 30 to 42 s,
+  and one of the ADC build 93 to 449 s (the stress setting). Seeds 2 and 3
+  took 1,032 s and 1,020 s.
+
+At these rates the whole of both halves over 40 seeds takes about 3 to 5 hours
+for the simulator on two jobs and 17 hours for Verilator on one.
+
 Formal proofs
 -------------
 

@@ -146,8 +146,8 @@ sections (assertions and their registers), which synthesis does not read.
 | unit and top-level tests | all pass | 138 passed, 0 failed, with the model self-tests | `make test` |
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
-| random top-level settings over 40 seeds, simulator | all pass | all eight settings over seeds 1 to 40 (320 runs), six of them on the model before the day's changes; 5 failures: two faults of the reference model (seeds 30 and 14, and seeds 38 and 40 pass with the second fix) and one assertion too strict (seed 26), all fixed, with seeds 14, 26 and 30 kept as fixed lines | `make sweep` |
-| random top-level settings, Verilator | all pass | all eight settings over seeds 1 to 40 (320 runs): seeds 1 to 34 on the release RTL before the ADC model kept the timer interval open, with 2 failures, both that model taking the earliest timer expiry, which pass with the present model; seeds 35 to 40 on the release tree, all pass | `make sweep` |
+| random top-level settings over 40 seeds, simulator | all pass | on the release tree all eight settings over seeds 1 to 20 (160 runs), no failure, and seeds 21 to 40 not run; on earlier trees seeds 1 to 40 (320 runs) gave 5 failures, two faults of the reference model (seeds 30 and 14, and seeds 38 and 40 pass with the second fix) and one assertion too strict (seed 26), all fixed, with seeds 14, 26 and 30 kept as fixed lines | `make sweep` |
+| random top-level settings, Verilator | all pass | on the release tree all eight settings over seeds 1 to 3 and 35 to 40 (72 runs), no failure; seeds 4 to 34 ran only with the ADC model before it kept the timer interval open, with 2 failures of that model's earliest timer expiry, which pass with the present model | `make sweep` |
 | mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 66 rows, 3 removed as their lines are gone: 57 killed, 4 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
 | formal proofs, bounded depths stated | proved at small sizes | 16 tasks pass: round order and drops unbounded, frame checks and head bound to 43 cycles, no round named before its handover to 27; the round buffer at 4 slots of 2 words, its slot rules and the ADC build's rule that a record of a slot's owner is written unbounded, its write, arrival and abandoned-record rules to 12 cycles (ADC) and 7 (IQ), with any number of rounds in flight; the swap unbounded in both builds; every cover of the five cover tasks reached | `make formal` |
 | frame checks and head bound unbounded, round buffer rules one cycle deeper | proved | frame proof passes in 561 s, on the round queue as it is now; round buffer tasks pass at 13 cycles (ADC) and 8 (IQ), on the present RTL | `make formal-long` |
