@@ -394,7 +394,7 @@ Every run below shared a machine of 8 cores with other jobs, at a load of
   took 1,032 s and 1,020 s.
 
 At these rates the whole of both halves over 40 seeds takes about 3 to 5 hours
-for the simulator on two jobs and 17 hours for Verilator on one.
+for the simulator on two jobs and 11 to 17 hours for Verilator on one.
 
 Formal proofs
 -------------
