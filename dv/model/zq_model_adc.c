@@ -169,6 +169,7 @@ typedef struct {
     int active, pending;
     uint16_t r_swap;
     int swap_window; /* a SWAP write accepted and not yet resolved */
+    int swap_own;    /* the last SWAP write found no swap pending */
     int swap_early;    /* resolved at the response, the R_SWAP read still to come */
     uint16_t swap_early_r;
     uint64_t swap_a;
@@ -890,6 +891,7 @@ static void wk_reset(void)
     m.swap_done_known = 0;
     m.swap_effect_known = 0;
     m.swap_exact = 0;
+    m.swap_own = 0;
     m.swap_from = 0;
     m.resync_n = 0;
     for (int b = 0; b < 2; b++) {
@@ -1459,8 +1461,10 @@ static uint16_t r_swap_at(uint64_t t)
 static void wk_swap_write(unsigned long long cycle)
 {
     m.swap_early = 0;
+    m.swap_own = 0;
     if (m.pending || m.swap_window)
         return;
+    m.swap_own = 1;
     m.swap_window = 1;
     m.swap_a = cycle;
     m.swap_effect = cycle + SWAP_EFFECT;
@@ -1597,12 +1601,16 @@ static int wk_swap_resolve(unsigned int r_swap, unsigned long long response_cycl
 
 static void wk_swap_refused(void)
 {
-    if (m.swap_exact && m.pending && !m.swap_window) {
+    /* the write's own request took effect, so a refusal is wrong; a write that met an older
+     * pending swap is refused by the rule */
+    if (m.swap_own && m.swap_exact && m.pending && !m.swap_window) {
+        m.swap_own = 0;
         error("SWAP write accepted in cycle %llu refused, with no swap pending when it took "
               "effect in cycle %llu",
               (unsigned long long)m.swap_a, (unsigned long long)m.swap_effect);
         return;
     }
+    m.swap_own = 0;
     if (!m.swap_window)
         return;
     m.swap_window = 0;

@@ -806,9 +806,15 @@
   task automatic env_finish();
     /* verilator no_inline_task */
     int total;
+    int model_total;
     env_check_run();
     zqma_summary();
     total = int'(errors + u_axil.errors + u_sink.errors);
+    // Errors of the models' own checks, those of calls that return none included
+    model_total = zqma_errors() + zqs_errors();
+    if (model_total != 0)
+      $display("reference models: %0d errors of their own checks, last: %s", model_total,
+               zqma_errors() != 0 ? zqma_last_error() : zqs_last_error());
     $display("test %s: %0d records (%0d %0d %0d %0d by feedline), %0d frames, %0d gap frames, %0d cycles, %0d errors",
              test_name, env_fb_records[0] + env_fb_records[1] + env_fb_records[2] +
              env_fb_records[3], env_fb_records[0], env_fb_records[1], env_fb_records[2],
@@ -819,8 +825,8 @@
              env_classified, env_unsaturated);
     if (ready_held_off != 0)
       $display("trig_ready_o low with room in the expander in %0d cycles", ready_held_off);
-    if (total == 0) $display("PASS %s", test_name);
-    else $fatal(1, "FAIL %s: %0d errors", test_name, total);
+    if (total == 0 && model_total == 0) $display("PASS %s", test_name);
+    else $fatal(1, "FAIL %s: %0d errors, %0d in the models", test_name, total, model_total);
   endtask
 
   // CALIBRATION STATISTICS
