@@ -13,9 +13,11 @@ level of its build.
 
 The known-issues list holds no data corruption and no hang. The last one, a
 record of a round already handed over discarded by the round buffer once
-2^16 or more rounds are in flight, is fixed (see `Failing tests`_). Every
-test passes in the simulator and, in the full ``make coverage`` run on the
-release RTL, in Verilator.
+2^16 or more rounds are in flight, is fixed (see `Failures found and
+fixed`_). Every test passes in the simulator. In Verilator every test passed
+in the full ``make coverage`` run on the release RTL, which held 138 tests,
+and of the directed tests added after it every one but ``adc_ready_writes``
+passes (see `Failing tests`_).
 
 Sign-off
 --------
@@ -256,9 +258,7 @@ that change does not touch.
 Failing tests
 -------------
 
-The coverage run in Verilator (``make coverage``), whose random streams
-differ from the simulator's and so give other scenarios for the same seeds,
-found these:
+Every test of the list passes in the simulator. One fails in Verilator only:
 
 * ``adc_ready_writes`` passes in the simulator (seeds 1 to 4) and does not
   finish in Verilator. Run from the coverage bench with a watchdog of 40,000
@@ -270,6 +270,15 @@ found these:
   did not finish either; where it waited was not traced. The test is listed in
   ``dv/tests/known_failing_verilator.list`` and left out of the CI list,
   because each run in Verilator lasts until the time-out.
+
+Failures found and fixed
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The failures below were found by the tests and fixed. Each entry gives the
+root cause, because several of them bear on what the tests can see. The
+coverage run in Verilator (``make coverage``), whose random streams differ
+from the simulator's and so give other scenarios for the same seeds, found
+the first of them:
 
 * ``top_random_4`` and ``top_random_32`` failed in Verilator: a record took
   bank 0 where the reference model allowed only bank 1, during a swap. The
