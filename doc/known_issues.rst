@@ -628,6 +628,19 @@ trigger select's window base and swap-late flags for the second).
   finds its round open, and passes now. Seeds 41 to 60 of the three random
   model settings pass with the present model in the simulator.
 
+* The ADC environment ended a test on the errors it counted and on those
+  that model calls returned, but never read the models' own totals, so an
+  error raised inside a model call that returns none (the step, a refused
+  swap, a restart) did not fail the test. A directed test's first version
+  showed it: the model reported one error and the test passed. Every ADC
+  test now fails on a non-zero total of the block model or the statistics
+  model. The one model check this exposed was wrong: it took every refused
+  ``SWAP`` write met by a resolved pending swap as an error, also when the
+  write met an older swap and was refused by the rule. It now reports only
+  a refusal of a write whose own request took effect. All 47 ADC top-level
+  tests pass in the simulator with both changes. The IQ environment has
+  always added the model's total.
+
 Coverage
 ~~~~~~~~
 
@@ -779,6 +792,13 @@ Mutants
 Weaknesses
 ----------
 
+* The ADC model's summary line on swap completion ("seen up to N cycles
+  after the rule allows it") can print a figure left from an earlier swap
+  when the completion is resolved through the timer interval. It is a
+  report only and decides no check.
+* A ``TIMEOUT`` or ``FEEDLINE`` write refused by the cross rule while the
+  block is enabled is not checked to stay out of ``CNT_REFUSED``, and no
+  test resets the block in the middle of an AXI4-Lite transaction.
 * The IQ top-level testbench keeps the records of each round by its 16-bit
   number until the round's frame leaves, and after a gap frame of 2^15 rounds
   or more it keeps only the 64 rounds after the gap. A top-level test can
@@ -808,7 +828,7 @@ Weaknesses
   ideal-clock figure has been seen to move by more than 100 ps, because
   synthesis sizes cells against its layout estimate only and builds adders
   for area where that estimate shows room. Synthesis now aims at 92% of the
-  period by that estimate (see ``tools/README.rst``), which keeps a margin
+  period by that estimate (see Build tools, the tools' notes), which keeps a margin
   but does not remove the cause. The feedback latency of the IQ build is 24
   cycles, the limit, so no stage can be added on the feedback path.
 * The tagger checks only the oldest open round against its timer each cycle,
@@ -956,8 +976,9 @@ Weaknesses
   that joined them would bring the fan-out back.
 * The carry into the upper half of the ingress's high word count is tested
   only by forcing the counter in the ingress unit testbench, because a natural
-  wrap takes 2^39 cycles. That testbench runs in the simulator only, as
-  Verilator refuses its force and release.
+  wrap takes 2^39 cycles. In Verilator the force is built with its
+  ``MULTIDRIVEN`` warning waived (see the verification notes, The coverage
+  run).
 * The mixer bank is about half of the feedline's area. Each tone holds four
   extra sine-table copies for the restart phases, its products in four parts,
   and a copy of its sample part for every part of every product.
@@ -989,8 +1010,8 @@ Weaknesses
   wrappers repeat their macro tiling. The two tops share only their reset
   synchronizer and core hook-up, which each build needs. Of what the release
   added, the round buffer's formal harness restates the buffer's slot rules
-  as its model of the inputs, and the new assertion helpers of the round
-  buffer and the out-of-step counts read like counter code elsewhere. The
+  as its model of the inputs, and the new assertion code of the round
+  buffer and the out-of-step counts reads like counter code elsewhere. The
   two round buffer harnesses now include one file for what they shared
   (the model of the tagger and the queue, the rounds in flight, the
   positions sent, their common input rules and the mask read check). Their
