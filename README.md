@@ -145,7 +145,7 @@ sections (assertions and their registers), which synthesis does not read.
 | hard decision against LLR sign | always agrees | agrees on every record | `make test` |
 | ADC build LLRs against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB, 100,000 shots per seed | worst 0.540 LSB, no miss, in four runs of 102,400 classified records (2 and 3 states, two seeds each), of which 34% to 42% are under 15 nat | `make accuracy-adc` |
 | calibration statistics (moments, histogram bins, capture) against the model | exact | exact at the end of every IQ top-level test and of the ADC statistics and model tests | `make test` |
-| unit and top-level tests | all pass | 138 passed, 0 failed, with the model self-tests | `make test` |
+| unit and top-level tests | all pass | 151 passed, 0 failed, with the model self-tests | `make test` |
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
 | random top-level settings over 40 seeds, simulator | all pass | on the release tree all eight settings over seeds 1 to 20 (160 runs), no failure, and seeds 21 to 40 not run; on earlier trees seeds 1 to 40 (320 runs) gave 5 failures, two faults of the reference model (seeds 30 and 14, and seeds 38 and 40 pass with the second fix) and one assertion too strict (seed 26), all fixed, with seeds 14, 26 and 30 kept as fixed lines | `make sweep` |
