@@ -444,7 +444,9 @@
     /* verilator no_inline_task */
     logic [1:0] resp;
     logic [31:0] value;
-    // the inner fork is isolated, so that disable fork ends the watcher alone
+    // The inner fork is isolated, so that wait fork waits for the watcher alone. A
+    // non-blocking assignment of an out-of-line task is a child process of the caller in
+    // the coverage build, so disable fork here would kill the master's last b_ready <= 0.
     fork
       begin
         fork
@@ -454,7 +456,7 @@
           end
         join_none
         ctrl_write(ZqRegSwap, 32'd1, resp);
-        disable fork;
+        wait fork;
       end
     join
     ok = resp == ZqRespOkay;

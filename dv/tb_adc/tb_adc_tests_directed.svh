@@ -6,8 +6,7 @@
 
   // TRIGGER READY AROUND REGISTER WRITES
   // The MONITORS block logs trig_ready_o of every cycle while ready_log_on is
-  // set. With a logging process of the test's own beside env_swap, whose fork
-  // ends in disable fork, the test hung in the coverage model.
+  // set.
   bit ready_log_on = 0;
   logic [Feedlines-1:0] ready_seen[longint unsigned];  // trig_ready_o by cycle while logged
 
