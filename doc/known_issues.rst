@@ -13,9 +13,11 @@ level of its build.
 
 The known-issues list holds no data corruption and no hang. The last one, a
 record of a round already handed over discarded by the round buffer once
-2^16 or more rounds are in flight, is fixed (see `Failing tests`_). Every
-test passes in the simulator and, in the full ``make coverage`` run on the
-release RTL, in Verilator.
+2^16 or more rounds are in flight, is fixed (see `Failures found and
+fixed`_). Every test passes in the simulator. In Verilator every test passed
+in the full ``make coverage`` run on the release RTL, which held 138 tests,
+and of the directed tests added after it every one but ``adc_ready_writes``
+passes (see `Failing tests`_).
 
 Sign-off
 --------
@@ -146,9 +148,9 @@ Sign-off
   with an empty HOME passed every step and reported 10,118 CPU s, 1% over
   the budget of about 10,000 that a two-core CI machine allows, in 42
   minutes on 8 cores that other jobs shared for part of the run. The steps
-  were not timed one by one. The first candidates to cut are the builds of
-  the unit benches for coverage, whose optimization level was chosen from
-  the IQ bench alone.
+  were not timed one by one. The coverage benches now take their level from
+  per-bench measurements (see Coverage below), but ``.ci/run`` has not been
+  timed again, so it is not shown to be within the budget.
 * The proofs of ``make formal`` (listed in the verification notes, Formal
   proofs) are partial. Round order and drops are proved unbounded by
   k-induction, but only at the proof's size (8 output beats, 2 checks,
@@ -256,9 +258,7 @@ that change does not touch.
 Failing tests
 -------------
 
-The coverage run in Verilator (``make coverage``), whose random streams
-differ from the simulator's and so give other scenarios for the same seeds,
-found these:
+Every test of the list passes in the simulator. One fails in Verilator only:
 
 * ``adc_ready_writes`` passes in the simulator (seeds 1 to 4) and does not
   finish in Verilator. Run from the coverage bench with a watchdog of 40,000
@@ -270,6 +270,15 @@ found these:
   did not finish either; where it waited was not traced. The test is listed in
   ``dv/tests/known_failing_verilator.list`` and left out of the CI list,
   because each run in Verilator lasts until the time-out.
+
+Failures found and fixed
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The failures below were found by the tests and fixed. Each entry gives the
+root cause, because several of them bear on what the tests can see. The
+coverage run in Verilator (``make coverage``), whose random streams differ
+from the simulator's and so give other scenarios for the same seeds, found
+the first of them:
 
 * ``top_random_4`` and ``top_random_32`` failed in Verilator: a record took
   bank 0 where the reference model allowed only bank 1, during a swap. The
@@ -619,6 +628,19 @@ trigger select's window base and swap-late flags for the second).
   finds its round open, and passes now. Seeds 41 to 60 of the three random
   model settings pass with the present model in the simulator.
 
+* The ADC environment ended a test on the errors it counted and on those
+  that model calls returned, but never read the models' own totals, so an
+  error raised inside a model call that returns none (the step, a refused
+  swap, a restart) did not fail the test. A directed test's first version
+  showed it: the model reported one error and the test passed. Every ADC
+  test now fails on a non-zero total of the block model or the statistics
+  model. The one model check this exposed was wrong: it took every refused
+  ``SWAP`` write met by a resolved pending swap as an error, also when the
+  write met an older swap and was refused by the rule. It now reports only
+  a refusal of a write whose own request took effect. All 47 ADC top-level
+  tests pass in the simulator with both changes. The IQ environment has
+  always added the model's total.
+
 Coverage
 ~~~~~~~~
 
@@ -666,14 +688,36 @@ Coverage
   counts of combinational lines that read the AXI4-Lite request in the
   top-level testbenches can include states that the design never held at a
   clock edge.
-* ``make coverage-ci`` took 4,613 CPU s from a clean clone (3,991 of builds
-  and 613 of runs). The unit benches now take 3,034 CPU s of the builds,
-  the swap testbench of the ADC build 822 of them, because it holds the
-  whole ADC top. The test tasks of the top-level testbenches and the tasks of
-  the detector assembler's unit testbench are still copied by Verilator.
-  ``-O1`` was chosen over ``-O0`` from the IQ bench alone (two tests, before
-  its tasks were out of line). The unit benches at ``-O0`` and ``-O2`` were
-  not measured.
+* The coverage testbenches are compiled at ``-O1`` (both top-level benches
+  and the feedline, NCO mixer, sample ingress and statistics benches) or
+  ``-O0`` (the other 15), by the build and run CPU time measured per bench on
+  the CI list (see the verification notes, Build and run times). Summed at
+  those levels the list takes about 4,940 CPU s, 3,630 of builds and 1,310
+  of runs, measured in pieces at loads of 8 to 27 on a shared machine
+  (``make coverage-ci COV_OPT=-O0``, ``make coverage-ci COV_OPT=-O1`` and
+  ``make coverage COV_OPT=-O1 COV_TESTS=...``, ``JOBS=2``). This is not a
+  clean-clone run, and it is more than the 4,613 CPU s of the earlier run
+  at ``-O1``, whose list lacked seven of the present tests (372 CPU s of
+  ADC runs at ``-O1``).
+* Not every bench was measured at every level. Seven of the 15 ``-O0``
+  benches were compiled at ``-O1`` and one of them run, the ADC swap
+  testbench was taken at ``-O1`` from the earlier run, and the ``-O0`` run
+  was stopped after 5 of the 16 ADC tests. ``-O2`` was measured on the IQ
+  top bench and the feedline bench only (``make coverage COV_OPT=-O2
+  COV_TESTS=...``), and ``-Os`` not at all.
+* The test tasks of the top-level testbenches and the tasks of the detector
+  assembler's unit testbench are still copied by Verilator.
+* The ADC top is built twice in the list, in its own testbench and in the
+  ADC swap testbench, which together take about 1,660 CPU s of builds.
+  Building it once would need the swap test in the ADC top's testbench, a
+  change of testbench that was not made.
+* Of the other CI steps, ``make mutants-equiv`` took 357 CPU s (all four
+  proofs pass), ``make lint`` 84 and ``make elab`` 3, each timed once with
+  ``JOBS=2`` at a load of 7 to 26. ``make test``, ``make mutants`` and
+  ``make formal`` were not timed, so the CPU time of ``.ci/run`` at the new
+  levels is not known. The clean-clone total was 10,118 CPU s. ``make mutants`` runs each of its
+  tests once without a fault, as a control, which repeats 16 tests of
+  ``make test``.
 * A bench's ``times`` file holds the last build only. A later run that finds
   the bench up to date writes the skipped steps' times (under a second) over
   the real ones, and two runs that build the same bench folder at once
@@ -748,6 +792,13 @@ Mutants
 Weaknesses
 ----------
 
+* The ADC model's summary line on swap completion ("seen up to N cycles
+  after the rule allows it") can print a figure left from an earlier swap
+  when the completion is resolved through the timer interval. It is a
+  report only and decides no check.
+* A ``TIMEOUT`` or ``FEEDLINE`` write refused by the cross rule while the
+  block is enabled is not checked to stay out of ``CNT_REFUSED``, and no
+  test resets the block in the middle of an AXI4-Lite transaction.
 * The IQ top-level testbench keeps the records of each round by its 16-bit
   number until the round's frame leaves, and after a gap frame of 2^15 rounds
   or more it keeps only the 64 rounds after the gap. A top-level test can
@@ -777,7 +828,7 @@ Weaknesses
   ideal-clock figure has been seen to move by more than 100 ps, because
   synthesis sizes cells against its layout estimate only and builds adders
   for area where that estimate shows room. Synthesis now aims at 92% of the
-  period by that estimate (see ``tools/README.rst``), which keeps a margin
+  period by that estimate (see Build tools, the tools' notes), which keeps a margin
   but does not remove the cause. The feedback latency of the IQ build is 24
   cycles, the limit, so no stage can be added on the feedback path.
 * The tagger checks only the oldest open round against its timer each cycle,
@@ -839,34 +890,29 @@ Weaknesses
   where a queue-full drop takes only the oldest waiting round, and a round
   waits only once every record the tagger counted for it has reached its
   slot.
-* ``make sweep`` has run all eight random settings over seeds 1 to 40 in
-  the simulator (320 runs). Six settings (the IQ build's three, and the ADC
-  build's random, model-random and jump settings) ran on an earlier model
-  and gave one failure, the jump setting with seed 30, a fault of the
-  reference model, now ``adc_model_random_30``. The settings with OVERRUN
-  triggers and swaps and the stress setting (``make sweep
-  SWEEP_SIMULATORS=sim SWEEP_TESTS="adc_model_random_4 adc_random_stress_4"``,
-  80 runs, 4,424 s on two jobs) failed for seeds 14, 26, 38 and 40 of the
+* On the release tree ``make sweep`` has run all eight random settings in
+  the simulator over seeds 1 to 20 (160 runs, ``make sweep
+  SWEEP_SIMULATORS=sim JOBS=2`` in parts of ten and five seeds), and in
+  Verilator over seeds 1 to 3 (``make sweep SWEEP_SIMULATORS=verilator JOBS=1``,
+  one seed a run) and 35 to 40 (``SWEEP_FIRST=35 SWEEP_SEEDS=6 JOBS=6``), 72
+  runs in all. None failed. The simulator's seeds 21 to 40 and
+  Verilator's seeds 4 to 34 were not run on the release tree. The
+  run times are in the verification notes (Runs outside CI).
+* Before that, all eight settings had run over seeds 1 to 40 in the
+  simulator on earlier models (320 runs). Six settings (the IQ build's
+  three, and the ADC build's random, model-random and jump settings) gave
+  one failure, the jump setting with seed 30, a fault of the reference
+  model, now ``adc_model_random_30``. The settings with OVERRUN triggers and
+  swaps and the stress setting failed for seeds 14, 26, 38 and 40 of the
   first. Seeds 14 and 26 are now ``adc_model_random_14`` and
-  ``adc_model_random_26`` (see `Failing tests`_). With both fixes, seeds 1 to
-  40 of that setting pass in the simulator (``make sweep SWEEP_SIMULATORS=sim
-  SWEEP_TESTS=adc_model_random_4``, run in two parts, seeds 1 to 38 and 39
-  to 40, because the first run was stopped after seed 38), and seeds 4, 6,
-  14, 26, 38 and 40 pass again on the present model. The six settings of the
-  first run were not swept again on the present model, which has changed
-  since in its swap, queue-full, ``OUT_OF_STEP`` and bank rules.
-* The Verilator half of the sweep (``make sweep SWEEP_SIMULATORS=verilator
-  JOBS=2``, run in parts) has run all eight random settings of both builds
-  on the release RTL, with the ADC model from before it kept the timer
-  interval open, over seeds 1 to 34 (272 runs). Seeds 35 to 40 of all eight
-  settings then ran on the release tree with the present model (``make sweep
-  SWEEP_SIMULATORS=verilator SWEEP_FIRST=35 SWEEP_SEEDS=6 JOBS=6``, 48 runs,
-  769 s) and passed. For seeds 1 to 34 the benches took 1,170 CPU s to
-  build (the ADC bench 945 of them) and the runs 15,084 CPU s. Two of those
-  runs failed, both on that model's earliest timer expiry, and neither seed
-  is a line of the test list. The earlier runs over seeds 5 to 11, on
-  benches built before the testbench tasks were kept out of line, gave other
-  stimulus.
+  ``adc_model_random_26`` (see `Failing tests`_), and with both fixes seeds
+  38 and 40 pass.
+* Verilator's seeds 1 to 34 of all eight settings had run on the release RTL
+  with the ADC model from before it kept the timer interval open (272
+  runs). Two of those runs failed, both on that model's earliest timer
+  expiry, and neither seed is a line of the test list. The earlier runs over
+  seeds 5 to 11, on benches built before the testbench tasks were kept out
+  of line, gave other stimulus.
 * Seed 13 of the ADC model test (the setting of ``adc_model_random_1``)
   failed on the model's own check for an entry that met its round within the
   timer's interval: feedback port 2 gave a NORMAL record for channel 18,
@@ -930,8 +976,9 @@ Weaknesses
   that joined them would bring the fan-out back.
 * The carry into the upper half of the ingress's high word count is tested
   only by forcing the counter in the ingress unit testbench, because a natural
-  wrap takes 2^39 cycles. That testbench runs in the simulator only, as
-  Verilator refuses its force and release.
+  wrap takes 2^39 cycles. In Verilator the force is built with its
+  ``MULTIDRIVEN`` warning waived (see the verification notes, The coverage
+  run).
 * The mixer bank is about half of the feedline's area. Each tone holds four
   extra sine-table copies for the restart phases, its products in four parts,
   and a copy of its sample part for every part of every product.
@@ -963,8 +1010,8 @@ Weaknesses
   wrappers repeat their macro tiling. The two tops share only their reset
   synchronizer and core hook-up, which each build needs. Of what the release
   added, the round buffer's formal harness restates the buffer's slot rules
-  as its model of the inputs, and the new assertion helpers of the round
-  buffer and the out-of-step counts read like counter code elsewhere. The
+  as its model of the inputs, and the new assertion code of the round
+  buffer and the out-of-step counts reads like counter code elsewhere. The
   two round buffer harnesses now include one file for what they shared
   (the model of the tagger and the queue, the rounds in flight, the
   positions sent, their common input rules and the mask read check). Their
@@ -1038,7 +1085,7 @@ ADC build
   noise reaches every other tone's point through the mixer, so by our
   estimate each point carries the noise of all eight tones and lies farther
   from its state's mean than the mixture says. ``make accuracy-adc`` fits
-  the LLR scale of most channels, and still only 34% to 43% of its LLRs are
+  the LLR scale of most channels, and still only 34% to 42% of its LLRs are
   under 15 nat (the others lie at 15 nat or beyond, where the limit does
   not apply). The swap and restart tests use
   kernels of at most 24 taps.
