@@ -16,8 +16,8 @@ record of a round already handed over discarded by the round buffer once
 2^16 or more rounds are in flight, is fixed (see `Failures found and
 fixed`_). Every test passes in the simulator. In Verilator every test passed
 in the full ``make coverage`` run on the release RTL, which held 138 tests,
-and of the directed tests added after it every one but ``adc_ready_writes``
-passes (see `Failing tests`_).
+and every directed test added after it passes, ``adc_ready_writes`` since a
+fix of the testbench (see `Failures found and fixed`_).
 
 Sign-off
 --------
@@ -258,18 +258,8 @@ that change does not touch.
 Failing tests
 -------------
 
-Every test of the list passes in the simulator. One fails in Verilator only:
-
-* ``adc_ready_writes`` passes in the simulator (seeds 1 to 4) and does not
-  finish in Verilator. Run from the coverage bench with a watchdog of 40,000
-  cycles, it completes its first trial (a ``SWAP`` write that completes at
-  once, its response held off for 40 cycles) and then waits in the ``SWAP``
-  write of the second trial until the watchdog ends it. The cause was not
-  found. The first version of the test, which logged ``trig_ready_o`` from a
-  process of its own beside ``env_swap`` rather than from the MONITORS block,
-  did not finish either; where it waited was not traced. The test is listed in
-  ``dv/tests/known_failing_verilator.list`` and left out of the CI list,
-  because each run in Verilator lasts until the time-out.
+Every test of the list passes in the simulator, and no test is listed as
+failing in Verilator (``dv/tests/known_failing_verilator.list``).
 
 Failures found and fixed
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -278,7 +268,20 @@ The failures below were found by the tests and fixed. Each entry gives the
 root cause, because several of them bear on what the tests can see. The
 coverage run in Verilator (``make coverage``), whose random streams differ
 from the simulator's and so give other scenarios for the same seeds, found
-the first of them:
+the first two of them:
+
+* ``adc_ready_writes`` passed in the simulator and did not finish in
+  Verilator, where the ``SWAP`` write of its second trial waited for its
+  response until the watchdog ended the run. The cause was the testbench. In
+  Verilator a non-blocking assignment in a task kept out of line
+  (``no_inline_task``) runs as a child process of the caller, and the
+  ``disable fork`` that ended the watcher of ``env_swap`` also killed the
+  AXI4-Lite master's last ``b_ready <= 0``, so ``b_ready`` stayed high after
+  the first trial. In the second trial the design raised ``b_valid`` 6 cycles
+  after accepting the write, as in the first, and the held ``b_ready`` took
+  it at once, so the master raised ``b_ready`` 40 cycles later for a response
+  that had already gone. ``env_swap`` now waits for the watcher with ``wait
+  fork``, and the test passes in both simulators and is in the CI list.
 
 * ``top_random_4`` and ``top_random_32`` failed in Verilator: a record took
   bank 0 where the reference model allowed only bank 1, during a swap. The

@@ -402,9 +402,8 @@ drain, restart, swap effect and counter timing rules (``top_disable_stream``,
 ``top_drain_status``, ``top_restart_oor``, ``top_restart_output``,
 ``top_swap_effect``, ``top_counter_statuses`` and
 ``top_stat_skipped_timing``), each about as short as ``top_smoke``, and the
-directed tests of the ADC build (see above) but for ``adc_ready_writes``,
-which does not finish in Verilator (see the known issues, Failing tests). It
-shares its benches with ``make coverage`` (``COV_BENCH_DIR``).
+directed tests of the ADC build (see above). It shares its benches with
+``make coverage`` (``COV_BENCH_DIR``).
 
 The clean-clone run of ``make coverage-ci`` above passed all its 58 tests.
 It reached 99.1% of lines and 97.9% of branches in the IQ build, 99.3% and
