@@ -145,12 +145,16 @@ Sign-off
   they check function and reset, not timing.
 * CI runs lint, elab, the tests, the mutants, the mutant proofs, ``make
   formal`` and, last, ``make coverage-ci``. A clean-clone run of ``.ci/run``
-  with an empty HOME passed every step and reported 10,118 CPU s, 1% over
-  the budget of about 10,000 that a two-core CI machine allows, in 42
-  minutes on 8 cores that other jobs shared for part of the run. The steps
-  were not timed one by one. The coverage benches now take their level from
-  per-bench measurements (see Coverage below), but ``.ci/run`` has not been
-  timed again, so it is not shown to be within the budget.
+  with an empty HOME, on the release tree with the per-bench levels of the
+  coverage benches (see Coverage below) and 81 tests in ``make
+  coverage-ci``, passed every step and reported 9,335 CPU s in 39 minutes
+  on 8 cores that other jobs shared for part of the run. The margin to the
+  budget of about 10,000 that a two-core CI machine allows is small, and the
+  CPU time moves with the load: a run of the tree before the last testbench
+  fix, beside a second CI run for most of its time, reported 10,175. The
+  run before the levels changed, with 65 coverage tests, reported 10,118.
+  The largest cost left to cut is the ADC top built twice (see Coverage
+  below).
 * The proofs of ``make formal`` (listed in the verification notes, Formal
   proofs) are partial. Round order and drops are proved unbounded by
   k-induction, but only at the proof's size (8 output beats, 2 checks,
@@ -717,8 +721,9 @@ Coverage
 * Of the other CI steps, ``make mutants-equiv`` took 357 CPU s (all four
   proofs pass), ``make lint`` 84 and ``make elab`` 3, each timed once with
   ``JOBS=2`` at a load of 7 to 26. ``make test``, ``make mutants`` and
-  ``make formal`` were not timed, so the CPU time of ``.ci/run`` at the new
-  levels is not known. The clean-clone total was 10,118 CPU s. ``make mutants`` runs each of its
+  ``make formal`` were not timed one by one. A clean-clone run of
+  ``.ci/run`` at the new levels reported 9,335 CPU s in total (see
+  Sign-off). ``make mutants`` runs each of its
   tests once without a fault, as a control, which repeats 16 tests of
   ``make test``.
 * A bench's ``times`` file holds the last build only. A later run that finds

@@ -429,7 +429,15 @@ ADC build                 99.3% (1,862/1,875)  98.4% (921/936)      ``make cover
 whole ``rtl/``            99.3% (1,866/1,879)  98.4% (929/944)      ``make coverage-ci``
 ========================  ===================  ===================  =====================
 
-A clean-clone run of ``.ci/run`` with an empty HOME, on the release tree with
+A clean-clone run of ``.ci/run`` with an empty HOME on the final tree, with
+81 coverage tests and the per-bench levels, passed every step in 39 minutes
+and reported 9,335 CPU s. Its ``make coverage-ci`` passed all 81 tests,
+built its benches in 505 s and ran them in 153 s on 8 jobs (1,102 CPU s of
+runs), reached every cover point, and gave 99.1% of lines and 98.0% of
+branches in the IQ build, and 99.3% and 98.4% in the ADC build and in the
+whole of ``rtl/``.
+
+An earlier clean-clone run, on the release tree with
 its 65 coverage tests, passed every step in 42 minutes on 8 shared cores and
 reported 10,118 CPU s in total. Its ``make coverage-ci`` passed all 65
 tests, built its benches in 588 s and ran them in 160 s on 8 jobs (980 CPU s

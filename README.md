@@ -117,10 +117,10 @@ not in CI. On the release RTL it took 86 minutes with three jobs
 `make coverage-ci` runs every unit test and a shorter list of top-level
 tests (`dv/tests/coverage_ci.list`) with the same thresholds. A
 clean-clone run of `bash .ci/run` with an empty HOME passed every step and
-took 10,118 CPU s (42 minutes on a shared machine of 8 cores), of which
-`make coverage-ci` reached 99.1% of lines and 97.9% of branches in the IQ
-build, 99.3% and 98.4% in the ADC build and in the whole of `rtl/`, and
-every cover point. Verilator and the other EDA tools come with the
+took 9,335 CPU s (39 minutes on a shared machine of 8 cores), of which
+`make coverage-ci` passed its 81 tests and reached 99.1% of lines and
+98.0% of branches in the IQ build, 99.3% and 98.4% in the ADC build and in
+the whole of `rtl/`, and every cover point. Verilator and the other EDA tools come with the
 machine. The tools behind each step, their versions and their options are
 listed in `tools/README.rst`.
 
@@ -153,7 +153,7 @@ sections (assertions and their registers), which synthesis does not read.
 | mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 66 rows, 3 removed as their lines are gone: 57 killed, 4 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
 | formal proofs, bounded depths stated | proved at small sizes | 16 tasks pass: round order and drops unbounded, frame checks and head bound to 43 cycles, no round named before its handover to 27; the round buffer at 4 slots of 2 words, its slot rules and the ADC build's rule that a record of a slot's owner is written unbounded, its write, arrival and abandoned-record rules to 12 cycles (ADC) and 7 (IQ), with any number of rounds in flight; the swap unbounded in both builds; every cover of the five cover tasks reached | `make formal` |
 | frame checks and head bound unbounded, round buffer rules one cycle deeper | proved | frame proof passes in 561 s, on the round queue as it is now; round buffer tasks pass at 13 cycles (ADC) and 8 (IQ), on the present RTL | `make formal-long` |
-| line and branch coverage, IQ build | 90% each | 99.2% of lines, 98.3% of branches, over the whole test list with all 138 tests passing; 99.1% and 97.9% over the CI list | `make coverage`, `make coverage-ci` |
+| line and branch coverage, IQ build | 90% each | 99.2% of lines, 98.3% of branches, over the whole test list with all 138 tests passing; 99.1% and 98.0% over the CI list of 81 tests | `make coverage`, `make coverage-ci` |
 | line and branch coverage, ADC build | 90% each | 99.4% of lines, 98.7% of branches, the same run; 99.3% and 98.4% over the CI list | `make coverage`, `make coverage-ci` |
 | line and branch coverage, whole of rtl/ | 90% each | 99.4% of lines, 98.7% of branches, the same run; 99.3% and 98.4% over the CI list | `make coverage`, `make coverage-ci` |
 | cover points of the test plan | every one reached | IQ 40 of 40, ADC 75 of 75, in both runs | `make coverage`, `make coverage-ci` |
