@@ -605,47 +605,21 @@ module zq_round_buffer #(
   end
 
   // RECORDS AGAINST THE OWNERS
-  // A record is checked in the cycle after it arrives, against the owners after its arrival
-  // cycle. The generation is compared in the ADC build only.
-  logic arrival;
-  logic arrival_valid_q;
-  logic [SlotW-1:0] arrival_slot_q;
-  logic [PosW-1:0] arrival_position_q;
-  zq_round_t arrival_round_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  zq_gen_t arrival_gen_q;  // ADC build only
-  /* verilator lint_on UNUSEDSIGNAL */
+  // A record is checked in the cycle after it arrives, from the record stage, which holds the
+  // port's fields as they came, against the owners after its arrival cycle. The generation is
+  // compared in the ADC build only.
   logic arrival_owned;
   logic arrival_own;
 
+  assign arrival_owned = record_valid_q && rule_owned_q[record_slot_q];
+
   if (Cfg.build == ZqBuildAdc) begin : g_arrival_adc
-    assign arrival = res_valid_i && res_i.rec.in_frame;
     assign arrival_own = arrival_owned &&
-        rule_round_q[arrival_slot_q] == arrival_round_q &&
-        rule_gen_q[arrival_slot_q] == arrival_gen_q;
+        rule_round_q[record_slot_q] == record_round_q &&
+        rule_gen_q[record_slot_q] == g_adc.record_gen_q;
   end else begin : g_arrival_iq
-    assign arrival = res_valid_i && (res_i.rec.status inside {ZqStNormal, ZqStOverrun});
-    assign arrival_own = arrival_owned && rule_round_q[arrival_slot_q] == arrival_round_q;
+    assign arrival_own = arrival_owned && rule_round_q[record_slot_q] == record_round_q;
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arrival_valid_q <= 1'b0;
-    end else begin
-      arrival_valid_q <= arrival;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (arrival) begin
-      arrival_slot_q <= res_i.rec.slot[SlotW-1:0];
-      arrival_position_q <= res_i.rec.position[PosW-1:0];
-      arrival_round_q <= res_i.rec.round;
-      arrival_gen_q <= res_i.rec.generation;
-    end
-  end
-
-  assign arrival_owned = arrival_valid_q && rule_owned_q[arrival_slot_q];
 
   if (Cfg.build != ZqBuildAdc) begin : g_iq_checks
     // SLOT TAGS
@@ -879,8 +853,8 @@ module zq_round_buffer #(
     // flight.
     logic owner_dropped;
 
-    assign owner_dropped = arrival_own && !(write && write_slot == arrival_slot_q &&
-        write_position == arrival_position_q);
+    assign owner_dropped = arrival_own && !(write && write_slot == record_slot_q &&
+        write_position == record_position_q);
 
     a_owner_written :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !owner_dropped)
@@ -888,10 +862,10 @@ module zq_round_buffer #(
       $error(
           "zq_round_buffer: record of round %0d discarded, although its round owns slot %0d",
           $sampled(
-              arrival_round_q
+              record_round_q
           ),
           $sampled(
-              arrival_slot_q
+              record_slot_q
           )
       );
   end else begin : g_adc_checks
@@ -1095,7 +1069,7 @@ module zq_round_buffer #(
 
     assign outcome_wrong = (g_adc.put_q || g_adc.put_discard_q) != g_adc.put_valid_q ||
         (g_adc.put_q && g_adc.put_discard_q);
-    assign owner_leaving = leave_valid_i && leave_slot_i == arrival_slot_q;
+    assign owner_leaving = leave_valid_i && leave_slot_i == record_slot_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -1108,11 +1082,11 @@ module zq_round_buffer #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (arrival_valid_q) begin
-        checked_slot_q <= arrival_slot_q;
-        checked_position_q <= arrival_position_q;
-        checked_round_q <= arrival_round_q;
-        checked_owner_q <= rule_round_q[arrival_slot_q];
+      if (record_valid_q) begin
+        checked_slot_q <= record_slot_q;
+        checked_position_q <= record_position_q;
+        checked_round_q <= record_round_q;
+        checked_owner_q <= rule_round_q[record_slot_q];
       end
     end
 
