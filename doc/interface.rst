@@ -95,18 +95,20 @@ bits       field        meaning
 ``tready`` is low while the block is in reset, in the first cycles after reset
 release until the logic behind the port has left reset, and while
 ``CTRL.ENABLE`` is 0. Otherwise it is high: the block accepts one point per
-clock, sustained, and never withholds ``tready`` for its own bookkeeping. After
-the write that clears ``CTRL.ENABLE`` has been answered, no further point is
-accepted.
+clock, sustained, and never withholds ``tready`` for its own bookkeeping. No
+point is accepted from the first cycle in which the write response of a write
+that clears ``CTRL.ENABLE`` is valid.
 
 Records and statuses
 --------------------
 
 The shot tagger turns every accepted point into one record. It looks up the
 channel map, assigns a 32-bit shot tag (the number of points accepted since
-the last reset or ``CTRL.RESTART``, starting at 0) and a 64-bit timestamp (the
-cycle count since reset release at the acceptance cycle), and gives the record
-one status.
+the last reset or ``CTRL.RESTART``, starting at 0) and a 64-bit timestamp (its
+acceptance cycle), and gives the record one status. Timestamps count from
+cycle 0, the first rising edge of ``clk_i`` at which the synchronized reset is
+released. This is the third rising edge at which ``rst_ni`` is high, and the
+same cycle 0 as in the ADC build.
 
 =======  ==================  ===========  =================  ============  ===============
 code     status              classified   in the frame       on feedback   counter
@@ -126,7 +128,8 @@ swap can be swap-late, as that section defines, and is then not classified
 whatever its status. A record that is not classified has LLR 0, hard decision
 0, leak flag 0 and its erasure flag set. An UNMAPPED record
 still reports the qubit field of its channel's map word and the bank that the
-rule gives its round.
+rule gives its round. In the IQ build every record carries the I and Q of its
+point, classified or not.
 
 Rounds
 ------
@@ -250,9 +253,9 @@ word    bits       field
 1       [31:16]    ``m21``, s16 mantissa of L[2][1]
 2       [15:0]     ``m22``, s16 mantissa of L[2][2]
 2       [20:16]    ``shift``, u5, shared exponent of the three mantissas
-2       [31:21]    channel field A (state 0 only, otherwise 0)
+2       [31:21]    channel field A (used in state 0)
 3       [19:0]     ``k``, s20, log-determinant and prior term, LSB 2^-10 nat
-3       [31:20]    channel field B (states 0 and 2, otherwise 0)
+3       [31:20]    channel field B (used in states 0 and 2)
 ======  =========  =================================================================
 
 ``L`` is the lower Cholesky factor of the state's precision matrix (the inverse
@@ -270,6 +273,10 @@ field               where            meaning
 ``llr_scale``       state 0, B[9:0]  u10, LSB 2^-8 (0 to 3.996)
 ``leak_threshold``  state 2, B       s12, LSB 2^-4 nat
 ==================  ===============  =======================================================
+
+Bits of fields A and B that hold no per-channel field, among them all of A in
+states 1 and 2 and all of B in state 1, are stored and read back with the rest
+of the entry, and the datapath does not use them.
 
 Likelihood
 ~~~~~~~~~~
@@ -381,11 +388,12 @@ the parameter window. After reset bank 0 is active.
 
 A swap request (``SWAP.REQUEST``) records ``R_swap``, one past the newest
 round opened when the request takes effect, counting an entry that opens a
-round in that same cycle. The request takes effect between the acceptance of
-its write and its write response, so ``R_swap - 1`` is at least the newest
-round opened by points accepted before the write was accepted, and at most
-the newest opened by points accepted up to the write response. With no round
-opened since the last reset or restart, ``R_swap`` is ``h``.
+round in that same cycle. A ``SWAP`` write whose address and data are accepted
+in cycle ``A`` takes effect in cycle ``A + 5``, the cycle before its write
+response can first be valid. For ``R_swap``, a point accepted in cycle ``t``
+opens its rounds in cycle ``t + 3``, so ``R_swap - 1`` is the newest round
+opened by points accepted up to cycle ``A + 2``. With no round opened since
+the last reset or restart, ``R_swap`` is ``h``.
 
 A record takes its bank in the cycle in which it is measured against the
 window base (cycle ``t + 3`` for a point accepted in cycle ``t``), from the
@@ -427,7 +435,10 @@ reads it in ``X``, whatever the input. In the cycle in which the request
 takes effect the swap completes only when no round has been opened since the
 last reset or restart (counting an entry of that cycle) and no classified
 record takes or reads the old bank in that cycle. ``STATUS.ACTIVE_BANK`` shows
-the new bank from the cycle after completion.
+the new bank from the cycle after completion. ``STATUS.SWAP_PENDING``, which a
+read of ``SWAP`` also returns, is 1 from the cycle after the request takes
+effect through the cycle in which the swap completes, and stays 0 for a swap
+that completes at once.
 
 ``CTRL.RESTART`` completes a pending swap. It is accepted only while the block
 is drained, when no record is left to read a bank. A resynchronisation moves
@@ -582,13 +593,15 @@ are waiting in the same cycle, the write is served first. A write with
 ``w_strb`` other than ``4'b1111``, or to an address not listed, or to a
 read-only register, is refused with SLVERR and changes nothing. An address
 that is not a multiple of 4 is not listed. A read of an address not listed,
-and every refused read, returns 0 with SLVERR. Only refusals for the state of
-the block are counted in ``CNT_REFUSED``: a static write while not drained, a
-parameter-window access while a swap is pending, and a swap request while
-pending. A bad strobe or address, a ``TIMEOUT`` of 0, a ``DEPTH`` outside 1
-to 16 and a parameter-window state of 3 are checked first and are not
-counted. A channel-map index collision is checked only for a map write that is
-otherwise allowed.
+and every refused read, returns 0 with SLVERR. ``CNT_REFUSED`` counts a static
+write refused while not drained, a parameter-window access refused while a
+swap is pending, a swap request refused while pending, and the statistics
+refusals counted under `Calibration statistics`_. A ``CTRL.RESTART`` refused
+because the block is not drained and a ``CTRL.ENABLE`` refused for the channel
+map (see `Channel map`_) are not counted. A bad strobe or address, a
+``TIMEOUT`` of 0, a ``DEPTH`` outside 1 to 16 and a parameter-window state of 3
+are checked first and are not counted. A channel-map index collision is
+checked only for a map write that is otherwise allowed.
 Reserved bits are not stored and read as 0. "Static" registers may only be
 written while ``STATUS.DRAINED`` is 1; other writes to them are refused with
 SLVERR and counted in ``CNT_REFUSED``.
@@ -603,8 +616,8 @@ address     name                     access  fields
 0x000C      ``STATUS``               RO      [0] ENABLED, [1] DRAINED, [2] SWAP_PENDING,
                                              [3] ACTIVE_BANK
 0x0010      ``SWAP``                 RW      [0] REQUEST (write 1; reads SWAP_PENDING)
-0x0014      ``R_SWAP``               RO      [15:0] R_swap of the last accepted request
-0x0018      ``ROUND_START``          static  [15:0]
+0x0014      ``R_SWAP``               RO      [15:0] R_swap of the last accepted request; reset 0
+0x0018      ``ROUND_START``          static  [15:0]; reset 0
 0x001C      ``TIMEOUT``              static  [23:0] cycles, 1 to 2^24 - 1 (0 refused); reset 0x10000
 0x0020      ``DEPTH``                static  [4:0] 1 to 16 (others refused); reset 16
 0x0024      ``MAP_COUNTS``           RO      [8:0] CHECK_COUNT, [24:16] DATA_COUNT
@@ -907,6 +920,10 @@ only those of channel ``CAPTURE_CTRL.CHANNEL`` when ``CAPTURE_CTRL.FILTER`` is
 set, in arrival order, until 1,024 are stored. The capture then stops and
 holds its records until the next arm. Arming while a capture runs restarts it.
 ``CAPTURE_STATUS`` gives the number stored and whether the capture is running.
+A stored record is counted from its feedback cycle in the IQ build, and from
+the cycle after it leaves the merge in the ADC build. Note that a
+``CAPTURE_STATUS`` read whose address is accepted in cycle ``R`` returns the
+state of cycle ``R + 3``, not ``R + 2`` as for the counters.
 Record ``n`` is read at ``CAPTURE[n]`` as four words:
 
 =====  ================================================================================
@@ -953,8 +970,10 @@ rising edge of ``clk_i`` at which ``rst_ni`` is high, and the word sampled from
 Samples are s14 and there is no valid or backpressure on ``adc_i``.
 
 A trigger is accepted at the rising edge at which ``trig_valid_i`` and
-``trig_ready_o`` are both high. A trigger accepted at cycle ``c`` names sample
-``4c + lane``, and its window starts ``ALIGN`` samples later, at
+``trig_ready_o`` are both high. A trigger may be withdrawn or changed until it
+is accepted, and only the trigger offered in the accepting cycle counts. A
+trigger accepted at cycle ``c`` names sample ``4c + lane``, and its window
+starts ``ALIGN`` samples later, at
 
     S = 4c + lane + ALIGN
 
@@ -1218,8 +1237,10 @@ Triggers
 ``trig_ready_o[f]`` is low in reset and at cycle 0, while ``CTRL.ENABLE`` is 0,
 while the trigger queues of feedline ``f`` have no room, and in the one cycle
 in which a swap request takes effect (between the acceptance of the ``SWAP``
-write and its response). It never depends on ``trig_valid_i``. No accepted
-trigger is ever lost.
+write and its response). It never depends on ``trig_valid_i``. As at the front
+end, a trigger may be withdrawn or changed until it is accepted, and only the
+trigger offered in the accepting cycle counts. No accepted trigger is ever
+lost.
 
 In the cycle ``c`` in which a trigger is accepted, three things are decided
 against the state of that cycle, for each of the four ports independently:
