@@ -1277,12 +1277,26 @@ cycles with full tone masks on all four feedlines.
 
 In every cycle the expander grants at most one **entry**, one tone of one
 queued trigger, and hands it to the tagger. A window queue's head trigger
-always wins over every OVERRUN queue. Among feedlines of one class the grant
-goes round robin: each class has a pointer to the feedline it granted last
+always wins over every OVERRUN queue. An OVERRUN head takes part only while
+its feedline has credit (below). Among feedlines of one class the grant goes
+round robin: each class has a pointer to the feedline it granted last
 (feedline 3 after reset and after ``CTRL.RESTART``), and the grant goes to the
-first feedline with a queued trigger of that class in the order pointer + 1,
-pointer + 2, pointer + 3, pointer, modulo 4. The tones of a trigger are granted
-in increasing tone order, and the trigger leaves its queue with its last tone.
+first feedline with a head of that class that takes part, in the order
+pointer + 1, pointer + 2, pointer + 3, pointer, modulo 4. The tones of a
+trigger are granted in increasing tone order, and the trigger leaves its queue
+with its last tone.
+
+OVERRUN records can wait at the record join for room in the merge (see
+`Records of a window`_), so the expander limits how many of them a feedline
+has on the way. Let ``P_f(t)`` be the number of OVERRUN entries of feedline
+``f`` granted in cycles before ``t``, less the number of OVERRUN records of
+feedline ``f`` that entered lane ``f`` in cycles before ``t``. Swap-late
+entries count as OVERRUN entries here. Feedline ``f`` has **credit** in cycle
+``t`` when ``P_f(t) < ZqJoinOverrunDepth`` (8), so the join's OVERRUN FIFO of
+8 records never overflows. A record enters its lane at the earliest five
+cycles after its grant, so 8 credits let a feedline that is alone be granted an
+OVERRUN entry in every cycle. A feedline without credit keeps its OVERRUN
+triggers queued, and its trigger ready falls once its OVERRUN queue is full.
 
 The tagger treats an entry granted in cycle ``T`` as an IQ point accepted in
 cycle ``T``: its shot tag is the number of entries granted since reset or
@@ -1395,15 +1409,20 @@ holds whatever the traffic on the other feedlines and whatever OVERRUN records
 are passing. A window whose trigger has an empty tone mask gives no record.
 
 The records of an OVERRUN trigger leave the tagger ``ZqTaggerLatency + 1``
-cycles after their grant. Each enters lane ``f`` in the first cycle, from the
-next one on, in which no window record enters that lane and every earlier
-OVERRUN record of the feedline has entered it. Its feedback record follows
-``ZqLaneLatency + 1`` cycles after it enters the lane, and always within
-``ZqOverrunFbBound`` (1,024) cycles of its trigger's acceptance. The bound
-allows for the three triggers of the feedline's own queue and the eight of
-its expander queue ahead of it, each of at most eight tones, served one entry
-in four while every feedline is flooded, and for window entries taking up to
-32 of every 60 grants.
+cycles after their grant. Each enters lane ``f`` in the first cycle ``X``, from
+the next one on, in which
+
+* no window record enters that lane,
+* every earlier OVERRUN record of the feedline has entered it, and
+* the occupancy ``O_f(X)`` is below ``ZqMergeOverrunLimit`` (24).
+
+``O_f(X)`` is the number of records of lane ``f``, window and OVERRUN alike,
+that entered the lane in cycles before ``X`` and had not left the merge in
+cycles before ``X`` (see `Lanes, feedback and merge`_ for the cycle in which a
+record leaves the merge). Its feedback record follows ``ZqLaneLatency + 1``
+cycles after it enters the lane, and always within ``ZqOverrunFbBound``
+(1,024) cycles of its trigger's acceptance (see `Feedback bound of OVERRUN
+records`_).
 
 Lanes, feedback and merge
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1416,15 +1435,68 @@ window's ``S``.
 
 The records of the four lanes pass through four FIFOs of ``ZqMergeDepth`` (32)
 records and a round-robin arbiter, which gives the assembler and the
-statistics one record per clock. The arbiter grants the first non-empty FIFO
-after the one it granted last. The order in which records of different lanes
-reach the assembler is otherwise free, and nothing seen at the ports depends on
-it except the timing of drops behind a stalled decoder. Window records reach
-the lanes in bursts of at most eight per feedline, one burst per window of at
-least 60 cycles, and the tagger gives at most one record per cycle in all. A
-FIFO therefore holds at most the window records of one burst on every
-feedline (32) while the merge drains them at one per cycle, less those
-already drained. Its overflow is asserted against.
+statistics one record per clock. A record that enters lane ``f`` in cycle
+``X`` leaves the lane in cycle ``X + ZqLaneLatency`` and is in FIFO ``f`` from
+cycle ``X + ZqLaneLatency + 1``, its feedback cycle. In every cycle in which a
+FIFO holds a record, the arbiter grants the first non-empty FIFO after the one
+it granted last, and the granted record leaves the merge in the next cycle.
+After reset the arbiter counts lane 3 as granted last, and ``CTRL.RESTART``
+leaves it as it is. The merge order decides when OVERRUN records enter their
+lanes, and it also sets the timing of drops behind a stalled decoder.
+
+Window records never wait for room, so the occupancy rule of `Records of a
+window`_ is what bounds the FIFOs. ``O_f`` never exceeds 32:
+
+* An OVERRUN record enters only while ``O_f`` is below 24, so ``O_f`` rises
+  above 24 only through window records, which arrive in bursts of at most
+  eight per window, and the bursts of one feedline start at least 60 cycles
+  apart.
+* At most 19 records of lane ``f`` are inside the lane and one leaves the
+  merge, so FIFO ``f`` holds a record whenever ``O_f`` is above 20. The
+  arbiter then grants it at least once in every four cycles, and in the 52 or
+  more cycles between the end of one burst and the start of the next, at least
+  13 records leave. ``O_f`` is therefore back below 24 before the next burst.
+
+FIFO ``f`` holds only records counted in ``O_f``, and so does the record it
+takes in, so it never holds more than 31 records when it takes one. Its
+overflow is asserted against.
+
+Feedback bound of OVERRUN records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We bound the wait of the last record of an OVERRUN trigger of feedline ``f``,
+which is the longest wait of the trigger's records. When the trigger is
+accepted, at most seven earlier triggers are in the feedline's OVERRUN queue of
+the expander, and at most 8 OVERRUN records of the feedline are granted and not
+yet in the lane. At most 72 OVERRUN records of feedline ``f``, the last record
+included, must therefore enter lane ``f`` in order.
+
+These records wait in two places, and each passes at least 7 of them in every
+60 cycles while it holds one:
+
+* The expander grants an entry in every cycle in which a head takes part.
+  Every feedline accepts a window trigger at most once in 60 cycles, so window
+  entries take at most 32 of every 60 grants, and feedline ``f`` gets at least
+  one of every four OVERRUN grants while it has credit.
+* Without credit, the records wait at the join for ``O_f`` to fall below 24.
+  The arbiter then grants FIFO ``f`` at least 15 times in 60 cycles, and the
+  window records of lane ``f`` take at most 8 of these.
+
+At 7 records in 60 cycles, 72 records take 617 cycles. To this we add the
+start of each place, counted at the same share of 28 in 60 cycles:
+
+* 144 cycles at the expander, for up to two queued window triggers of eight
+  tones on every feedline and three OVERRUN grants to other feedlines before
+  the first grant to feedline ``f`` (67 grants).
+* 197 cycles at the merge, for ``O_f`` falling from 32 to 23, a window burst of
+  lane ``f``, three cycles of arbitration (71 cycles at four per record) and
+  the 21 cycles before FIFO ``f`` holds a record.
+* 27 fixed cycles: 2 from acceptance to the first grant, 5 from a grant to the
+  lane entry and 20 from the lane entry to the feedback port.
+
+The sum is 985 cycles, within ``ZqOverrunFbBound`` (1,024). It covers a
+single feedline flooded with OVERRUN triggers beside zero-gap 240-sample
+windows on the others, and all four flooded with such windows on each.
 
 Frames in the ADC build
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1607,16 +1679,20 @@ unit                     inputs                                      outputs
                                                                      between acceptance and their lane, swap-late
                                                                      records not counted)
 ``zq_trig_expander``     feedline ``entry`` streams, channel map,    ``entry_ready_o[4]``, ``room_o[4]`` (a trigger may
-                         ``restart_i``                               be accepted), tagger entry (``point_valid_o``,
+                         ``restart_i``, OVERRUN lane entries         be accepted), tagger entry (``point_valid_o``,
+                         (``enter_overrun_i[4]``)
                                                                      ``point_o``, ``info_o``, ``zq_entry_info_t``),
                                                                      window descriptors (``zq_window_desc_t``) per
                                                                      feedline, ``busy_o``
 ``zq_record_join``       tagger records of its feedline, window      lane input (``lane_valid_o``, ``lane_rec_o``),
-                         descriptors, front-end result               ``busy_o``
+                         descriptors, front-end result, merge        ``busy_o``
+                         grant of its lane (``merge_pop_i``)
 ``zq_param_flops``       as ``zq_param_bank``, eight channels        as ``zq_param_bank``
-``zq_lane_merge``        four lanes' results                         ``res_valid_o``, ``res_o``, ``busy_o``
+``zq_lane_merge``        four lanes' results                         ``res_valid_o``, ``res_o``, ``pop_o[4]`` (grant of
+                                                                     each lane), ``busy_o``
 ``zq_adc_lanes``         four joins' inputs, firmware parameter      ``fb_o[4]``, merged records, ``busy_o``, lane
-                         port                                        entries for the in-flight count
+                         port                                        entries for the in-flight count, OVERRUN lane
+                                                                     entries (``enter_overrun_o[4]``)
 =======================  ==========================================  ==================================================
 
 The shot tagger takes ``info_i`` (``zq_entry_info_t``) with each point in the
@@ -1654,7 +1730,7 @@ trigger path in the ADC build. ``Cfg.build`` selects the core's lane section:
   with their flop banks (``zq_param_flops``), the feedback registers and the
   merge. The trigger path gives the epoch its newest round, bank choices and
   bank use through the core's ports, and the core returns the lane entries for
-  the in-flight count.
+  the in-flight count and the OVERRUN lane entries for the expander's credit.
 
 Both parameter stores hand their read data to ``zq_param_read``, which
 registers the datapath's parameter set and the firmware read word and holds
