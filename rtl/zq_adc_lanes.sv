@@ -69,7 +69,7 @@ module zq_adc_lanes
   assign fw_rdata_o = fw_rdata[fw_lane_q2];
 
   // LANES
-  logic [Lanes-1:0] join_busy, lane_busy, fb_valid, lane_res_valid;
+  logic [Lanes-1:0] join_busy, lane_busy, fb_valid, lane_res_valid, merge_pop;
   zq_result_t [Lanes-1:0] lane_res;
 
   for (genvar f = 0; f < Lanes; f++) begin : g_lane
@@ -95,6 +95,7 @@ module zq_adc_lanes
         .desc_i      (desc_i[f]),
         .res_valid_i (res_valid_i[f]),
         .res_i       (res_i[f]),
+        .merge_pop_i (merge_pop[f]),
         .lane_valid_o(join_valid),
         .lane_rec_o  (join_rec),
         .busy_o      (join_busy[f])
@@ -165,6 +166,7 @@ module zq_adc_lanes
       .in_i       (lane_res),
       .res_valid_o(res_valid_o),
       .res_o      (res_o),
+      .pop_o      (merge_pop),
       .busy_o     (merge_busy)
   );
 

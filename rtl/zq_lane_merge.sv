@@ -10,6 +10,7 @@ module zq_lane_merge
     input  zq_result_t [ZqFeedlines-1:0] in_i,
     output logic                         res_valid_o,
     output zq_result_t                   res_o,
+    output logic       [ZqFeedlines-1:0] pop_o,
     output logic                         busy_o
 );
 
@@ -95,6 +96,7 @@ module zq_lane_merge
 
   assign res_valid_o = res_valid_q;
   assign res_o = res_q;
+  assign pop_o = fifo_pop;
   assign busy_o = (in_valid_i != '0) || (fifo_valid != '0) || res_valid_q;
 
   // ASSERTIONS

@@ -573,6 +573,9 @@ package zq_pkg;
   localparam int unsigned ZqJoinOverrunDepth = 16;  // tagged OVERRUN records per feedline
   localparam int unsigned ZqJoinWindowDepth = 4;  // windows per feedline awaiting their result
   localparam int unsigned ZqMergeDepth = 32;  // records per lane ahead of the merge
+  // An OVERRUN record enters its lane only while fewer records of the lane are ahead of the merge
+  // output, which leaves room in the merge FIFO for a full window burst.
+  localparam int unsigned ZqMergeOverrunLimit = ZqMergeDepth - ZqTones;
   localparam int unsigned ZqInflightW = 10;
   localparam int unsigned ZqAdcTimeoutMargin = 64;  // cycles beyond the longest window
 

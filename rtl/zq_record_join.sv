@@ -15,6 +15,7 @@ module zq_record_join
     input  zq_window_desc_t   desc_i,
     input  logic              res_valid_i,
     input  zq_window_result_t res_i,
+    input  logic              merge_pop_i,
     output logic              lane_valid_o,
     output zq_record_t        lane_rec_o,
     output logic              busy_o
@@ -23,6 +24,7 @@ module zq_record_join
   localparam int unsigned RecordCntW = $clog2(ZqJoinRecordDepth + 1);
   localparam int unsigned OverrunCntW = $clog2(ZqJoinOverrunDepth + 1);
   localparam int unsigned WindowCntW = $clog2(ZqJoinWindowDepth + 1);
+  localparam int unsigned LaneCntW = $clog2(ZqMergeDepth + 1);
   localparam int unsigned IqW = 2 * ZqSampleW;
   localparam int unsigned BodyW = $bits(zq_record_t) - IqW;
 
@@ -158,6 +160,21 @@ module zq_record_join
   assign burst_res  = res_valid_i ? res_i : res_q;
   assign window_pop = window_enter;
 
+  // LANE OCCUPANCY
+  // A record counts from the cycle before it enters the lane until the cycle the merge takes it.
+  logic [LaneCntW-1:0] lane_count_q;
+  logic lane_enter, overrun_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_count_q <= '0;
+    end else begin
+      lane_count_q <= lane_count_q + LaneCntW'(lane_enter) - LaneCntW'(merge_pop_i);
+    end
+  end
+
+  assign overrun_room = lane_count_q < LaneCntW'(ZqMergeOverrunLimit);
+
   // OVERRUN RECORDS
   // An arriving record bypasses the FIFO when the FIFO is empty and the next cycle is free.
   logic overrun_ready, overrun_head_valid, overrun_pop, overrun_push, overrun_bypass;
@@ -167,8 +184,8 @@ module zq_record_join
   logic [OverrunCntW-1:0] overrun_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign overrun_pop = !window_enter && overrun_head_valid;
-  assign overrun_bypass = !window_enter && !overrun_head_valid && overrun_arrive;
+  assign overrun_pop = !window_enter && overrun_room && overrun_head_valid;
+  assign overrun_bypass = !window_enter && overrun_room && !overrun_head_valid && overrun_arrive;
   assign overrun_push = overrun_arrive && !overrun_bypass;
   assign overrun_enter = overrun_pop || overrun_bypass;
 
@@ -204,16 +221,18 @@ module zq_record_join
     end
   end
 
+  assign lane_enter = window_enter || overrun_enter;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_valid_q <= 1'b0;
     end else begin
-      lane_valid_q <= window_enter || overrun_enter;
+      lane_valid_q <= lane_enter;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (window_enter || overrun_enter) begin
+    if (lane_enter) begin
       lane_rec_q <= enter_rec;
     end
   end
@@ -282,6 +301,19 @@ module zq_record_join
   assert property (@(posedge clk_i) disable iff (!rst_ni) overrun_push |-> overrun_ready)
   else $error("OVERRUN record FIFO overflow");
 
+  lane_count_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_count_q <= LaneCntW'(ZqMergeDepth))
+  else $error("%0d records of the lane ahead of the merge output", lane_count_q);
+
+  lane_count_pop_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_pop_i |-> lane_count_q != '0)
+  else $error("merge took a record of the lane with none counted");
+
+  overrun_enter_room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      overrun_enter |-> lane_count_q < LaneCntW'(ZqMergeOverrunLimit))
+  else $error("OVERRUN record entered with %0d records of the lane ahead", lane_count_q);
+
   overrun_status_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       overrun_arrive && !rec_i.swap_late |-> rec_i.status inside {ZqStOverrun, ZqStUnmapped})
@@ -289,7 +321,7 @@ module zq_record_join
 
   inputs_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {rec_valid_i, desc_valid_i, res_valid_i}
+      {rec_valid_i, desc_valid_i, res_valid_i, merge_pop_i}
   ))
   else $error("unknown valid input");
 

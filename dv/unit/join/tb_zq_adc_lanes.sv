@@ -32,8 +32,8 @@ module tb_zq_adc_lanes;
   localparam int unsigned LeadMin = 50;  // descriptor to result
   localparam int unsigned LeadMax = 110;
   localparam int unsigned Urgent = 48;  // cycles before a result when its records must go
-  localparam int unsigned OverrunQueueLimit = 12;
   localparam int unsigned AlignGrid = 64;
+  localparam int unsigned PairPeriod = 200;  // two windows 60 cycles apart, then a pause
   localparam int unsigned DrainLimit = 20000;
 
   // DUT
@@ -134,6 +134,7 @@ module tb_zq_adc_lanes;
 
   timed_t fb_plan[Lanes][$];
   zq_result_t merge_queue[Lanes][$];
+  int unsigned occupancy[Lanes];  // entered the lane and not yet out of the merge
   int unsigned last_grant = Lanes - 1;
   bit merge_expect_valid = 1'b0;
   zq_result_t merge_expect;
@@ -147,8 +148,12 @@ module tb_zq_adc_lanes;
   // settings of the running phase
   bit generate_windows = 1'b0;
   int unsigned windows_per_phase = 60;
+  logic [Lanes-1:0] window_lanes = '1;
   int bank_mode = -1;  // -1 both banks, else the only bank used
   bit aligned = 1'b0;
+  bit paired = 1'b0;  // aligned pairs of full windows, records sent as early as possible
+  int unsigned pair_offset[Lanes] = '{default: 0};
+  int overrun_lane = -1;  // -1 any lane
   int unsigned overrun_permille = 150;
   int unsigned idle_permille = 300;
   int unsigned empty_permille = 60;
@@ -167,6 +172,7 @@ module tb_zq_adc_lanes;
   int unsigned cov_overrun_at_result = 0, cov_four_queues = 0, cov_merge_depth = 0;
   int unsigned cov_fw_reads = 0, cov_fw_reads_in_traffic = 0, cov_fw_back_to_back = 0;
   int unsigned cov_classified = 0;
+  int unsigned cov_overrun_held = 0, cov_occupancy = 0, cov_join_full = 0;
   int unsigned window_results_this_cycle;
 
   function automatic void fail(string what);
@@ -261,17 +267,24 @@ module tb_zq_adc_lanes;
     int unsigned earliest, lead;
     earliest = last_res_cycle[f] + WindowGapMin;
     if (earliest < cycle + LeadMin + 1) earliest = cycle + LeadMin + 1;
-    if (aligned) begin
+    if (paired && planned[f] % 2 == 1) begin
+      w.res_cycle = last_res_cycle[f] + WindowGapMin;
+    end else if (paired) begin
+      if (earliest < cycle + LeadMax + 1) earliest = cycle + LeadMax + 1;
+      w.res_cycle = ((earliest - pair_offset[f] + PairPeriod - 1) / PairPeriod) * PairPeriod +
+          pair_offset[f];
+    end else if (aligned) begin
       w.res_cycle = ((earliest + AlignGrid - 1) / AlignGrid) * AlignGrid;
     end else if ($urandom_range(4) == 0) begin
       w.res_cycle = earliest;
     end else begin
       w.res_cycle = earliest + $urandom_range(90);
     end
-    lead = $urandom_range(LeadMax, LeadMin);
+    lead = paired ? LeadMax : $urandom_range(LeadMax, LeadMin);
     w.desc_cycle = (w.res_cycle > cycle + lead) ? w.res_cycle - lead : cycle + 1;
     w.bank = pick_bank();
-    if ($urandom_range(999) < empty_permille) w.mask = '0;
+    if (paired) w.mask = '1;
+    else if ($urandom_range(999) < empty_permille) w.mask = '0;
     else if ($urandom_range(3) == 0) w.mask = '1;
     else w.mask = ZqTones'($urandom);
     last_res_cycle[f] = w.res_cycle;
@@ -317,7 +330,8 @@ module tb_zq_adc_lanes;
     window_results_this_cycle = 0;
 
     for (int unsigned f = 0; f < Lanes; f++) begin
-      if (generate_windows && desc_plan[f].size() == 0 && planned[f] < windows_per_phase) begin
+      if (generate_windows && window_lanes[f] && desc_plan[f].size() == 0 &&
+          planned[f] < windows_per_phase) begin
         plan_window(f);
       end
       if (desc_plan[f].size() != 0 && desc_plan[f][0].desc_cycle == cycle) begin
@@ -353,17 +367,20 @@ module tb_zq_adc_lanes;
         best_deadline = rec_plan[f][0].deadline;
       end
     end
-    urgent = best >= 0 && best_deadline < cycle + Urgent;
+    urgent = best >= 0 && (paired || best_deadline < cycle + Urgent);
     if (best >= 0 && best_deadline <= cycle) fail("stimulus: window record past its deadline");
 
+    // The expander's credit: at most ZqJoinOverrunDepth OVERRUN records of a feedline are on
+    // their way to the lane, the one sent now included.
     if (!urgent && $urandom_range(999) < overrun_permille) begin
-      int unsigned f = $urandom_range(Lanes - 1);
-      if (join_overrun[f].size() < OverrunQueueLimit) begin
+      int unsigned f = (overrun_lane < 0) ? $urandom_range(Lanes - 1) : overrun_lane;
+      if (join_overrun[f].size() < ZqJoinOverrunDepth) begin
         rec_valid = 1'b1;
         rec = random_record(f, $urandom_range(ZqTones - 1), pick_bank(), 1'b1);
         join_overrun[f].push_back(rec);
         join_overrun_arrival[f].push_back(cycle);
         cov_overrun_at_result += (burst_left[f] != 0 && res_valid[f]);
+        cov_join_full += (join_overrun[f].size() == ZqJoinOverrunDepth);
       end
     end
     if (!rec_valid && best >= 0 && (urgent || $urandom_range(999) >= idle_permille)) begin
@@ -401,11 +418,16 @@ module tb_zq_adc_lanes;
 
   // CHECKS
   // Lane entries of this cycle from the join rules: window records in the cycles after their
-  // result, OVERRUN records in the first free cycle after their arrival.
+  // result, OVERRUN records in the first free cycle after their arrival in which fewer than
+  // ZqMergeOverrunLimit records of the lane have entered it and not left the merge.
   task automatic check_entries();
     for (int unsigned f = 0; f < Lanes; f++) begin
       bit expect_valid = 1'b0;
       zq_record_t e;
+      if (occupancy[f] > cov_occupancy) cov_occupancy = occupancy[f];
+      if (occupancy[f] > ZqMergeDepth) begin
+        fail($sformatf("lane %0d: %0d records ahead of the merge output", f, occupancy[f]));
+      end
       if (burst_left[f] != 0) begin
         expect_valid = 1'b1;
         e = join_window[f].pop_front();
@@ -413,6 +435,8 @@ module tb_zq_adc_lanes;
         e.q = burst_res[f].tone[e.channel[ZqToneW-1:0]].q;
         burst_left[f]--;
         cov_window_records++;
+      end else if (join_overrun[f].size() != 0 && occupancy[f] >= ZqMergeOverrunLimit) begin
+        cov_overrun_held++;
       end else if (join_overrun[f].size() != 0) begin
         int unsigned arrival = join_overrun_arrival[f].pop_front();
         expect_valid = 1'b1;
@@ -428,7 +452,10 @@ module tb_zq_adc_lanes;
       end else if (expect_valid && enter_bank[f] !== e.bank) begin
         fail($sformatf("lane %0d entry of bank %b, expected %b", f, enter_bank[f], e.bank));
       end
-      if (expect_valid) fb_plan[f].push_back('{cycle + EntryToFb, classify(e)});
+      if (expect_valid) begin
+        fb_plan[f].push_back('{cycle + EntryToFb, classify(e)});
+        occupancy[f]++;
+      end
     end
   endtask
 
@@ -473,6 +500,7 @@ module tb_zq_adc_lanes;
            ));
     end
     merged_count += merge_expect_valid;
+    if (merge_expect_valid) occupancy[merge_expect.rec.channel[ZqToneW+:2]]--;
   endtask
 
   // A record on fb_o is in its merge FIFO in the same cycle.
@@ -530,8 +558,8 @@ module tb_zq_adc_lanes;
     sent_before   = sent;
     merged_before = merged_count;
     descs_before  = descs_open;
-    check_merge();
     check_entries();
+    check_merge();
     check_feedback();
     arbitrate();
     check_firmware();
@@ -592,7 +620,7 @@ module tb_zq_adc_lanes;
     while (cycle < limit) begin
       bit done = 1'b1;
       for (int unsigned f = 0; f < Lanes; f++) begin
-        done &= planned[f] >= windows_per_phase && desc_plan[f].size() == 0;
+        done &= !window_lanes[f] || (planned[f] >= windows_per_phase && desc_plan[f].size() == 0);
       end
       if (done) break;
       step();
@@ -644,6 +672,7 @@ module tb_zq_adc_lanes;
       join_overrun_arrival[f].delete();
       fb_plan[f].delete();
       merge_queue[f].delete();
+      occupancy[f] = 0;
       burst_left[f] = 0;
       last_res_cycle[f] = cycle;
     end
@@ -668,6 +697,7 @@ module tb_zq_adc_lanes;
       last_res_cycle[f] = 0;
       burst_left[f] = 0;
       last_burst_end[f] = 0;
+      occupancy[f] = 0;
     end
 
     repeat (3) @(negedge clk_i);
@@ -701,6 +731,20 @@ module tb_zq_adc_lanes;
     run_phase("aligned_flood");
     aligned = 1'b0;
 
+    // Lane 0 flooded with OVERRUN records while lanes 1 to 3 send pairs of full windows in the
+    // same cycles. Their 48 window records are stored ahead, so the merge takes more records than
+    // one a cycle and lane 0 gets one grant in four while the bursts drain. The windows of lane 0
+    // end 30 cycles later, when its OVERRUN records are held.
+    paired = 1'b1;
+    pair_offset[0] = 30;
+    overrun_lane = 0;
+    overrun_permille = 1000;
+    windows_per_phase = 16;
+    run_phase("merge_flood");
+    paired = 1'b0;
+    overrun_lane = -1;
+    if (!$value$plusargs("windows=%d", windows_per_phase)) windows_per_phase = 60;
+
     // sparse traffic with many empty windows
     overrun_permille = 50;
     idle_permille = 800;
@@ -725,6 +769,8 @@ module tb_zq_adc_lanes;
              cov_classified);
     $display("tb_zq_adc_lanes: four merge queues filled %0d cycles, deepest %0d", cov_four_queues,
              cov_merge_depth);
+    $display("tb_zq_adc_lanes: OVERRUN records held %0d cycles, occupancy up to %0d, join full %0d",
+             cov_overrun_held, cov_occupancy, cov_join_full);
     $display("tb_zq_adc_lanes: firmware reads %0d, in traffic %0d, back to back %0d", cov_fw_reads,
              cov_fw_reads_in_traffic, cov_fw_back_to_back);
     if (sent != merged_count) fail($sformatf("%0d records sent, %0d merged", sent, merged_count));
@@ -732,6 +778,8 @@ module tb_zq_adc_lanes;
       fail("OVERRUN entry cases not all reached");
     if (cov_empty_windows == 0 || cov_four_queues == 0 || cov_merge_depth <= ZqTones)
       fail("window and merge cases not all reached");
+    if (cov_overrun_held == 0 || cov_occupancy <= ZqMergeOverrunLimit || cov_join_full == 0)
+      fail("merge flood cases not all reached");
     if (cov_fw_reads_in_traffic == 0 || cov_fw_back_to_back == 0)
       fail("firmware cases not all reached");
     if (errors == 0) $display("tb_zq_adc_lanes: PASS");
