@@ -25,6 +25,7 @@ module zq_adc_lanes
     output zq_result_t                          res_o,
     output logic              [ZqFeedlines-1:0] enter_valid_o,
     output logic              [ZqFeedlines-1:0] enter_bank_o,
+    output logic              [ZqFeedlines-1:0] enter_overrun_o,
     output logic                                busy_o
 );
 
@@ -103,7 +104,8 @@ module zq_adc_lanes
 
     // Swap-late records were never counted in flight.
     assign enter_valid_o[f] = join_valid && !join_rec.swap_late;
-    assign enter_bank_o[f]  = join_valid && join_rec.bank;
+    assign enter_bank_o[f] = join_valid && join_rec.bank;
+    assign enter_overrun_o[f] = join_valid && join_rec.overrun;
 
     zq_param_flops #(
         .Cfg(Cfg)

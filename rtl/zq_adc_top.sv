@@ -55,6 +55,7 @@ module zq_adc_top
   zq_round_t resync_round;
   logic [Feedlines-1:0] enter_valid;
   logic [Feedlines-1:0] enter_bank;
+  logic [Feedlines-1:0] enter_overrun;
 
   // TRIGGER PATH
   logic [Feedlines-1:0] trig_bank;
@@ -195,20 +196,21 @@ module zq_adc_top
   zq_trig_expander #(
       .Cfg(Cfg)
   ) u_expander (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_sync_n),
-      .restart_i    (restart),
-      .map_i        (channel_map),
-      .entry_valid_i(entry_valid),
-      .entry_i      (entry),
-      .entry_ready_o(entry_ready),
-      .room_o       (room),
-      .point_valid_o(point_valid),
-      .point_o      (point),
-      .info_o       (point_info),
-      .desc_valid_o (desc_valid),
-      .desc_o       (desc),
-      .busy_o       (expander_busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .restart_i      (restart),
+      .map_i          (channel_map),
+      .entry_valid_i  (entry_valid),
+      .entry_i        (entry),
+      .entry_ready_o  (entry_ready),
+      .enter_overrun_i(enter_overrun),
+      .room_o         (room),
+      .point_valid_o  (point_valid),
+      .point_o        (point),
+      .info_o         (point_info),
+      .desc_valid_o   (desc_valid),
+      .desc_o         (desc),
+      .busy_o         (expander_busy)
   );
 
   // BANK USE AND DRAIN
@@ -265,6 +267,7 @@ module zq_adc_top
       .window_i                (window),
       .enter_valid_o           (enter_valid),
       .enter_bank_o            (enter_bank),
+      .enter_overrun_o         (enter_overrun),
       .m_axis_det_req_o        (m_axis_det_req_o),
       .m_axis_det_rsp_i        (m_axis_det_rsp_i),
       .fb_o                    (fb_o)

@@ -43,6 +43,7 @@ module zq_core
     input  zq_window_result_t [       Lanes-1:0] window_i,
     output logic              [       Lanes-1:0] enter_valid_o,
     output logic              [       Lanes-1:0] enter_bank_o,
+    output logic              [       Lanes-1:0] enter_overrun_o,
     output axis_req_t                            m_axis_det_req_o,
     input  axis_rsp_t                            m_axis_det_rsp_i,
     output feedback_t         [       Lanes-1:0] fb_o
@@ -252,27 +253,28 @@ module zq_core
         .Cfg(Cfg),
         .feedback_t(feedback_t)
     ) u_lanes (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .active_bank_i(active_bank),
-        .rec_valid_i  (rec_valid),
-        .rec_i        (rec),
-        .desc_valid_i (desc_valid_i),
-        .desc_i       (desc_i),
-        .res_valid_i  (window_valid_i),
-        .res_i        (window_i),
-        .fw_req_i     (fw_req),
-        .fw_we_i      (fw_we),
-        .fw_channel_i (fw_channel),
-        .fw_state_i   (fw_state),
-        .fw_wdata_i   (fw_wdata),
-        .fw_rdata_o   (fw_rdata),
-        .fb_o         (fb_o),
-        .res_valid_o  (res_valid),
-        .res_o        (res),
-        .enter_valid_o(enter_valid_o),
-        .enter_bank_o (enter_bank_o),
-        .busy_o       (lanes_busy)
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .active_bank_i  (active_bank),
+        .rec_valid_i    (rec_valid),
+        .rec_i          (rec),
+        .desc_valid_i   (desc_valid_i),
+        .desc_i         (desc_i),
+        .res_valid_i    (window_valid_i),
+        .res_i          (window_i),
+        .fw_req_i       (fw_req),
+        .fw_we_i        (fw_we),
+        .fw_channel_i   (fw_channel),
+        .fw_state_i     (fw_state),
+        .fw_wdata_i     (fw_wdata),
+        .fw_rdata_o     (fw_rdata),
+        .fb_o           (fb_o),
+        .res_valid_o    (res_valid),
+        .res_o          (res),
+        .enter_valid_o  (enter_valid_o),
+        .enter_bank_o   (enter_bank_o),
+        .enter_overrun_o(enter_overrun_o),
+        .busy_o         (lanes_busy)
     );
   end else begin : g_iq
     // The tagger opens rounds and chooses banks, and the lane holds a bank while it reads it.
@@ -295,6 +297,7 @@ module zq_core
     assign bank_select = tagger_bank_select;
     assign enter_valid_o = '0;
     assign enter_bank_o = '0;
+    assign enter_overrun_o = '0;
 
     zq_iq_lanes #(
         .Cfg(Cfg),

@@ -88,6 +88,7 @@ module zq_iq_top
       .window_i                ('0),
       .enter_valid_o           (),
       .enter_bank_o            (),
+      .enter_overrun_o         (),
       .m_axis_det_req_o        (m_axis_det_req_o),
       .m_axis_det_rsp_i        (m_axis_det_rsp_i),
       .fb_o                    (fb_o)

@@ -570,7 +570,7 @@ package zq_pkg;
   localparam int unsigned ZqExpWindowDepth = 2;  // window triggers per feedline in the expander
   localparam int unsigned ZqExpOverrunDepth = 8;  // OVERRUN triggers per feedline in the expander
   localparam int unsigned ZqJoinRecordDepth = 16;  // tagged window records per feedline
-  localparam int unsigned ZqJoinOverrunDepth = 16;  // tagged OVERRUN records per feedline
+  localparam int unsigned ZqJoinOverrunDepth = 8;  // OVERRUN records per feedline, also its credit
   localparam int unsigned ZqJoinWindowDepth = 4;  // windows per feedline awaiting their result
   localparam int unsigned ZqMergeDepth = 32;  // records per lane ahead of the merge
   // An OVERRUN record enters its lane only while fewer records of the lane are ahead of the merge

@@ -11,6 +11,7 @@ module zq_trig_expander
     input  logic            [ ZqFeedlines-1:0] entry_valid_i,
     input  zq_trig_entry_t  [ ZqFeedlines-1:0] entry_i,
     output logic            [ ZqFeedlines-1:0] entry_ready_o,
+    input  logic            [ ZqFeedlines-1:0] enter_overrun_i,
     output logic            [ ZqFeedlines-1:0] room_o,
     output logic                               point_valid_o,
     output zq_point_t                          point_o,
@@ -26,6 +27,7 @@ module zq_trig_expander
   localparam int unsigned ClassOverrun = 1;
   localparam int unsigned WindowCntW = $clog2(ZqExpWindowDepth + 1);
   localparam int unsigned OverrunCntW = $clog2(ZqExpOverrunDepth + 1);
+  localparam int unsigned CreditCntW = $clog2(ZqJoinOverrunDepth + 1);
   localparam logic [1:0] LastFeedline = 2'(F - 1);
 
   typedef logic [1:0] feedline_t;
@@ -134,15 +136,42 @@ module zq_trig_expander
     end
   end
 
+  // OVERRUN CREDIT
+  // Entries granted and not yet in their lane, never more than the join's OVERRUN FIFO holds.
+  logic [F-1:0][CreditCntW-1:0] outstanding_q;
+  logic [F-1:0] credit;
+  logic [F-1:0] overrun_granted;
+
+  for (genvar f = 0; f < F; f++) begin : g_credit
+    logic [CreditCntW-1:0] kept, raised;
+
+    // Both sums come from registers, so the grant only selects between them.
+    assign kept = outstanding_q[f] - CreditCntW'(enter_overrun_i[f]);
+    assign raised = kept + CreditCntW'(1);
+    assign credit[f] = outstanding_q[f] < CreditCntW'(ZqJoinOverrunDepth);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        outstanding_q[f] <= '0;
+      end else begin
+        outstanding_q[f] <= overrun_granted[f] ? raised : kept;
+      end
+    end
+  end
+
   // ARBITRATION
-  // A window head wins over every OVERRUN head. Within a class the search starts after the
-  // feedline granted last.
+  // A window head wins over every OVERRUN head, and an OVERRUN head takes part only while its
+  // feedline has credit. Within a class the search starts after the feedline granted last.
   feedline_t [Classes-1:0] pointer_q;
+  logic [Classes-1:0][F-1:0] eligible;
   logic [Classes-1:0][F-1:0] class_pick;  // one-hot
   logic [Classes-1:0] class_any;
   logic grant;
   logic grant_class;
   feedline_t grant_feedline;
+
+  assign eligible[ClassWindow]  = head_valid[ClassWindow];
+  assign eligible[ClassOverrun] = head_valid[ClassOverrun] & credit;
 
   for (genvar c = 0; c < Classes; c++) begin : g_class_pick
     always_comb begin
@@ -150,17 +179,18 @@ module zq_trig_expander
       class_pick[c] = '0;
       for (int step = F; step >= 1; step--) begin
         candidate = pointer_q[c] + feedline_t'(step);
-        if (head_valid[c][candidate]) begin
+        if (eligible[c][candidate]) begin
           class_pick[c] = '0;
           class_pick[c][candidate] = 1'b1;
         end
       end
     end
-    assign class_any[c] = |head_valid[c];
+    assign class_any[c] = |eligible[c];
   end
 
   assign grant = |class_any;
   assign grant_class = !class_any[ClassWindow];
+  assign overrun_granted = class_any[ClassWindow] ? '0 : class_pick[ClassOverrun];
 
   always_comb begin
     grant_feedline = '0;
@@ -278,8 +308,24 @@ module zq_trig_expander
   else $error("zq_trig_expander: grant not one-hot");
 
   a_restart_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_i |-> !(|head_valid) && !(|entry_valid_i))
-  else $error("zq_trig_expander: restart with triggers queued");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart_i |-> !(|head_valid) && !(|entry_valid_i) && outstanding_q == '0)
+  else $error("zq_trig_expander: restart with triggers queued or OVERRUN records on the way");
+
+  for (genvar f = 0; f < F; f++) begin : g_credit_check
+    a_credit_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        outstanding_q[f] <= CreditCntW'(ZqJoinOverrunDepth))
+    else
+      $error(
+          "zq_trig_expander: %0d OVERRUN entries of feedline %0d on the way", outstanding_q[f], f
+      );
+
+    a_credit_return :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        enter_overrun_i[f] |-> outstanding_q[f] != '0)
+    else $error("zq_trig_expander: OVERRUN lane entry of feedline %0d that was never granted", f);
+  end
 
   a_lead_mapped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -289,8 +335,10 @@ module zq_trig_expander
   else $error("zq_trig_expander: lead entry on a disabled channel");
 
   a_entry_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(entry_valid_i))
-  else $error("zq_trig_expander: entry valid unknown");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {entry_valid_i, enter_overrun_i}
+  ))
+  else $error("zq_trig_expander: entry valid or OVERRUN lane entry unknown");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -23,6 +23,8 @@ module tb_zq_trig_expander;
   // Shortest window, 240 samples
   localparam int ZeroGapPeriod = 60;
   localparam int ZeroGapPhases = 8;
+  // grant to the lane entry of its record, at the earliest
+  localparam int EnterLatency = 5;
 
   // DUT
   logic clk = 1'b0;
@@ -32,6 +34,7 @@ module tb_zq_trig_expander;
   logic [F-1:0] entry_valid = '0;
   zq_trig_entry_t [F-1:0] entry = '0;
   logic [F-1:0] entry_ready;
+  logic [F-1:0] enter_overrun = '0;
   logic [F-1:0] room;
   logic point_valid;
   zq_point_t point;
@@ -45,20 +48,21 @@ module tb_zq_trig_expander;
   zq_trig_expander #(
       .Cfg(ZqCfgAdc)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .restart_i    (restart),
-      .map_i        (map),
-      .entry_valid_i(entry_valid),
-      .entry_i      (entry),
-      .entry_ready_o(entry_ready),
-      .room_o       (room),
-      .point_valid_o(point_valid),
-      .point_o      (point),
-      .info_o       (info),
-      .desc_valid_o (desc_valid),
-      .desc_o       (desc),
-      .busy_o       (busy)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .restart_i      (restart),
+      .map_i          (map),
+      .entry_valid_i  (entry_valid),
+      .entry_i        (entry),
+      .entry_ready_o  (entry_ready),
+      .enter_overrun_i(enter_overrun),
+      .room_o         (room),
+      .point_valid_o  (point_valid),
+      .point_o        (point),
+      .info_o         (info),
+      .desc_valid_o   (desc_valid),
+      .desc_o         (desc),
+      .busy_o         (busy)
   );
 
   // MODEL
@@ -68,6 +72,7 @@ module tb_zq_trig_expander;
   longint accepted_at[2][F][$];  // acceptance cycle of each queued trigger
   logic [ZqTones-1:0] granted[2][F];  // tones of each head already granted
   int pointer[2];
+  int outstanding[F];  // OVERRUN entries granted and not yet in their lane
   bit expect_valid = 0;
   zq_point_t expect_point;
   zq_entry_info_t expect_info;
@@ -79,6 +84,12 @@ module tb_zq_trig_expander;
   zq_trig_entry_t next_entry[F];
   bit next_restart = 0;
   bit next_reset = 0;
+
+  // stand-in for the tagger and the record join: the earliest lane entry of every OVERRUN entry
+  // granted, in grant order, and the chance per cycle that the lane takes the oldest
+  longint lane_wait[F][$];
+  bit [F-1:0] next_enter = '0;
+  int enter_percent[F];
   bit draining = 0;
   bit burst = 0;  // every feedline offers a trigger in the cycle after a restart
 
@@ -108,6 +119,8 @@ module tb_zq_trig_expander;
   int window_wait_max = 0;  // acceptance to the last grant of a window trigger
   int leads = 0;
   int map_changes = 0;
+  int credit_skips = 0;  // cycles with an OVERRUN head left out for want of credit
+  int credit_skips_granted = 0;  // of these, cycles in which another OVERRUN head was granted
 
   function automatic void error(string what);
     errors++;
@@ -126,6 +139,11 @@ module tb_zq_trig_expander;
     expect_valid = 0;
     next_entry_valid = '0;
     offer_valid = '0;
+    for (int f = 0; f < F; f++) begin
+      outstanding[f] = 0;
+      lane_wait[f].delete();
+    end
+    next_enter = '0;
   endfunction
 
   // The channel map is static and changes here only while nothing is queued.
@@ -149,6 +167,9 @@ module tb_zq_trig_expander;
       for (int f = 0; f < F; f++) begin
         if (queue[c][f].size() != 0) return 0;
       end
+    end
+    for (int f = 0; f < F; f++) begin
+      if (outstanding[f] != 0) return 0;
     end
     return !expect_valid && (next_entry_valid == '0) && (entry_valid == '0);
   endfunction
@@ -285,11 +306,20 @@ module tb_zq_trig_expander;
     for (int c = 0; c < 2 && grant_class < 0; c++) begin
       for (int step = 1; step <= F; step++) begin
         int f = (pointer[c] + step) % F;
-        if (queue[c][f].size() != 0) begin
+        if (queue[c][f].size() != 0 &&
+            (c == WindowClass || outstanding[f] < ZqJoinOverrunDepth)) begin
           grant_class = c;
           grant_feedline = f;
           break;
         end
+      end
+    end
+
+    for (int f = 0; f < F; f++) begin
+      if (queue[OverrunClass][f].size() != 0 && outstanding[f] >= ZqJoinOverrunDepth) begin
+        credit_skips++;
+        if (grant_class == OverrunClass) credit_skips_granted++;
+        break;
       end
     end
     if (grant_class < 0) return;
@@ -307,6 +337,10 @@ module tb_zq_trig_expander;
     granted[grant_class][grant_feedline][tone] = 1'b1;
     pointer[grant_class] = grant_feedline;
     grants[grant_class]++;
+    if (grant_class == OverrunClass) begin
+      outstanding[grant_feedline]++;
+      lane_wait[grant_feedline].push_back(cyc + EnterLatency);
+    end
 
     expect_valid = 1;
     expect_point = '0;
@@ -369,6 +403,11 @@ module tb_zq_trig_expander;
     end
     mode = mode_e'($urandom_range(Modes - 1));
     mode_count[mode]++;
+    // lanes that take OVERRUN records at once, slowly or hardly at all
+    for (int f = 0; f < F; f++) begin
+      int pick = $urandom_range(99);
+      enter_percent[f] = (pick < 40) ? 100 : (pick < 65) ? 50 : (pick < 85) ? 15 : 3;
+    end
     unique case (mode)
       ModeRestart: mode_left = 4000;  // stop, drain, restart
       ModeReset: mode_left = $urandom_range(3, 40);  // traffic, then reset in the middle of it
@@ -385,6 +424,18 @@ module tb_zq_trig_expander;
         pointer[OverrunClass] = F - 1;
       end
       model_take();
+
+      // Lane entries of OVERRUN records: the credit comes back in the next cycle, and the stand-in
+      // picks the entries of the next cycle.
+      for (int f = 0; f < F; f++) begin
+        if (enter_overrun[f]) begin
+          if (outstanding[f] == 0) error($sformatf("feedline %0d: lane entry without a grant", f));
+          else outstanding[f]--;
+        end
+        next_enter[f] = lane_wait[f].size() != 0 && lane_wait[f][0] <= cyc + 1 &&
+            $urandom_range(99) < enter_percent[f];
+        if (next_enter[f]) void'(lane_wait[f].pop_front());
+      end
 
       // Feedline stand-ins: a trigger offered now is accepted when room_o is high, and leaves
       // the feedline's queue in the next cycle.
@@ -447,7 +498,8 @@ module tb_zq_trig_expander;
       reset_left--;
       if (reset_left == 0) rst_n <= 1'b1;
     end
-    entry_valid <= next_entry_valid;
+    entry_valid   <= next_entry_valid;
+    enter_overrun <= next_enter;
     for (int f = 0; f < F; f++) begin
       entry[f] <= next_entry_valid[f] ? next_entry[f] : zq_trig_entry_t'('x);
     end
@@ -466,6 +518,7 @@ module tb_zq_trig_expander;
     model_reset();
     random_map();
     foreach (mode_count[m]) mode_count[m] = 0;
+    foreach (enter_percent[f]) enter_percent[f] = 100;
     mode_left = 300;
     if (zero_gap) begin
       mode = ModeZeroGap;
@@ -477,11 +530,13 @@ module tb_zq_trig_expander;
 
     wait (cyc >= cycles);
 
-    // drain: no new triggers
+    // drain: no new triggers, and every lane takes OVERRUN records at once
     @(negedge clk);
     draining = 1;
+    foreach (enter_percent[f]) enter_percent[f] = 100;
     wait (rst_n);
     repeat (200) @(negedge clk);
+    while (!model_idle() && cyc < cycles + 2000) @(negedge clk);
     if (!model_idle()) error("model not idle after the drain");
     if (busy !== 1'b0) error("busy_o high after the drain");
     if (!rst_n) error("still in reset at the end");
@@ -515,6 +570,9 @@ module tb_zq_trig_expander;
       error($sformatf("%0d lead entries, too few or too many", leads));
     end
     if (resets < 2) error("too few resets");
+    if (credit_skips < 100 || credit_skips_granted < 20) begin
+      error("too few OVERRUN heads left out for want of credit");
+    end
 
     $display("expander: %0d cycles, %0d triggers, %0d window and %0d OVERRUN grants", cyc,
              accepted_triggers, grants[WindowClass], grants[OverrunClass]);
@@ -523,6 +581,9 @@ module tb_zq_trig_expander;
     $display("expander: queues full %0d window, %0d OVERRUN; %0d restarts, %0d resets",
              window_full, overrun_full, restarts, resets);
     $display("expander: %0d lead entries, %0d channel maps", leads, map_changes + 1);
+    $display(
+        "expander: %0d cycles with an OVERRUN head out of credit, %0d of them granting another",
+        credit_skips, credit_skips_granted);
     if (errors != 0) $fatal(1, "expander: %0d errors", errors);
     $display("expander: PASS");
     $finish;

@@ -55,33 +55,34 @@ module tb_zq_adc_lanes;
   zq_feedback_t [Lanes-1:0] fb;
   logic merged_valid;
   zq_result_t merged;
-  logic [Lanes-1:0] enter_valid, enter_bank;
+  logic [Lanes-1:0] enter_valid, enter_bank, enter_overrun;
   logic busy;
 
   zq_adc_lanes #(
       .Cfg(ZqCfgAdc)
   ) dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .active_bank_i(active_bank),
-      .rec_valid_i  (rec_valid),
-      .rec_i        (rec),
-      .desc_valid_i (desc_valid),
-      .desc_i       (desc),
-      .res_valid_i  (res_valid),
-      .res_i        (res),
-      .fw_req_i     (fw_req),
-      .fw_we_i      (fw_we),
-      .fw_channel_i (fw_channel),
-      .fw_state_i   (fw_state),
-      .fw_wdata_i   (fw_wdata),
-      .fw_rdata_o   (fw_rdata),
-      .fb_o         (fb),
-      .res_valid_o  (merged_valid),
-      .res_o        (merged),
-      .enter_valid_o(enter_valid),
-      .enter_bank_o (enter_bank),
-      .busy_o       (busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_bank_i  (active_bank),
+      .rec_valid_i    (rec_valid),
+      .rec_i          (rec),
+      .desc_valid_i   (desc_valid),
+      .desc_i         (desc),
+      .res_valid_i    (res_valid),
+      .res_i          (res),
+      .fw_req_i       (fw_req),
+      .fw_we_i        (fw_we),
+      .fw_channel_i   (fw_channel),
+      .fw_state_i     (fw_state),
+      .fw_wdata_i     (fw_wdata),
+      .fw_rdata_o     (fw_rdata),
+      .fb_o           (fb),
+      .res_valid_o    (merged_valid),
+      .res_o          (merged),
+      .enter_valid_o  (enter_valid),
+      .enter_bank_o   (enter_bank),
+      .enter_overrun_o(enter_overrun),
+      .busy_o         (busy)
   );
 
   always #5 clk_i = !clk_i;
@@ -423,6 +424,7 @@ module tb_zq_adc_lanes;
   task automatic check_entries();
     for (int unsigned f = 0; f < Lanes; f++) begin
       bit expect_valid = 1'b0;
+      bit expect_overrun = 1'b0;
       zq_record_t e;
       if (occupancy[f] > cov_occupancy) cov_occupancy = occupancy[f];
       if (occupancy[f] > ZqMergeDepth) begin
@@ -440,6 +442,7 @@ module tb_zq_adc_lanes;
       end else if (join_overrun[f].size() != 0) begin
         int unsigned arrival = join_overrun_arrival[f].pop_front();
         expect_valid = 1'b1;
+        expect_overrun = 1'b1;
         e = join_overrun[f].pop_front();
         e.i = '0;
         e.q = '0;
@@ -451,6 +454,10 @@ module tb_zq_adc_lanes;
         fail($sformatf("lane %0d entry %b, expected %b", f, enter_valid[f], expect_valid));
       end else if (expect_valid && enter_bank[f] !== e.bank) begin
         fail($sformatf("lane %0d entry of bank %b, expected %b", f, enter_bank[f], e.bank));
+      end
+      if (enter_overrun[f] !== expect_overrun) begin
+        fail($sformatf("lane %0d OVERRUN entry %b, expected %b", f, enter_overrun[f], expect_overrun
+             ));
       end
       if (expect_valid) begin
         fb_plan[f].push_back('{cycle + EntryToFb, classify(e)});
