@@ -1478,8 +1478,8 @@ These records wait in two places, and each passes at least 7 of them in every
   Every feedline accepts a window trigger at most once in 60 cycles, so window
   entries take at most 32 of every 60 grants, and feedline ``f`` gets at least
   one of every four OVERRUN grants while it has credit.
-* Without credit, the records wait at the join for ``O_f`` to fall below 24.
-  The arbiter then grants FIFO ``f`` at least 15 times in 60 cycles, and the
+* At the record join, the records wait while ``O_f`` is 24 or more. The
+  arbiter then grants FIFO ``f`` at least 15 times in 60 cycles, and the
   window records of lane ``f`` take at most 8 of these.
 
 At 7 records in 60 cycles, 72 records take 617 cycles. To this we add the
