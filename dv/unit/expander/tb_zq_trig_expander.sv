@@ -84,14 +84,14 @@ module tb_zq_trig_expander;
   zq_trig_entry_t next_entry[F];
   bit next_restart = 0;
   bit next_reset = 0;
+  bit draining = 0;
+  bit burst = 0;  // every feedline offers a trigger in the cycle after a restart
 
   // stand-in for the tagger and the record join: the earliest lane entry of every OVERRUN entry
   // granted, in grant order, and the chance per cycle that the lane takes the oldest
   longint lane_wait[F][$];
   bit [F-1:0] next_enter = '0;
   int enter_percent[F];
-  bit draining = 0;
-  bit burst = 0;  // every feedline offers a trigger in the cycle after a restart
 
   mode_e mode = ModeMixed;
   int mode_left = 0;
