@@ -149,7 +149,6 @@ module tb_zq_adc_lanes;
   // settings of the running phase
   bit generate_windows = 1'b0;
   int unsigned windows_per_phase = 60;
-  logic [Lanes-1:0] window_lanes = '1;
   int bank_mode = -1;  // -1 both banks, else the only bank used
   bit aligned = 1'b0;
   bit paired = 1'b0;  // aligned pairs of full windows, records sent as early as possible
@@ -331,8 +330,7 @@ module tb_zq_adc_lanes;
     window_results_this_cycle = 0;
 
     for (int unsigned f = 0; f < Lanes; f++) begin
-      if (generate_windows && window_lanes[f] && desc_plan[f].size() == 0 &&
-          planned[f] < windows_per_phase) begin
+      if (generate_windows && desc_plan[f].size() == 0 && planned[f] < windows_per_phase) begin
         plan_window(f);
       end
       if (desc_plan[f].size() != 0 && desc_plan[f][0].desc_cycle == cycle) begin
@@ -627,7 +625,7 @@ module tb_zq_adc_lanes;
     while (cycle < limit) begin
       bit done = 1'b1;
       for (int unsigned f = 0; f < Lanes; f++) begin
-        done &= !window_lanes[f] || (planned[f] >= windows_per_phase && desc_plan[f].size() == 0);
+        done &= planned[f] >= windows_per_phase && desc_plan[f].size() == 0;
       end
       if (done) break;
       step();
