@@ -25,6 +25,7 @@ module zq_adc_lanes
     output zq_result_t                          res_o,
     output logic              [ZqFeedlines-1:0] enter_valid_o,
     output logic              [ZqFeedlines-1:0] enter_bank_o,
+    output logic              [ZqFeedlines-1:0] enter_overrun_o,
     output logic                                busy_o
 );
 
@@ -69,7 +70,7 @@ module zq_adc_lanes
   assign fw_rdata_o = fw_rdata[fw_lane_q2];
 
   // LANES
-  logic [Lanes-1:0] join_busy, lane_busy, fb_valid, lane_res_valid;
+  logic [Lanes-1:0] join_busy, lane_busy, fb_valid, lane_res_valid, merge_pop;
   zq_result_t [Lanes-1:0] lane_res;
 
   for (genvar f = 0; f < Lanes; f++) begin : g_lane
@@ -95,6 +96,7 @@ module zq_adc_lanes
         .desc_i      (desc_i[f]),
         .res_valid_i (res_valid_i[f]),
         .res_i       (res_i[f]),
+        .merge_pop_i (merge_pop[f]),
         .lane_valid_o(join_valid),
         .lane_rec_o  (join_rec),
         .busy_o      (join_busy[f])
@@ -102,7 +104,8 @@ module zq_adc_lanes
 
     // Swap-late records were never counted in flight.
     assign enter_valid_o[f] = join_valid && !join_rec.swap_late;
-    assign enter_bank_o[f]  = join_valid && join_rec.bank;
+    assign enter_bank_o[f] = join_valid && join_rec.bank;
+    assign enter_overrun_o[f] = join_valid && join_rec.overrun;
 
     zq_param_flops #(
         .Cfg(Cfg)
@@ -165,6 +168,7 @@ module zq_adc_lanes
       .in_i       (lane_res),
       .res_valid_o(res_valid_o),
       .res_o      (res_o),
+      .pop_o      (merge_pop),
       .busy_o     (merge_busy)
   );
 
