@@ -636,8 +636,7 @@ module zq_round_buffer #(
     zq_close_kind_e token_kind_q;
     zq_round_t token_round_q;
     zq_round_t token_last_q;
-    logic reported_valid_q;
-    zq_round_t reported_end_q;
+    logic [SlotW-1:0] token_slot_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -651,19 +650,63 @@ module zq_round_buffer #(
       token_kind_q  <= close_i.kind;
       token_round_q <= close_i.round;
       token_last_q  <= close_i.last;
+      token_slot_q  <= close_i.slot[SlotW-1:0];
     end
 
     logic token_skip;
-    zq_round_t token_end;
-    logic reported_valid;
-    zq_round_t reported_end;
     logic [Slots-1:0] finished;
     logic [Slots-1:0] released;
 
     assign token_skip = token_valid_q && token_kind_q == ZqCloseSkip;
-    assign token_end = (token_skip ? token_last_q : token_round_q) + zq_round_t'(1);
-    assign reported_valid = reported_valid_q || token_valid_q;
-    assign reported_end = token_valid_q ? token_end : reported_end_q;
+
+    // SKIPPED RANGES
+    // A skip abandons the rounds the tagger held, at most Held from the first of its range, at
+    // consecutive slots from its own. Their records can come after later skips that cover any
+    // number of rounds, so a record is matched against each skip itself. Such records reach the
+    // buffer before their skip range waits, 21 cycles after its report, and tokens come at most
+    // one a cycle, so the latest 32 skips cover every record still on its way.
+    localparam int unsigned Held = Cfg.held_rounds;
+    localparam int unsigned SkipsKept = 32;
+
+    logic [SkipsKept-1:0] skip_valid_q;
+    zq_round_t skip_first_q[SkipsKept];
+    zq_round_t skip_count_q[SkipsKept];  // rounds it can have abandoned
+    logic [SlotW-1:0] skip_slot_q[SkipsKept];
+    logic [$clog2(SkipsKept)-1:0] skip_next_q;
+    zq_round_t token_span;
+    zq_round_t token_count;
+
+    function automatic logic abandoned_by(zq_round_t first, zq_round_t count,
+                                          logic [SlotW-1:0] slot, zq_round_t round_number,
+                                          logic [SlotW-1:0] round_slot);
+      zq_round_t offset;
+      offset = round_number - first;
+      return offset < count && round_slot == slot + SlotW'(offset);
+    endfunction
+
+    assign token_span = token_last_q - token_round_q;
+    assign token_count = (token_span < zq_round_t'(Held)) ? token_span + zq_round_t'(1) :
+        zq_round_t'(Held);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        skip_valid_q <= '0;
+        skip_next_q  <= '0;
+      end else if (restart_i) begin
+        skip_valid_q <= '0;
+      end else if (token_skip) begin
+        skip_valid_q[skip_next_q] <= 1'b1;
+        skip_next_q <= skip_next_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (token_skip) begin
+        skip_first_q[skip_next_q] <= token_round_q;
+        skip_count_q[skip_next_q] <= token_count;
+        skip_slot_q[skip_next_q]  <= token_slot_q;
+      end
+    end
 
     // Read out or dropped, or abandoned by a resync before the round was handed over. A handed
     // over round stays queued until the queue takes or drops it by its slot. Round numbers would
@@ -692,9 +735,21 @@ module zq_round_buffer #(
     assign mask_fresh = mask_write && mask_slot_q == record_slot_q && !mask_own;
     assign record_own = (mask_write && mask_slot_q == record_slot_q) ? token_round_q ==
       record_round_q : live_q[record_slot_q] && tag_q[record_slot_q] == record_round_q;
-    assign record_skipped = !record_own && reported_valid && round_diff(
-        record_round_q, reported_end
-    ) < 0;
+
+    // abandoned by this cycle's skip or a kept one
+    always_comb begin
+      record_skipped = token_skip &&
+          abandoned_by(token_round_q, token_count, token_slot_q, record_round_q, record_slot_q);
+      for (int unsigned k = 0; k < SkipsKept; k++) begin
+        if (skip_valid_q[k] && abandoned_by(
+                skip_first_q[k], skip_count_q[k], skip_slot_q[k], record_round_q, record_slot_q
+            )) begin
+          record_skipped = 1'b1;
+        end
+      end
+      record_skipped = record_skipped && !record_own;
+    end
+
     assign record_takes = write && !record_own && !record_skipped;
     assign record_clash = write && !record_own && (record_skipped ?
       holder[record_slot_q] && count_q[record_slot_q] != '0 :
@@ -702,28 +757,21 @@ module zq_round_buffer #(
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        live_q <= '0;
+        live_q   <= '0;
         masked_q <= '0;
         queued_q <= '0;
-        reported_valid_q <= 1'b0;
-        reported_end_q <= '0;
         for (int unsigned s = 0; s < Slots; s++) begin
           tag_q[s]   <= '0;
           count_q[s] <= '0;
         end
       end else if (restart_i) begin
-        live_q <= '0;
+        live_q   <= '0;
         masked_q <= '0;
         queued_q <= '0;
-        reported_valid_q <= 1'b0;
       end else begin
         live_q <= holder;
         if (leave_valid_i) begin
           queued_q[leave_slot_i] <= 1'b0;
-        end
-        if (token_valid_q) begin
-          reported_valid_q <= 1'b1;
-          reported_end_q   <= token_end;
         end
         if (mask_write) begin
           tag_q[mask_slot_q] <= token_round_q;

@@ -99,6 +99,7 @@ package tb_zq_assembler_pkg;
     int exact_fit;     // directed exact fit when nonzero: 1 detector frame, 2 final frame
     bit fit_gap;
     int span_case;     // directed span of 2^16 rounds or more when nonzero, see generate_span
+    bit resync_chain;  // directed run of three resyncs, see generate_resync_chain
   } phase_t;
 
   function automatic phase_t phase_default();
@@ -133,6 +134,7 @@ package tb_zq_assembler_pkg;
     p.exact_fit = 0;
     p.fit_gap = 1'b0;
     p.span_case = 0;
+    p.resync_chain = 1'b0;
     return p;
   endfunction
 
@@ -794,6 +796,82 @@ package tb_zq_assembler_pkg;
     push_idle(ZqLaneLatency + 8);
     if (ready_at != 0) span_pad(ready_at + 1);
     return s;
+  endfunction
+
+  // THREE RESYNCHRONISATIONS OVER HALF THE ROUND RANGE
+  // Points of nine check channels, one a cycle, placed by their acceptance cycle at the tagger:
+  // the record of a point accepted in cycle t reaches the assembler in cycle t + 22, and a round
+  // closed or a resynchronisation completed in cycle c is handed over in cycle c + 5. Rounds
+  // start to start + 10 are abandoned by a skip to start + 268, round start + 269 by a skip to
+  // start + 17209 and round start + 17210 by a skip to start + 36596, all three at slot 0, and
+  // the records of the two later rounds reach slot 0 after the third skip. Round start + 36597
+  // then takes slot 0 with all nine checks.
+  localparam int unsigned ChainChecks = 9;
+  localparam int unsigned ChainRecordLag = ZqTaggerLatency + ZqLaneLatency;
+  localparam int unsigned ChainReportLag = 5;
+
+  // Record of the point accepted in cycle t. The frame expects the entries of a round handed over.
+  function automatic void chain_point(int t, int r, int slot, int position, zq_status_e status,
+                                      bit handed_over);
+    int index, llr;
+    index = t + ChainRecordLag - ZqLaneLatency;
+    llr   = random_llr();
+    if (handed_over) measure[position_key(gen, r, position)] = {2'b00, 8'(llr)};
+    span_pad(index + 1);
+    rec_ev[index] = '{
+        1'b1,
+        make_result(r, slot, position, status, llr, 1'b0, status == ZqStUnmapped)
+    };
+  endfunction
+
+  function automatic int generate_resync_chain(phase_t ph);
+    int s, t;
+    logic [Positions-1:0] mask;
+    if (ph.check_count != ChainChecks) $fatal(1, "resync chain: needs %0d checks", ChainChecks);
+    start_events(ph);
+    ready_at = 0;
+    s = ph.start;
+    t = 0;
+
+    // Rounds 5 to 9 in full, which opens rounds 0 to 4 empty, and two checks of round 10
+    for (int r = 5; r <= 9; r++) begin
+      for (int c = 0; c < ChainChecks; c++) chain_point(t++, s + r, r, c, ZqStNormal, 1'b0);
+    end
+    chain_point(t++, s + 10, 10, 1, ZqStNormal, 1'b0);
+    chain_point(t++, s + 10, 10, 2, ZqStNormal, 1'b0);
+
+    // First resynchronisation
+    chain_point(t++, s + 268, 0, 3, ZqStOutOfRange, 1'b0);
+    chain_point(t++, s + 268, 0, 4, ZqStOutOfRange, 1'b0);
+    span_skip(t - 1 + ChainReportLag, 0, s, s + 268);
+
+    // Round 269 with an unmapped point among its checks, then the second
+    chain_point(t++, s + 269, 0, 5, ZqStNormal, 1'b0);
+    chain_point(t++, s + 269, 0, 4, ZqStNormal, 1'b0);
+    chain_point(t++, s + 277, 8, 0, ZqStUnmapped, 1'b0);
+    chain_point(t++, s + 269, 0, 6, ZqStNormal, 1'b0);
+    chain_point(t++, s + 269, 0, 7, ZqStNormal, 1'b0);
+    chain_point(t++, s + 17208, 0, 3, ZqStOutOfRange, 1'b0);
+    chain_point(t++, s + 17209, 0, 0, ZqStOutOfRange, 1'b0);
+    span_skip(t - 1 + ChainReportLag, 0, s + 269, s + 17209);
+
+    // Round 17210 with a duplicate, then the third
+    for (int c = 4; c <= 7; c++) chain_point(t++, s + 17210, 0, c, ZqStNormal, 1'b0);
+    chain_point(t++, s + 17210, 0, 6, ZqStDuplicate, 1'b0);
+    chain_point(t++, s + 36595, 0, 7, ZqStOutOfRange, 1'b0);
+    chain_point(t++, s + 36596, 0, 5, ZqStOutOfRange, 1'b0);
+    span_skip(t - 1 + ChainReportLag, 0, s + 17210, s + 36596);
+
+    // Round 36597 complete, handed over from its last check
+    round_kind[round_key(gen, s+36597)] = 0;
+    mask = '0;
+    for (int c = 0; c < ChainChecks; c++) begin
+      chain_point(t++, s + 36597, 0, c, ZqStNormal, 1'b1);
+      mask[c] = 1'b1;
+    end
+    span_token(t - 1 + ChainReportLag, ZqCloseRound, 0, s + 36597, s + 36597, 1'b0, mask);
+    push_idle(ZqLaneLatency + 8);
+    return s + 36598;
   endfunction
 
   int errors = 0;

@@ -223,6 +223,8 @@ module tb_zq_detector_assembler;
       last_round = generate_long_gap(ph);
     end else if (ph.span_case != 0) begin
       last_round = generate_span(ph);
+    end else if (ph.resync_chain) begin
+      last_round = generate_resync_chain(ph);
     end else begin
       last_round = generate_phase(ph);
     end
@@ -339,6 +341,24 @@ module tb_zq_detector_assembler;
     if (want_discards != 0) fail("span: records expected to be discarded");
   endtask
 
+  // Records of rounds abandoned by earlier skips reach slot 0 after three skips that span more
+  // than 2^15 rounds, before the round that takes the slot.
+  task automatic run_resync_chain();
+    phase_t ph;
+    automatic int end_round = 0;
+    ph = phase_default();
+    ph.check_count = ChainChecks;
+    ph.miss_pct = 0;
+    ph.rounds = 1;
+    ph.resync_chain = 1'b1;
+    run_phase("three resyncs over half the round range", ph, 1'b1, end_round);
+    if (seen_frames != 1 || seen_skipped != 36597 || seen_dropped != 0) begin
+      fail($sformatf("resync chain: %0d frames, %0d rounds skipped, %0d dropped", seen_frames,
+                     seen_skipped, seen_dropped));
+    end
+    if (want_discards != 0) fail("resync chain: records expected to be discarded");
+  endtask
+
   initial begin
     phase_t ph;
     automatic int end_round = 0;
@@ -350,8 +370,9 @@ module tb_zq_detector_assembler;
     after_reset = 1'b1;
 
     if (!$value$plusargs("test=%s", test)) test = "all";
-    if (test == "span") begin
-      run_spans();
+    if (test == "span" || test == "resync_chain") begin
+      if (test == "span") run_spans();
+      else run_resync_chain();
       $display("tb_zq_detector_assembler: %0d passed, %0d failed",
                checks > errors ? checks - errors : 0, errors);
       if (errors != 0) $fatal(1, "tb_zq_detector_assembler: %0d errors", errors);
