@@ -457,9 +457,10 @@ and 26, which are now lines of their own:
   records in flight, so the swap waits for its read, and it fills no frame
   position. The assertion checked the rule of the section "Parameter banks
   and the swap", under which the bank of every record is a function of its
-  round while a swap is pending. It now lets a far entry at or above
-  ``R_swap`` take either bank, and the trigger select's own ``a_swap_bank``
-  still checks every trigger accepted while the swap is pending. The model
+  round while a swap is pending. It now lets an entry at or above ``R_swap``
+  keep the old bank until an entry of the same expander queue has taken the
+  new bank, and the trigger select's own ``a_swap_bank`` still checks every
+  trigger accepted while the swap is pending. The model
   cannot tell whether such a trigger came before the request took effect,
   so it leaves that one record's bank open, and the line passes.
 * The specification contradicted itself here. The section "Parameter banks
@@ -1124,10 +1125,13 @@ ADC build
   that cycle sets the highest round only four cycles after its grant, so the
   model leaves it out there. Only the model's self-test places a swap
   request there, and no top-level test does.
-* The tagger's ``a_swap_bank`` lets the record of a far trigger at or above
-  ``R_swap`` take either bank while a swap is pending, because a far trigger
-  accepted before the request keeps the old bank (see `Failing tests`_). For
-  such records the bank is checked only by the trigger select's assertion,
+* The tagger's ``a_swap_bank`` lets an entry at or above ``R_swap`` keep the
+  old bank while a swap is pending, until an entry of the same expander queue
+  (the window or the OVERRUN queue of its feedline) has taken the new bank.
+  A trigger accepted before the request keeps the old bank whatever its round
+  (see `Failing tests`_), and the tagger does not see when a trigger was
+  accepted, only that each queue passes its triggers in order. Until then the
+  bank of such an entry is checked only by the trigger select's assertion,
   for triggers accepted while the swap is pending, and by the model.
 * The model lets an ``OUT_OF_STEP`` read accepted 2 to 7 cycles after the
   grant of a feedline's 16th stray lead entry show the bit or not, and lets

@@ -830,12 +830,15 @@ module zq_shot_tagger
 
   // Bank of a record while a swap is pending: the bank left by the swap below R_swap, the other
   // one at or above it. The bank left is the active bank before the request.
-  // A far trigger accepted before the request keeps the old bank at or above R_swap, because
-  // its round never raised R_swap, so either bank passes for it here. zq_trig_select checks
-  // the bank of every trigger accepted while the swap is pending.
+  // In the ADC build a trigger accepted before the request keeps the bank left whatever its
+  // round, and the tagger cannot see when a trigger was accepted. Each expander queue (window
+  // or OVERRUN, per feedline) passes its triggers in acceptance order, so once an entry of a
+  // queue takes the new bank, every later entry of that queue was accepted after the request.
+  // Until then the bank left also passes at or above R_swap. zq_trig_select checks the bank of
+  // every trigger accepted while the swap is pending.
   logic old_bank_q;
   zq_round_t swap_distance;
-  logic swap_bank_open;
+  logic swap_bank_kept;  // the entry's trigger can be older than the request
   logic swap_bank_wrong;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -846,19 +849,47 @@ module zq_shot_tagger
     end
   end
 
+  if (Cfg.build == ZqBuildAdc) begin : g_swap_queues
+    localparam int unsigned FeedlineW = $clog2(ZqFeedlines);
+    logic [2*ZqFeedlines-1:0] after_request_q;  // new bank seen, per expander queue
+    logic [FeedlineW:0] queue;
+
+    assign queue = {entry.point.channel[ZqToneW+:FeedlineW], entry.overrun};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        after_request_q <= '0;
+      end else if (!swap_pending_i) begin
+        after_request_q <= '0;
+      end else if (bank_select_valid_o && (bank != old_bank_q)) begin
+        after_request_q[queue] <= 1'b1;
+      end
+    end
+
+    assign swap_bank_kept = !after_request_q[queue];
+  end else begin : g_swap_iq
+    assign swap_bank_kept = 1'b0;
+  end
+
   assign swap_distance = decide_round - r_swap_i;
-  assign swap_bank_open = entry.far_trigger && !swap_distance[ZqRoundW-1];
-  assign swap_bank_wrong = bank_select_valid_o && swap_pending_i && !swap_bank_open &&
-      bank != (swap_distance[ZqRoundW-1] ? old_bank_q : !old_bank_q);
+  assign swap_bank_wrong = bank_select_valid_o && swap_pending_i &&
+      bank != (swap_distance[ZqRoundW-1] ? old_bank_q : !old_bank_q) &&
+      !(swap_bank_kept && bank == old_bank_q);
 
   a_swap_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !swap_bank_wrong)
   else
     $error(
         "zq_shot_tagger: round %0d reads bank %0d with R_swap %0d pending",
-        decide_round,
-        bank,
-        r_swap_i
+        $sampled(
+            decide_round
+        ),
+        $sampled(
+            bank
+        ),
+        $sampled(
+            r_swap_i
+        )
     );
 
   // Force-close: after an in-range entry no open round is Open or more rounds behind it.

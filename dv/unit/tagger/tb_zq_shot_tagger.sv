@@ -660,10 +660,11 @@ module tb_zq_shot_tagger
   endtask
 
   // The IQ build ignores the entry information, which is random there. In the ADC build, an entry
-  // that joins no round takes a random bank, to show that the bank comes from the entry.
+  // that joins no round takes a random bank, to show that the bank comes from the entry. An entry
+  // of a trigger accepted before the current state takes accepted_bank when that is 0 or 1.
   task automatic send(input int unsigned channel, input int unsigned round_number,
                       input bit final_round = 0, input bit overrun = 0, input bit far = 0,
-                      input bit lead = 1);
+                      input bit lead = 1, input int accepted_bank = -1);
     sent_t s;
     @(negedge clk_i);
     point_valid = 1'b1;
@@ -672,7 +673,9 @@ module tb_zq_shot_tagger
       info.overrun = overrun;
       info.out_of_range = far;
       info.lead = lead;
-      if (far || !map[channel].enable) begin
+      if (accepted_bank >= 0) begin
+        info.bank = 1'(accepted_bank);
+      end else if (far || !map[channel].enable) begin
         info.bank = 1'($urandom);
       end else begin
         info.bank = bank_for_round(active_bank, swap_pending, r_swap, 16'(round_number));
@@ -1464,14 +1467,77 @@ module tb_zq_shot_tagger
     close_log.delete();
   endtask
 
+  // ADC build: an OVERRUN trigger on feedline 1, LATE when it was accepted before a swap request,
+  // is tagged after a resynchronisation has put its round 32,634 rounds past R_swap. Its entries
+  // keep the bank that was active at its acceptance.
+  task automatic test_adc_swap();
+    logic old_bank;
+    logic new_bank;
+    int unsigned early_round;
+    do_restart(610);
+    clear_logs();
+    timeout = 1000;
+    old_bank = active_bank;
+    new_bank = !old_bank;
+    early_round = r16(610 - 32700);
+
+    // Round 610 in flight, then a far pair of round 810
+    send(10, 610);
+    send(11, 810, 0, 0, 1);
+    send(11, 810, 0, 0, 1);
+    settle();
+    expect_statuses("adc swap resync", {ZqStNormal, ZqStOutOfRange, ZqStOutOfRange});
+    expect_skip("adc swap resync", 610, 810);
+    expect_no_close("adc swap resync");
+    bank_log.delete();
+
+    // Round 811 holds the round condition off while the request takes effect.
+    send(10, 811);
+    idle(3);
+    swap_after(0);
+    idle(3);
+    if (!swap_pending || r_swap != 16'd812)
+      fail($sformatf("adc swap: pending %0d R_swap %0d, expected 1 and 812", swap_pending, r_swap));
+
+    // The early trigger, then round 811 completed and a trigger of round 812 accepted now
+    send(10, early_round, 0, 1, 0, 1, old_bank);
+    for (int unsigned c = 11; c <= 13; c++) send(c, early_round, 0, 1, 0, 0, old_bank);
+    for (int unsigned c = 11; c <= 13; c++) send(c, 811);
+    send(10, 812);
+    drain();
+    expect_statuses("adc swap", {
+                    ZqStNormal,
+                    ZqStOverrun,
+                    ZqStOverrun,
+                    ZqStOverrun,
+                    ZqStOverrun,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal,
+                    ZqStNormal
+                    });
+    expect_banks(
+        "adc swap", {
+        old_bank, old_bank, old_bank, old_bank, old_bank, old_bank, old_bank, old_bank, new_bank});
+    expect_close("adc swap", 811, 0, 4, 256'hF, 0);
+    expect_close("adc swap", 812, 0, 1, 256'h1, 3);
+    expect_no_close("adc swap");
+    if (swap_pending || active_bank == old_bank) fail("adc swap: swap did not complete");
+  endtask
+
   // ADC build: the count of stray lead entries behind OUT_OF_STEP. The monitor checks every set
   // against its own count, and this case checks how many sets fall where.
   task automatic expect_sets(input string name, input int unsigned expected[ZqFeedlines]);
     settle();
     for (int unsigned f = 0; f < ZqFeedlines; f++) begin
       if (out_of_step_sets[f] != expected[f])
-        fail($sformatf("%s: feedline %0d set %0d times, expected %0d", name, f,
-                       out_of_step_sets[f], expected[f]));
+        fail($sformatf(
+             "%s: feedline %0d set %0d times, expected %0d",
+             name,
+             f,
+             out_of_step_sets[f],
+             expected[f]
+             ));
     end
   endtask
 
@@ -1934,11 +2000,12 @@ module tb_zq_shot_tagger
     if (!$value$plusargs("rounds=%d", random_rounds)) random_rounds = 400;
     if (!$value$plusargs("test=%s", only)) only = "all";
     if (!(only inside {"all", "rounds", "order", "timer", "resync", "swap", "adc", "adc_resync",
-                       "adc_out_of_step", "restart", "reset", "random"}))
+                       "adc_out_of_step", "adc_swap", "restart", "reset", "random"}))
       $fatal(1, "tb_zq_shot_tagger: no test named %s", only);
     // The swap cases expect the bank chosen at the decide stage, which the ADC build takes from
     // the trigger path instead, and the ADC cases need the ADC build.
-    if ((Adc && only == "swap") || (!Adc && only inside {"adc", "adc_resync", "adc_out_of_step"}))
+    if ((Adc && only == "swap") ||
+        (!Adc && only inside {"adc", "adc_resync", "adc_out_of_step", "adc_swap"}))
       $fatal(1, "tb_zq_shot_tagger: test %s does not apply to this build", only);
     base_map();
     #1 rst_ni = 1'b0;
@@ -1979,6 +2046,11 @@ module tb_zq_shot_tagger
     if (Adc && (only == "all" || only == "adc_out_of_step")) begin
       drain();
       test_adc_out_of_step();
+    end
+    if (Adc && (only == "all" || only == "adc_swap")) begin
+      drain();
+      base_map();
+      test_adc_swap();
     end
     if (only == "all" || only == "restart") begin
       drain();
