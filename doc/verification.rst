@@ -671,9 +671,11 @@ itself, in the model it shares with the ADC harness. Its rules:
   each once.
 * A record belongs to a round handed over (within those 2 cycles), to one of
   the next 2 rounds at the slot it will take while that slot is free, or to a
-  round abandoned by a skip, at the slot it would have taken. Records of
-  abandoned rounds come before any record of a later round and never land on
-  the slot of a round handed over before the skip.
+  round abandoned by a skip, at the slot it would have taken, also after
+  later skips. Records of abandoned rounds come before any record of a later
+  round, one that a later skip abandoned included, and never land on the
+  slot of a round handed over before the skip. The harness follows the two
+  latest skips since such a record.
 * Rounds and skips leave as in the ADC harness, and the next round to emit
   follows them in the same way. Nothing limits the rounds in flight.
 * A restart comes only with no record or handover on its way.
@@ -693,9 +695,10 @@ rounds in flight. The cover task ``iq_cover`` reaches a round leaving with
 arrivals, a waiting head round with arrivals, a discarded record (one of an
 abandoned round after its skip range left), a skip range leaving ahead of a
 round handed over, a record of an abandoned round written into the slot of a
-later round, and a record of a round handed over written although the
-buffer's kept range calls it stale, with 2^16 or more rounds in flight,
-within 5 cycles. It took 3 s in ``make formal``.
+later round, a record of a round abandoned by one skip written after the
+next, and a record of a round handed over written although the buffer's
+kept range calls it stale, with 2^16 or more rounds in flight, within 5
+cycles. It took 1 s in ``make formal``.
 
 Proof list
 ~~~~~~~~~~
@@ -806,7 +809,7 @@ tasks of ``make formal-long`` were timed by that target with
      - IQ build, 4 slots of 2 words, any number of rounds in flight
      - unbounded
      - abc pdr
-     - pass, 17 s
+     - pass, 12 s
    * - In the IQ build, a record of a round that is handed over or still held
        by the tagger is written, and a waiting head round has arrivals at
        exactly the positions of its mask. (``zq_round_buffer.sby``, task
@@ -814,7 +817,7 @@ tasks of ``make formal-long`` were timed by that target with
      - as above
      - 7 cycles, and 8
      - abc bmc3
-     - pass, 6 s, and pass, 7 s
+     - pass, 2 s, and pass, 3 s
 
 The bound of the specification (Detector frames, Round buffer) for a round
 behind others, ``31 + DEPTH * (O + 12)`` cycles, follows from the head bound,

@@ -97,17 +97,23 @@ module zq_round_buffer_iq_harness
   // RECORDS
   // A record fills a position of a round handed over until 2 cycles after its handover, or of a
   // round the tagger can still hold, at the slot that round will take while it is free. Records
-  // of the rounds that a skip abandoned may still come, before any record of a later round, at
-  // the slots those rounds would have taken. Each position of a round is filled once, and the
-  // arrival mask of a round names exactly the positions its records fill.
+  // of the rounds that a skip abandoned may still come, also after later skips, at the slots
+  // those rounds would have taken. They come before any record of a later round, a round that a
+  // later skip abandoned included. The harness follows the two latest skips since such a record.
+  // Each position of a round is filled once, and the arrival mask of a round names exactly the
+  // positions its records fill.
+  localparam int unsigned Skips = 2;
+
   logic record_abandoned;
+  logic record_earlier;  // of a round abandoned by a skip before the latest
   zq_round_t ahead;
-  zq_round_t behind;
+  zq_round_t behind[Skips];
+  logic [Skips-1:0] abandoned_by;
   logic [Positions-1:0] sent_before;
-  logic abandon_open_q;
-  zq_round_t abandon_round_q;
-  slot_t abandon_slot_q;
-  logic [Slots-1:0] fresh_q;  // handed over since the abandoned rounds were opened
+  logic [Skips-1:0] abandon_open_q;  // oldest first
+  zq_round_t abandon_round_q[Skips];
+  slot_t abandon_slot_q[Skips];
+  logic [Slots-1:0] fresh_q[Skips];  // handed over since that skip
   zq_result_t res;
 
   assign record_owner = owned_q[res_slot_i] && owner_round_q[res_slot_i] == res_round_i &&
@@ -115,9 +121,18 @@ module zq_round_buffer_iq_harness
   assign ahead = res_round_i - next_round_q;
   assign record_next = ahead < zq_round_t'(Reach) && res_slot_i == next_slot_q + slot_t'(ahead) &&
       !owned_q[res_slot_i];
-  assign behind = res_round_i - abandon_round_q;
-  assign record_abandoned = abandon_open_q && behind < zq_round_t'(Reach) &&
-      res_slot_i == abandon_slot_q + slot_t'(behind) && (!owned_q[res_slot_i] || fresh_q[res_slot_i]);
+
+  always_comb begin
+    for (int unsigned k = 0; k < Skips; k++) begin
+      behind[k] = res_round_i - abandon_round_q[k];
+      abandoned_by[k] = abandon_open_q[k] && behind[k] < zq_round_t'(Reach) &&
+          res_slot_i == abandon_slot_q[k] + slot_t'(behind[k]) &&
+          (!owned_q[res_slot_i] || fresh_q[k][res_slot_i]);
+    end
+  end
+
+  assign record_abandoned = abandoned_by != '0;
+  assign record_earlier = abandoned_by[0] && abandon_open_q[1];
   assign sent_before = (leave_valid_i && leave_slot == next_slot_q) ? '0 : sent_q[next_slot_q];
 
   always_comb begin
@@ -132,25 +147,47 @@ module zq_round_buffer_iq_harness
     res.llr = res_llr_i;
   end
 
+  // A record of a later round ends the skips before it. A new skip drops the oldest when both
+  // are open, and the harness then sends no more records of that skip's rounds.
+  logic [Skips-1:0] open_left;
+
+  always_comb begin
+    open_left = abandon_open_q;
+    if (record) begin
+      for (int unsigned k = 0; k < Skips; k++) begin
+        if (record_next || (record_owner && fresh_q[k][res_slot_i]) ||
+            (abandoned_by >> (k + 1)) != '0) begin
+          open_left[k] = 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abandon_open_q <= 1'b0;
-      fresh_q <= '0;
+      abandon_open_q <= '0;
+      for (int unsigned k = 0; k < Skips; k++) begin
+        fresh_q[k] <= '0;
+      end
     end else if (restart_i) begin
-      abandon_open_q <= 1'b0;
-      fresh_q <= '0;
+      abandon_open_q <= '0;
     end else begin
+      abandon_open_q <= open_left;
       if (claim_in) begin
-        fresh_q[next_slot_q] <= 1'b1;
+        for (int unsigned k = 0; k < Skips; k++) begin
+          fresh_q[k][next_slot_q] <= 1'b1;
+        end
       end
-      if (record && (record_next || (record_owner && fresh_q[res_slot_i]))) begin
-        abandon_open_q <= 1'b0;
-      end
-      if (skip_in && !abandon_open_q) begin
-        abandon_open_q <= 1'b1;
-        abandon_round_q <= next_round_q;
-        abandon_slot_q <= next_slot_q;
-        fresh_q <= '0;
+      if (skip_in) begin
+        abandon_open_q <= {1'b1, open_left[1]};
+        if (open_left[1]) begin
+          abandon_round_q[0] <= abandon_round_q[1];
+          abandon_slot_q[0] <= abandon_slot_q[1];
+          fresh_q[0] <= fresh_q[1];
+        end
+        abandon_round_q[1] <= next_round_q;
+        abandon_slot_q[1] <= next_slot_q;
+        fresh_q[1] <= '0;
       end
     end
   end
@@ -246,6 +283,7 @@ module zq_round_buffer_iq_harness
   logic pipe_handed_q;
   logic pipe_own_q;
   logic pipe_abandoned_q;
+  logic pipe_earlier_q;
   zq_round_t pipe_round_q;
   slot_t pipe_slot_q;
   logic [PosW-1:0] pipe_position_q;
@@ -262,6 +300,7 @@ module zq_round_buffer_iq_harness
     pipe_handed_q <= record_owner;
     pipe_own_q <= record_owner || record_next;
     pipe_abandoned_q <= record_abandoned || (record_next && skip_in);
+    pipe_earlier_q <= record && record_earlier;
     pipe_round_q <= res_round_i;
     pipe_slot_q <= res_slot_i;
     pipe_position_q <= res_position_i;
@@ -346,6 +385,7 @@ module zq_round_buffer_iq_harness
       cover (discard);
       cover (skip_leave_i && leave_valid_i == 1'b0 && taken_q != '0);
       cover (write && pipe_abandoned_q && owned_q[write_slot]);
+      cover (write && pipe_earlier_q);
 
       // 2^16 or more rounds in flight, and a record of a round handed over is kept though
       // the buffer's range calls it stale
