@@ -1282,8 +1282,9 @@ from cycle ``c + 2`` on.
 
 The class of a trigger is known only when it leaves the feedline's queue, so
 room is kept in both queues. A trigger can be accepted on feedline ``f`` in
-cycle ``c`` only when, counting the trigger taken in cycle ``c`` and not
-counting the grants of cycle ``c``, the window queue holds fewer than 2
+cycle ``c`` only when, counting the trigger taken in cycle ``c`` (unless its
+tone mask is empty) and not counting the grants of cycle ``c``, the window
+queue holds fewer than 2
 triggers and the OVERRUN queue fewer than 8. Ready can therefore fall for room
 with one window trigger queued and a second one taken in the same cycle, or
 with eight OVERRUN triggers, and not with fewer.
@@ -1309,10 +1310,13 @@ with its last tone.
 
 OVERRUN records can wait at the record join for room in the merge (see
 `Records of a window`_), so the expander limits how many of them a feedline
-has on the way. Let ``P_f(t)`` be the number of OVERRUN entries of feedline
-``f`` granted in cycles before ``t``, less the number of OVERRUN records of
-feedline ``f`` that entered lane ``f`` in cycles before ``t``. Swap-late
-entries count as OVERRUN entries here. Feedline ``f`` has **credit** in cycle
+has on the way. Here and in `Records of a window`_, an OVERRUN entry is an
+entry of a trigger in the OVERRUN queue (an OVERRUN or swap-late trigger), and
+its record is an OVERRUN record whatever its status (OVERRUN, UNMAPPED, LATE or
+OUT_OF_RANGE). Let ``P_f(t)`` be the number of OVERRUN entries of feedline
+``f`` granted since reset in cycles before ``t``, less the number of OVERRUN
+records of feedline ``f`` that entered lane ``f`` since reset in cycles before
+``t``. Feedline ``f`` has **credit** in cycle
 ``t`` when ``P_f(t) < ZqJoinOverrunDepth`` (8), so the join's OVERRUN FIFO of
 8 records never overflows. A record enters its lane at the earliest five
 cycles after its grant, so 8 credits let a feedline that is alone be granted an
@@ -1430,7 +1434,7 @@ holds whatever the traffic on the other feedlines and whatever OVERRUN records
 are passing. A window whose trigger has an empty tone mask gives no record.
 
 The records of an OVERRUN trigger leave the tagger ``ZqTaggerLatency + 1``
-cycles after their grant. Each enters lane ``f`` in the first cycle ``X``, from
+(4) cycles after their grant. Each enters lane ``f`` in the first cycle ``X``, from
 the next one on, in which
 
 * no window record enters that lane,
@@ -1441,7 +1445,8 @@ the next one on, in which
 that entered the lane in cycles before ``X`` and had not left the merge in
 cycles before ``X`` (see `Lanes, feedback and merge`_ for the cycle in which a
 record leaves the merge). Its feedback record follows ``ZqLaneLatency + 1``
-cycles after it enters the lane, and always within ``ZqOverrunFbBound``
+(20) cycles after it enters the lane, so a record that enters at once reaches
+``fb_o[f]`` 25 cycles after its grant, and always within ``ZqOverrunFbBound``
 (1,024) cycles of its trigger's acceptance (see `Feedback bound of OVERRUN
 records`_).
 
@@ -1459,8 +1464,9 @@ records and a round-robin arbiter, which gives the assembler and the
 statistics one record per clock. A record that enters lane ``f`` in cycle
 ``X`` leaves the lane in cycle ``X + ZqLaneLatency`` and is in FIFO ``f`` from
 cycle ``X + ZqLaneLatency + 1``, its feedback cycle. In every cycle in which a
-FIFO holds a record, the arbiter grants the first non-empty FIFO after the one
-it granted last, and the granted record leaves the merge in the next cycle.
+FIFO holds a record, the arbiter grants the first non-empty FIFO in the order
+last + 1, last + 2, last + 3, last, modulo 4, where last is the FIFO it granted
+last, and the granted record leaves the merge in the next cycle.
 After reset the arbiter counts lane 3 as granted last, and ``CTRL.RESTART``
 leaves it as it is. The merge order decides when OVERRUN records enter their
 lanes, and it also sets the timing of drops behind a stalled decoder.
@@ -1503,19 +1509,22 @@ These records wait in two places, and each passes at least 7 of them in every
   arbiter then grants FIFO ``f`` at least 15 times in 60 cycles, and the
   window records of lane ``f`` take at most 8 of these.
 
-At 7 records in 60 cycles, 72 records take 617 cycles. To this we add the
-start of each place, counted at the same share of 28 in 60 cycles:
+Counted in whole periods of 60 cycles, 72 records take at most 11 periods,
+660 cycles. To this we add the start of each place:
 
-* 144 cycles at the expander, for up to two queued window triggers of eight
-  tones on every feedline and three OVERRUN grants to other feedlines before
-  the first grant to feedline ``f`` (67 grants).
-* 197 cycles at the merge, for ``O_f`` falling from 32 to 23, a window burst of
-  lane ``f``, three cycles of arbitration (71 cycles at four per record) and
-  the 21 cycles before FIFO ``f`` holds a record.
+* 35 cycles at the expander. A window trigger leaves its queue within 33
+  cycles of its acceptance and the next one of its feedline comes at least 60
+  cycles later, so each window queue holds at most one trigger. At most 32
+  window grants and 3 OVERRUN grants to other feedlines therefore come before
+  the first grant to feedline ``f``.
+* 92 cycles at the merge. ``O_f`` falls from 32 to 23 and a window burst of
+  lane ``f`` passes, 17 records that leave at least once in every four cycles
+  while FIFO ``f`` holds a record (68 cycles), after three cycles of
+  arbitration and the 21 cycles before FIFO ``f`` holds a record.
 * 27 fixed cycles: 2 from acceptance to the first grant, 5 from a grant to the
   lane entry and 20 from the lane entry to the feedback port.
 
-The sum is 985 cycles, within ``ZqOverrunFbBound`` (1,024). It covers a
+The sum is 814 cycles, within ``ZqOverrunFbBound`` (1,024). It covers a
 single feedline flooded with OVERRUN triggers beside zero-gap 240-sample
 windows on the others, and all four flooded with such windows on each.
 
