@@ -2,6 +2,7 @@
 module zq_ram_1p #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 128,
+    parameter bit SyncReset = 1'b0,  // rst_ni taken at clock edges, no flop with a clear pin
     localparam int unsigned Aw = $clog2(Depth)
 ) (
     input  logic             clk_i,
@@ -242,23 +243,45 @@ module zq_ram_1p #(
       end
     end
 
-    // Read-valid of the access whose data the macros show this cycle.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rvalid_q <= 1'b0;
-      end else begin
-        rvalid_q <= req_i & ~we_i;
+    // Read-valid of the access whose data the macros show this cycle. Read data can feed the
+    // write data of a read-modify-write, so a memory whose contents survive reset takes a reset
+    // at clock edges here (SyncReset).
+    if (SyncReset) begin : g_rvalid_sync
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) begin
+          rvalid_q <= 1'b0;
+        end else begin
+          rvalid_q <= req_i & ~we_i;
+        end
+      end
+    end else begin : g_rvalid
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rvalid_q <= 1'b0;
+        end else begin
+          rvalid_q <= req_i & ~we_i;
+        end
       end
     end
 
     if (NumBanks > 1) begin : g_rmux
       // Bank of the last read, for the read mux in the read-data cycle and after.
       logic [BankW-1:0] bank_q;
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          bank_q <= '0;
-        end else if (req_i && !we_i) begin
-          bank_q <= bank_sel;
+      if (SyncReset) begin : g_bank_sync
+        always_ff @(posedge clk_i) begin
+          if (!rst_ni) begin
+            bank_q <= '0;
+          end else if (req_i && !we_i) begin
+            bank_q <= bank_sel;
+          end
+        end
+      end else begin : g_bank
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            bank_q <= '0;
+          end else if (req_i && !we_i) begin
+            bank_q <= bank_sel;
+          end
         end
       end
       assign rdata_mux = tile_rdata[bank_q];
