@@ -1105,6 +1105,17 @@ previous window end ``E`` is 0, and a trigger offered from the first cycle
 after reset is accepted at cycle 1 when ``enable_i`` is high. The kernel SRAMs keep their
 contents.
 
+The pins of the kernel SRAMs (chip enable, write enable, address and write
+data) are driven only by flops without an asynchronous clear, and the stages
+of an access take their reset at a rising edge of ``clk_i``, two or three
+edges after ``rst_ni`` falls. A reset at any point of an access therefore
+leaves the SRAM pins steady up to the next edge, and an access taken at the
+edge where reset asserts is stopped before it writes. This needs ``rst_ni``
+low for at least two rising edges, as the reset synchronizer holds it. A
+firmware request is taken from the fifth rising edge after ``rst_ni`` falls,
+so at cycle 2 or later after any reset, and from cycle 0 after a reset of
+four edges or more.
+
 Feedline ports
 ^^^^^^^^^^^^^^
 

@@ -18,7 +18,7 @@ exec -expect-stdout ^1$ -- grep -c "^module zq_kernel_filter_mutant$" gate/zq_ke
 # store and the tone datapaths are black boxes with free outputs, which removes both kernel RAMs
 # and the multipliers. This is sound because the fault only changes the enable of out_bank_q,
 # whose one reader is res_o.bank, and neither black box reads it.
-read_slang -D SYNTHESIS --top m038_harness --blackboxed-module zq_kernel_taps --blackboxed-module zq_kernel_tone gold/zq_pkg.sv gold/zq_macro_pkg.sv gold/fakeram7_256x256.sv gold/zq_ram_1p.sv gold/zq_kernel_taps.sv gold/zq_kernel_tone.sv gold/zq_kernel_filter.sv gate/zq_kernel_filter.sv m038_harness.sv
+read_slang -D SYNTHESIS --top m038_harness --blackboxed-module zq_kernel_taps --blackboxed-module zq_kernel_tone gold/zq_pkg.sv gold/zq_macro_pkg.sv gold/fakeram7_256x256.sv gold/zq_reset_edge.sv gold/zq_ram_1p.sv gold/zq_kernel_taps.sv gold/zq_kernel_tone.sv gold/zq_kernel_filter.sv gate/zq_kernel_filter.sv m038_harness.sv
 hierarchy -top m038_harness
 proc
 flatten
@@ -39,6 +39,7 @@ opt -full
 gold/zq_pkg.sv rtl/zq_pkg.sv
 gold/zq_macro_pkg.sv rtl/zq_macro_pkg.sv
 gold/fakeram7_256x256.sv rtl/macros/fakeram7_256x256.sv
+gold/zq_reset_edge.sv rtl/zq_reset_edge.sv
 gold/zq_ram_1p.sv rtl/zq_ram_1p.sv
 gold/zq_kernel_taps.sv rtl/zq_kernel_taps.sv
 gold/zq_kernel_tone.sv rtl/zq_kernel_tone.sv
