@@ -96,19 +96,21 @@ module tb_zq_ram_1p_harness #(
     addr = '0;
     wdata = '0;
     for (int unsigned i = 0; i < HotN; i++) hot[i] = $urandom_range(Depth - 1);
+    // The pins change just after the rising edge, as flops would drive them, because a macro
+    // model takes a change of its write pins later in the cycle as a corrupted write.
     for (int unsigned cyc = 0; cyc < Cycles; cyc++) begin
-      @(negedge clk_i);
+      @(posedge clk_i);
       if (cyc % 2000 == 1999) begin
         for (int unsigned i = 0; i < HotN; i++) hot[i] = $urandom_range(Depth - 1);
       end
-      req   = ($urandom_range(9) < 7);
-      we    = ($urandom_range(9) < 5);
-      addr  = rand_addr();
-      wdata = rand_word();
+      req   <= ($urandom_range(9) < 7);
+      we    <= ($urandom_range(9) < 5);
+      addr  <= rand_addr();
+      wdata <= rand_word();
     end
-    @(negedge clk_i);
-    req = 1'b0;
-    repeat (2) @(negedge clk_i);
+    @(posedge clk_i);
+    req <= 1'b0;
+    repeat (2) @(posedge clk_i);
     if (n_checked < int'(Cycles) / 10) fail($sformatf("only %0d reads checked", n_checked));
     $display("%s: %0d x %0d: %0d writes, %0d reads, %0d cycles of read data checked, %0d errors",
              Name, Depth, Width, n_writes, n_reads, n_checked, errors);
