@@ -1,0 +1,10 @@
+// first, so that its time unit holds for the files after it
+dv/unit/kernel/timescale.sv
+-f rtl/zq_macros_sim.f
+rtl/zq_pkg.sv
+rtl/zq_macro_pkg.sv
+rtl/zq_reset_seen.sv
+rtl/zq_reset_edge.sv
+rtl/zq_ram_1p.sv
+rtl/zq_kernel_taps.sv
+dv/unit/kernel/tb_zq_kernel_reset.sv
