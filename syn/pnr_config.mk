@@ -45,6 +45,9 @@ export HOLD_SLACK_MARGIN ?= 15
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))pnr_post_cts.tcl
 
 # SIGN-OFF REPORT
+# The report also traces the write pins of the macros that keep their contents
+# through reset, the kernel tap SRAMs, to their flops.
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_signoff.tcl
+export RETAINED_MACROS ?= *u_taps.*
 
 export NUM_CORES ?= $(shell nproc)

@@ -63,6 +63,11 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# RETAINED MACROS
+# A fault fails the run, once the report is written.
+source [file join [file dirname [info script]] pnr_retained_macros.tcl]
+set retained [retained_macro_check $::env(RETAINED_MACROS)]
+
 # REPORT
 set file [open $::env(REPORTS_DIR)/signoff.rpt w]
 signoff_line $file unit $::env(DESIGN_NAME)
@@ -79,4 +84,11 @@ foreach corner $::env(CORNERS) {
 }
 signoff_line $file drc_violations $violations
 signoff_line $file unrouted_nets $unrouted
+signoff_line $file retained_macros [dict get $retained macros]
+signoff_line $file retained_macro_flops [dict get $retained flops]
+signoff_line $file retained_async_drivers [dict get $retained faults]
 close $file
+
+if { [dict get $retained faults] > 0 } {
+  error "[dict get $retained faults] asynchronous drivers of retained macro pins"
+}
