@@ -36,12 +36,16 @@
 #define READ_SLACK     8  /* a register read's sample cycle before its answer */
 #define DISCARD_SLACK  48
 #define QUEUE_ENTRIES  32
+#define QUEUE_MERGE    32 /* records per merge FIFO */
 #define ZQMA_SWAP_BOUND 1240 /* completion after the round condition holds */
 #define SWAP_EFFECT    5  /* a SWAP write accepted in cycle A takes effect in A + 5 */
 #define TIMER_SPREAD   24 /* a timer expires TIMEOUT to TIMEOUT + 24 cycles after opening */
 
 #define EXP_WINDOW_DEPTH  2
 #define EXP_OVERRUN_DEPTH 8
+#define JOIN_OVERRUN_DEPTH 8    /* OVERRUN entries of a feedline granted and not yet in its lane */
+#define MERGE_OVERRUN_LIMIT 24  /* lane occupancy below which an OVERRUN record may enter */
+#define LANE_RING 64            /* cycles of lane entries kept */
 
 enum { R_NONE, R_OPEN, R_CLOSED, R_HANDED, R_ABANDONED };
 enum { ITEM_ROUND, ITEM_SKIP };
@@ -241,6 +245,18 @@ typedef struct {
     int ovr[FL][PENDING];
     int ovr_head[FL], ovr_n[FL];
     uint64_t busy_tag[FL][BUSY_RING];
+
+    /* lanes and merge */
+    uint64_t lane_tag[FL][LANE_RING]; /* cycles in which a record entered the lane */
+    long long lane_in[FL];            /* records that entered the lane before the cycle stepped to */
+    long long merge_gone[FL];         /* records that left the merge before the cycle stepped to */
+    int merge_n[FL];                  /* records in each FIFO */
+    int merge_last;                   /* lane granted last */
+    int merge_hold;                   /* lane granted in the cycle stepped to */
+    int merge_leaving;                /* lane whose record leaves the merge in that cycle */
+    int merge_most[FL];
+    long long held_room;   /* cycles in which an OVERRUN record waited for room in the merge */
+    long long held_credit; /* cycles in which an OVERRUN head waited for credit */
     int last_rec;
 
     /* frames */
@@ -871,6 +887,12 @@ static void wk_reset(void)
         m.ovr_head[f] = 0;
         for (int k = 0; k < BUSY_RING; k++)
             m.busy_tag[f][k] = UINT64_MAX;
+        for (int k = 0; k < LANE_RING; k++)
+            m.lane_tag[f][k] = UINT64_MAX;
+        m.lane_in[f] = 0;
+        m.merge_gone[f] = 0;
+        m.merge_n[f] = 0;
+        m.merge_most[f] = 0;
         stray_reset(f);
     }
     memset(m.freq, 0, sizeof(m.freq));
@@ -902,6 +924,11 @@ static void wk_reset(void)
     m.highest_valid = 0;
     m.hh_n = 0;
     m.pointer[0] = m.pointer[1] = 3;
+    m.merge_last = 3;
+    m.merge_hold = -1;
+    m.merge_leaving = -1;
+    m.held_room = 0;
+    m.held_credit = 0;
     for (int k = 0; k < TRIGS; k++)
         m.trig[k].used = 0;
     m.now = 0;
@@ -2371,12 +2398,21 @@ static void tag_entry(uint64_t t, trig_t *tr, int tone)
 }
 
 /* EXPANDER */
+/* An OVERRUN head takes part only while fewer than JOIN_OVERRUN_DEPTH entries of its
+ * feedline are granted and not yet in the lane, which is what the OVERRUN record queue
+ * holds before this cycle's grant and lane entries. */
 static int eligible(int f, int cls, uint64_t c)
 {
     if (!m.q_len[f][cls])
         return 0;
     const trig_t *t = &m.trig[m.queue[f][cls][m.q_head[f][cls]]];
-    return t->acc + 2 <= c;
+    if (t->acc + 2 > c)
+        return 0;
+    if (cls == CLS_OVERRUN && m.ovr_n[f] >= JOIN_OVERRUN_DEPTH) {
+        m.held_credit++;
+        return 0;
+    }
+    return 1;
 }
 
 static void grant(uint64_t c)
@@ -2406,6 +2442,17 @@ static void grant(uint64_t c)
 }
 
 /* OVERRUN RECORDS INTO THEIR LANES */
+static int lane_entered(int f, uint64_t c)
+{
+    return m.lane_tag[f][c % LANE_RING] == c;
+}
+
+/* Records of lane f that entered it before cycle c and had not left the merge before c */
+static long long occupancy(int f)
+{
+    return m.lane_in[f] - m.merge_gone[f];
+}
+
 static void place_overruns(uint64_t c)
 {
     for (int f = 0; f < FL; f++) {
@@ -2414,6 +2461,11 @@ static void place_overruns(uint64_t c)
         rec_t *r = &m.recs[m.ovr[f][m.ovr_head[f]]];
         if (r->grant + TAGGER_LATENCY + 2 > c)
             continue;
+        if (occupancy(f) >= MERGE_OVERRUN_LIMIT) {
+            m.held_room++;
+            continue;
+        }
+        m.lane_tag[f][c % LANE_RING] = c;
         r->fb = c + LANE_LATENCY + 1;
         for (int b = 0; b < 2; b++)
             if ((m.trig[r->trig].use_mask >> b) & 1)
@@ -2421,6 +2473,39 @@ static void place_overruns(uint64_t c)
         pend_push(f, m.ovr[f][m.ovr_head[f]]);
         m.ovr_head[f] = (m.ovr_head[f] + 1) % PENDING;
         m.ovr_n[f]--;
+    }
+}
+
+/* Lane entries of cycle c, then the merge in c. A record is in its FIFO from its
+ * feedback cycle, and the record granted in c leaves the merge in c + 1. */
+static void merge_step(uint64_t c)
+{
+    for (int f = 0; f < FL; f++) {
+        if (busy_at(f, c))
+            m.lane_tag[f][c % LANE_RING] = c;
+        if (lane_entered(f, c))
+            m.lane_in[f]++;
+        if (c >= LANE_LATENCY + 1 && lane_entered(f, c - LANE_LATENCY - 1)) {
+            m.merge_n[f]++;
+            if (m.merge_n[f] > m.merge_most[f])
+                m.merge_most[f] = m.merge_n[f];
+            if (m.merge_n[f] > QUEUE_MERGE)
+                error("merge FIFO of lane %d holds %d records in cycle %llu", f, m.merge_n[f],
+                      (unsigned long long)c);
+        }
+    }
+    if (m.merge_hold >= 0)
+        m.merge_gone[m.merge_hold]++;
+    m.merge_leaving = m.merge_hold;
+    m.merge_hold = -1;
+    for (int k = 1; k <= FL; k++) {
+        int f = (m.merge_last + k) % FL;
+        if (!m.merge_n[f])
+            continue;
+        m.merge_n[f]--;
+        m.merge_last = f;
+        m.merge_hold = f;
+        break;
     }
 }
 
@@ -2439,6 +2524,7 @@ static void wk_step(unsigned long long cycle)
     finalize(cycle + 4);
     grant(cycle);
     place_overruns(cycle);
+    merge_step(cycle);
     swap_advance(cycle);
     if (m.swap_window && !m.old_rules && cycle == m.swap_effect)
         swap_take_effect(cycle);
@@ -2836,11 +2922,14 @@ static void wk_summary(void)
            "unmapped %lld, extra %lld, overrun %lld), %lld frames, %lld gap frames, "
            "%lld accuracy checks with %lld misses, %lld records whose bank the rules left "
            "open, swap completion seen up to %lld cycles after the rule allows it, up to %d "
-           "outcomes of the timer's interval open at once, %d errors\n",
+           "outcomes of the timer's interval open at once, merge FIFOs up to %d %d %d %d "
+           "records, OVERRUN records held %lld cycles for room and %lld for credit, %d "
+           "errors\n",
            m.fb_seen, m.status_tally[0], m.status_tally[1], m.status_tally[2], m.status_tally[3],
            m.status_tally[4], m.status_tally[5], m.status_tally[6], m.frames_seen, m.gaps_seen,
            m.accuracy_checked, m.accuracy_miss, m.bank_open_records, m.swap_lag, worlds_most,
-           g.errors);
+           m.merge_most[0], m.merge_most[1], m.merge_most[2], m.merge_most[3], m.held_room,
+           m.held_credit, g.errors);
 }
 
 /* WORLDS */
@@ -3289,6 +3378,12 @@ int zqma_room(int f)
 {
     FIRST();
     return wk_room(f);
+}
+
+int zqma_merge_leaving(void)
+{
+    FIRST();
+    return m.merge_leaving;
 }
 
 typedef struct {

@@ -113,6 +113,10 @@ int zqma_room(int f);
  * ready without room, and a ready held low with room where low_is_error */
 int zqma_room_seen(int f, int ready, int low_is_error);
 
+/* Lane whose record leaves the merge in the cycle last stepped to, or -1. The
+ * records of a lane leave in their feedback order. */
+int zqma_merge_leaving(void);
+
 /* The record the model awaits on fb_o[f] in cycle (1), or none (0); for
  * debug prints and runs without a design */
 int zqma_expected(int f, unsigned long long cycle, int *channel, int *round, unsigned int *shot,
