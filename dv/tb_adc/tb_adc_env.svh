@@ -101,7 +101,7 @@
       env_classified++;
       if (rec.llr != ZqLlrMax && rec.llr != ZqLlrMin) env_unsaturated++;
     end
-    stats_on_record(c, rec);
+    stats_on_record(f, rec);
     check_round_bank(f, c, rec);
     if (zqma_last_timing(overrun, accepted, last_cycle, position) == 0) begin
       if (overrun != 0) begin
@@ -564,6 +564,7 @@
       env_last_acc[f] = 0;
     end
     foreach (env_status_count[s]) env_status_count[s] = 0;
+    foreach (env_merge_queue[f]) env_merge_queue[f].delete();
     env_frames = 0;
     env_gap_frames = 0;
     env_gap_rounds = 0;
@@ -584,6 +585,7 @@
       trig_queue[f].delete();
       flood_left[f] = 0;
       flood_active[f] = 0;
+      fill_on[f] = 0;
     end
     trig_valid = '0;
     may_accept = 0;
@@ -832,17 +834,36 @@
   endtask
 
   // CALIBRATION STATISTICS
-  // The model takes every feedback record in feedback order, which is the
-  // merged order as far as the moments and the histogram can tell. Settings
-  // change only while no record is between the lanes and the statistics.
+  // Each feedback record waits here for its lane's turn in the merge, which
+  // the model gives, and the statistics model takes it in the cycle it leaves
+  // the merge. Settings change only while no record is between the lanes and
+  // the statistics.
   int unsigned stats_words[StatsMomentWords];
+  env_merge_entry_t env_merge_queue[ZqFeedlines][$];
 
-  function automatic void stats_on_record(input longint unsigned c, input zq_feedback_t rec);
-    int channel, i, q, prepared, bank;
-    if (zqma_last_record(channel, i, q, prepared, bank) != 0) return;
-    zqs_record(c, int'(rec.channel), i, q, prepared, int'(rec.status), int'(rec.round),
-               int'(rec.llr), int'(rec.hard), int'(rec.leak), int'(rec.erasure), int'(rec.bank),
-               rec.timestamp);
+  function automatic void stats_on_record(input int f, input zq_feedback_t rec);
+    env_merge_entry_t entry;
+    int channel, bank;
+    entry.rec = rec;
+    entry.known = zqma_last_record(channel, entry.i, entry.q, entry.prepared, bank) == 0;
+    env_merge_queue[f].push_back(entry);
+  endfunction
+
+  function automatic void stats_on_merge(input longint unsigned c);
+    env_merge_entry_t entry;
+    int f;
+    f = zqma_merge_leaving();
+    if (f < 0) return;
+    if (env_merge_queue[f].size() == 0) begin
+      env_fail($sformatf("merge: the model lets a record of lane %0d leave, none is waiting", f));
+      return;
+    end
+    entry = env_merge_queue[f].pop_front();
+    if (!entry.known) return;
+    zqs_record(c, int'(entry.rec.channel), entry.i, entry.q, entry.prepared,
+               int'(entry.rec.status), int'(entry.rec.round), int'(entry.rec.llr),
+               int'(entry.rec.hard), int'(entry.rec.leak), int'(entry.rec.erasure),
+               int'(entry.rec.bank), entry.rec.timestamp);
   endfunction
 
   task automatic stats_write(input logic [15:0] addr, input logic [31:0] data);
@@ -899,7 +920,7 @@
 
   // Moments of the 32 channels and the whole histogram against the model,
   // read while frozen; the freeze is undone when it was not set before.
-  task automatic env_stats_compare();
+  task automatic env_stats_compare(input bit with_hist = 1'b1);
     /* verilator no_inline_task */
     logic [31:0] data;
     logic [1:0] resp;
@@ -925,13 +946,16 @@
       end
     model_errors(zqs_check_moments(stats_words) == 0 ? 0 : 1,
                  $sformatf("moments: %s", zqs_last_error()));
-    for (int b = 0; b < StatsBins; b++) begin
-      stats_read(ZqRegHistBase + 16'(4 * b), data, resp);
-      counts[b] = data;
+    if (with_hist) begin
+      for (int b = 0; b < StatsBins; b++) begin
+        stats_read(ZqRegHistBase + 16'(4 * b), data, resp);
+        counts[b] = data;
+      end
+      model_errors(zqs_check_hist(counts) == 0 ? 0 : 1, $sformatf("histogram: %s",
+                                                                  zqs_last_error()));
     end
-    model_errors(zqs_check_hist(counts) == 0 ? 0 : 1, $sformatf("histogram: %s", zqs_last_error()));
     $display("statistics: moments of %0d channels and %0d bins compared, %0d labelled records",
-             Channels, StatsBins, zqs_labelled());
+             Channels, with_hist ? StatsBins : 0, zqs_labelled());
     if (!was_frozen) env_stats_ctrl(1'b0);
     u_axil.max_delay = saved;
   endtask

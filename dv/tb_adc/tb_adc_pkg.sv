@@ -53,6 +53,15 @@ package tb_adc_pkg;
     longint unsigned cycle;
   } env_frame_entry_t;
 
+  // a feedback record on its way through the merge
+  typedef struct {
+    zq_feedback_t rec;
+    bit known;  // the model matched it, so its I, Q and label are known
+    int i;
+    int q;
+    int prepared;
+  } env_merge_entry_t;
+
   typedef struct {
     int f;
     longint unsigned cycle;
@@ -241,6 +250,7 @@ package tb_adc_pkg;
   import "DPI-C" function int zqma_check_run();
   import "DPI-C" function int zqma_finish();
   import "DPI-C" function void zqma_summary();
+  import "DPI-C" function int zqma_merge_leaving();
   import "DPI-C" function int zqma_last_record(
     output int channel,
     output int i,

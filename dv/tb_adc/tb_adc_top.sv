@@ -92,12 +92,15 @@ module tb_adc;
   env_pending_t trig_queue[ZqFeedlines][$];
   int flood_left[ZqFeedlines];
   zq_trigger_t flood_trig[ZqFeedlines];
+  bit fill_on[ZqFeedlines];  // offer fill_trig in every cycle with no queued trigger due
+  zq_trigger_t fill_trig[ZqFeedlines];
 
   initial begin
     adc = '0;
     trig_valid = '0;
     trig = '0;
     foreach (flood_left[f]) flood_left[f] = 0;
+    foreach (fill_on[f]) fill_on[f] = 0;
   end
 
   always @(negedge clk) begin
@@ -112,17 +115,19 @@ module tb_adc;
       for (int f = 0; f < ZqFeedlines; f++) begin
         bit offer;
         bit flooding;
+        bit due;
         zq_trigger_t offered;
         check_ready(f, c);
         flooding = flood_left[f] > 0;
-        offer = flooding || (trig_queue[f].size() != 0 && trig_queue[f][0].at <= c);
-        offered = flooding ? flood_trig[f] : (offer ? trig_queue[f][0].trig : '0);
+        due = !flooding && trig_queue[f].size() != 0 && trig_queue[f][0].at <= c;
+        offer = flooding || due || fill_on[f];
+        offered = flooding ? flood_trig[f] : (due ? trig_queue[f][0].trig : fill_trig[f]);
         if (flooding) flood_left[f]--;
         trig_valid[f] = offer;
         trig[f] = offer ? offered : zq_trigger_t'($urandom);
         if (offer && trig_ready[f]) begin
           on_accept(f, c, offered);
-          if (!flooding) void'(trig_queue[f].pop_front());
+          if (due) void'(trig_queue[f].pop_front());
         end
         zqma_sample_word(f, c, x);
         for (int l = 0; l < ZqWordLanes; l++) adc[f][l] = ZqAdcW'(x[l]);
@@ -139,6 +144,7 @@ module tb_adc;
                                           test_name, total_cycles);
     if (cycle_valid && model_on) begin
       for (int f = 0; f < ZqFeedlines; f++) on_feedback(f, cycle, fb[f]);
+      stats_on_merge(cycle);
       model_errors(zqs_tick(cycle) == 0 ? 0 : 1, $sformatf("statistics: %s", zqs_last_error()));
       if (det_req.tvalid && det_rsp.tready) begin
         on_beat(cycle, det_req.tdata, det_req.tlast);
