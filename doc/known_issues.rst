@@ -11,13 +11,16 @@ Features not built
 None. Every feature of the requirements is built and tested at the top
 level of its build.
 
-The known-issues list holds no data corruption and no hang. The last one, a
-record of a round already handed over discarded by the round buffer once
-2^16 or more rounds are in flight, is fixed (see `Failures found and
-fixed`_). Every test passes in the simulator. In Verilator every test passed
-in the full ``make coverage`` run on the release RTL, which held 138 tests,
-and every directed test added after it passes, ``adc_ready_writes`` since a
-fix of the testbench (see `Failures found and fixed`_).
+One data loss is open: in the ADC build a lane's merge FIFO overflows when
+OVERRUN records flood that lane while the other lanes carry window bursts, so
+records are lost, and a round that loses a record of its frame never leaves
+(see `Failing tests`_). The one before it, a record of a round already handed over
+discarded by the round buffer once 2^16 or more rounds are in flight, is
+fixed (see `Failures found and fixed`_). Every other test passes in the
+simulator. In Verilator every test passed in the full ``make coverage`` run
+on the release RTL, which held 138 tests, and every directed test added after
+it passes, ``adc_ready_writes`` since a fix of the testbench (see `Failures
+found and fixed`_). The two merge tests were not run in Verilator.
 
 Sign-off
 --------
@@ -262,8 +265,32 @@ that change does not touch.
 Failing tests
 -------------
 
-Every test of the list passes in the simulator, and no test is listed as
-failing in Verilator (``dv/tests/known_failing_verilator.list``).
+Six ADC tests fail in the simulator and are listed in
+``dv/tests/known_failing.list``. The specification now holds OVERRUN records
+back from a lane whose occupancy (records between the lane's entry and the
+merge's output) has reached 24, and grants a feedline's OVERRUN entries only
+while fewer than 8 of them are on the way to the lane ("Trigger expander",
+"Records of a window"). The ADC model follows these rules, and the RTL does
+not yet:
+
+* ``adc_merge_flood`` and ``adc_merge_frames`` flood lane 0 with OVERRUN
+  records while the other lanes' window bursts end together. With the model
+  of the former rules, lane 0's merge FIFO overflowed in cycle 9,437, at the
+  end of the first group of windows and 318 cycles into the flood, and again
+  at the end of each later group. In ``adc_merge_flood`` the statistics
+  model's capture check then found a record missing. In ``adc_merge_frames``
+  a lost record filled a frame position, round 3 never became waiting, and
+  the round queue's assertion ended the run. With the present model both
+  fail in cycle 9,382, where ``trig_ready_o[0]`` is high while the credit
+  rule keeps the OVERRUN queue full and an OVERRUN record is on ``fb_o[0]``
+  earlier than the rules allow.
+* ``adc_stuck_trigger`` and ``adc_swap_late`` (both rules) and
+  ``adc_model_random_6`` and ``adc_model_random_26`` (credit) give OVERRUN
+  records earlier than the rules allow. Each passed with the model's two
+  rules taken out, and none lost a record.
+
+No test is listed as failing in Verilator
+(``dv/tests/known_failing_verilator.list``).
 
 Failures found and fixed
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1080,9 +1107,8 @@ ADC build
   condition holds in every state. The drain wait and end-of-run checks read
   the records and frames still outstanding from the first state kept.
 * Where the specification leaves a choice the ADC tests check invariants:
-  the cycle of a DEPTH drop only through round order and once-only, the
-  capture as a set within 160 records of the feedback order (the merge order
-  is free), swap completion in the first cycle the rule allows as the model
+  the cycle of a DEPTH drop only through round order and once-only, swap
+  completion in the first cycle the rule allows as the model
   counts it, within a read's sampling of 8 cycles (25 more where the window
   base came from a round its timer closed, counted from the cycle the round
   condition holds in every outcome the model keeps), and ``CNT_DISCARDED`` and
@@ -1111,12 +1137,14 @@ ADC build
   ``CTRL`` or ``SWAP`` write is outstanding, because the testbench does not
   see the cycle in which such a write takes effect. Only ``adc_swap_effect``
   checks the readies in the effect cycle of a ``SWAP`` write.
-* The specification now fixes the queue-full boundary by the cycle in which
-  a record leaves the merge, which the ports do not show and the
-  specification does not fix (the merge FIFOs' latency is not given). The
-  top-level model therefore still holds ``CNT_DISCARDED`` to a range near a
-  queue-full drop, and no top-level test aims at the boundary cycle. Only the
-  assembler's own testbench checks it.
+* The specification fixes the queue-full boundary by the cycle in which a
+  record leaves the merge. The model runs the merge cycle by cycle and the
+  statistics model takes every record in the cycle it leaves, but the model's
+  queue-full drop still takes the feedback cycle for a record's arrival, so
+  it holds ``CNT_DISCARDED`` to a range near a queue-full drop, and no
+  top-level test aims at the boundary cycle. Only the assembler's own
+  testbench checks it. The environment takes the merge order from the first
+  outcome of the timer's interval that the model keeps.
 * The one-bank check of every test groups records by reset and by the
   generation in which the model tagged them, which the ports do not show.
 * The model takes ``R_swap`` in the cycle the request takes effect (see

@@ -135,6 +135,8 @@ test                     rule
 ``adc_drain_busy``       not drained while OVERRUN records are still to reach the lanes
 ``adc_restart_swap``     a restart clears the highest round and the pending far entries
 ``adc_pending_writes``   refused shadow writes change neither bank nor the PARAM staging words
+``adc_merge_flood``      no record is lost in the merge when OVERRUN records flood one lane
+``adc_merge_frames``     OVERRUN records held back for the merge still complete their rounds
 =======================  =========================================================================
 
 Cover points

@@ -320,6 +320,7 @@
   `include "tb_adc_tests_limits.svh"
   `include "tb_adc_tests_wide.svh"
   `include "tb_adc_tests_directed.svh"
+  `include "tb_adc_tests_merge.svh"
 
   task automatic run_test(input string name);
     env_keep_log = 1;
@@ -359,6 +360,8 @@
       "adc_drain_busy": test_adc_drain_busy();
       "adc_restart_swap": test_adc_restart_swap();
       "adc_pending_writes": test_adc_pending_writes();
+      "adc_merge_flood": test_adc_merge_flood(1'b0);
+      "adc_merge_frames": test_adc_merge_flood(1'b1);
       default: env_fail($sformatf("unknown test %s", name));
     endcase
   endtask
