@@ -265,29 +265,7 @@ that change does not touch.
 Failing tests
 -------------
 
-Six ADC tests fail in the simulator and are listed in
-``dv/tests/known_failing.list``. The specification now holds OVERRUN records
-back from a lane whose occupancy (records between the lane's entry and the
-merge's output) has reached 24, and grants a feedline's OVERRUN entries only
-while fewer than 8 of them are on the way to the lane ("Trigger expander",
-"Records of a window"). The ADC model follows these rules, and the RTL does
-not yet:
-
-* ``adc_merge_flood`` and ``adc_merge_frames`` flood lane 0 with OVERRUN
-  records while the other lanes' window bursts end together. With the model
-  of the former rules, lane 0's merge FIFO overflowed in cycle 9,437, at the
-  end of the first group of windows and 318 cycles into the flood, and again
-  at the end of each later group. In ``adc_merge_flood`` the statistics
-  model's capture check then found a record missing. In ``adc_merge_frames``
-  a lost record filled a frame position, round 3 never became waiting, and
-  the round queue's assertion ended the run. With the present model both
-  fail in cycle 9,382, where ``trig_ready_o[0]`` is high while the credit
-  rule keeps the OVERRUN queue full and an OVERRUN record is on ``fb_o[0]``
-  earlier than the rules allow.
-* ``adc_stuck_trigger`` and ``adc_swap_late`` (both rules) and
-  ``adc_model_random_6`` and ``adc_model_random_26`` (credit) give OVERRUN
-  records earlier than the rules allow. Each passed with the model's two
-  rules taken out, and none lost a record.
+No test fails in the simulator (``dv/tests/known_failing.list`` is empty).
 
 No test is listed as failing in Verilator
 (``dv/tests/known_failing_verilator.list``).
@@ -300,6 +278,28 @@ root cause, because several of them bear on what the tests can see. The
 coverage run in Verilator (``make coverage``), whose random streams differ
 from the simulator's and so give other scenarios for the same seeds, found
 the first two of them:
+
+* A lane's merge FIFO of the ADC build overflowed under a steady stream of
+  OVERRUN records on one feedline while the other lanes carried window
+  bursts, and records were lost. OVERRUN records now wait at the record join
+  for the lane's occupancy and at the expander for credit. ``adc_merge_flood``
+  and ``adc_merge_frames`` failed on the former RTL (the overflow assertion,
+  a missing capture record, and a round that never became waiting) and pass
+  now, with lane 0's occupancy at most 19 records ahead of its merge FIFO.
+  Four tests whose OVERRUN timing follows the changed rules
+  (``adc_stuck_trigger``, ``adc_swap_late``, ``adc_model_random_6`` and
+  ``adc_model_random_26``) failed against the former RTL with the present
+  model and pass now.
+* A reset asserting inside the write cycle of a kernel tap write could move
+  the SRAM's enables inside its setup window and corrupt the whole word.
+  The macro's simulation model now corrupts a write whose pins move between
+  clock edges, ``kernel_reset_write`` failed on the former RTL (18 of its 24
+  cuts left the word unknown) and passes now.
+* Two simulation checks stopped legal traffic: the IQ round buffer's slot
+  checks after skips spanning half the round range or more
+  (``assembler_resync_chain``), and the ADC tagger's bank check for a
+  trigger accepted before a swap request took effect (``tagger_adc_swap``).
+  Both tests failed on the former checks and pass now.
 
 * ``adc_ready_writes`` passed in the simulator and did not finish in
   Verilator, where the ``SWAP`` write of its second trial waited for its
