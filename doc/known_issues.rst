@@ -277,7 +277,7 @@ The failures below were found by the tests and fixed. Each entry gives the
 root cause, because several of them bear on what the tests can see. The
 coverage run in Verilator (``make coverage``), whose random streams differ
 from the simulator's and so give other scenarios for the same seeds, found
-the first two of them:
+the two that name it first:
 
 * A lane's merge FIFO of the ADC build overflowed under a steady stream of
   OVERRUN records on one feedline while the other lanes carried window
@@ -285,7 +285,7 @@ the first two of them:
   for the lane's occupancy and at the expander for credit. ``adc_merge_flood``
   and ``adc_merge_frames`` failed on the former RTL (the overflow assertion,
   a missing capture record, and a round that never became waiting) and pass
-  now, with lane 0's occupancy at most 19 records ahead of its merge FIFO.
+  now. Lane 0's merge FIFO held at most 19 records in both.
   Four tests whose OVERRUN timing follows the changed rules
   (``adc_stuck_trigger``, ``adc_swap_late``, ``adc_model_random_6`` and
   ``adc_model_random_26``) failed against the former RTL with the present
