@@ -446,6 +446,56 @@ long random runs were added on further seeds.
        every simulation; round buffer proofs ``iq_kept`` and ``slots`` and
        both cover tasks
 
+   * - ADC build. One feedline takes an OVERRUN trigger whenever its ready
+       is high while all four run zero-gap windows. Its OVERRUN records enter
+       the lane in every cycle free of window records, the round robin serves
+       the lane one cycle in four while the other lanes drain their bursts,
+       and its merge FIFO of 32 overflows. A record is lost, and a round whose
+       position it held never becomes waiting.
+     - high
+     - An OVERRUN record enters its lane only while the lane's occupancy (its
+       records between the lane's entry and the merge's output) is below 24,
+       and the expander grants a feedline's OVERRUN entries only while fewer
+       than 8 are on the way to the lane. The trigger ready carries the
+       backpressure. Occupancy stays at or below 32, and the OVERRUN feedback
+       bound of 1,024 cycles holds.
+     - ``adc_merge_flood``, ``adc_merge_frames``; ``join_1`` and ``join_2``
+       (merge flood phase); occupancy, credit and FIFO overflow assertions in
+       every ADC test
+   * - ADC build. Reset asserts a few tens of picoseconds before the edge that
+       ends the write cycle of a kernel tap write. The SRAM's enables come
+       from flops with an asynchronous clear and fall inside its setup window,
+       so tap ``j`` of all eight tones of the bank can take any value, and no
+       status shows it.
+     - high
+     - Every kernel SRAM pin is driven by a flop without a clear pin. The
+       stages of an access take a reset asserted at a clock edge
+       (``zq_reset_edge``), and an access cut by reset gives no
+       ``fw_done_o``. The layout's sign-off report fails a kernel macro with
+       a driver that has a clear or preset.
+     - ``kernel_reset_write`` (the macro model corrupts a write whose pins
+       move between edges), ``feedline_reset``; the sign-off report of the
+       reduced feedline's layout
+   * - IQ build. Three resynchronisations together skip more than half the
+       round range, and records of a round abandoned by the first arrive
+       after the third. The round buffer's slot checks took them for live
+       records and stopped the simulation, although the design handled them
+       as specified.
+     - low
+     - The checks match a record against the skips that abandoned its round,
+       however many rounds the skips cover.
+     - ``assembler_resync_chain``, ``top_resync_span``,
+       ``top_resync_span_random``
+   * - ADC build. A trigger takes the old bank at acceptance, a
+       resynchronisation then puts its round past ``R_swap`` in serial order,
+       and a swap request takes effect before its entries are granted. The
+       tagger's bank check exempted only far triggers and stopped the
+       simulation.
+     - low
+     - The check lets every trigger accepted before the request took effect
+       keep its bank, in queue order.
+     - ``tagger_adc_swap``, ``adc_swap_old_bank``
+
 Review of the swap progress rule
 --------------------------------
 
@@ -505,3 +555,48 @@ cases were worked through it.
        counts every queue place as filled, and that the IQ build drops only
        waiting rounds, so the boundary cannot arise there.
      - ``tb_zq_swap_adc``; ``tb_zq_assembler_adc`` for the boundary
+
+Review of the OVERRUN credit rule
+---------------------------------
+
+The rules that hold OVERRUN records for room in the merge and give the
+expander its credit were read in the same way, with the requirements and the
+changed specification alone. The cases were worked by hand and with a small
+model of the stated rules, in which the worst OVERRUN feedback latency was
+557 cycles and the occupancy peaked at 28. No case lost data or hung.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 34 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The OVERRUN feedback bound turned "at least 7 records in every 60
+       cycles" into 617 cycles for 72 records. The rate statement guarantees
+       only whole periods, 660 cycles, and with the start terms as written the
+       sum was 1,028, over the bound of 1,024.
+     - medium
+     - The argument counts whole periods, and its start terms use the window
+       queue's real occupancy (one trigger a feedline) and the merge's drain
+       rate: 814 cycles.
+     - ``adc_stuck_trigger`` (worst measured 554 cycles), ``adc_merge_flood``
+   * - A model writer who reads "OVERRUN record" as a record of status
+       OVERRUN never returns credit for UNMAPPED, LATE or OUT_OF_RANGE records
+       of OVERRUN or swap-late triggers, and the feedline's ready stays low.
+     - low
+     - OVERRUN entries and records are defined by the queue their trigger
+       passes, whatever the status, and the credit counts from reset.
+     - ``adc_merge_flood`` (UNMAPPED and LATE OVERRUN records), ``adc_swap_late``
+   * - With the OVERRUN queue held at 7 by the credit, a trigger with an empty
+       tone mask could be read as counted in the room rule or not.
+     - low
+     - A trigger with an empty tone mask is not counted.
+     - none (a statement of the interface, as the design did)
+   * - The merge's order did not say whether the FIFO granted last is a
+       candidate when it is the only non-empty one.
+     - low
+     - The order is written out: last + 1, last + 2, last + 3, last.
+     - ``adc_merge_flood``, ``adc_merge_frames`` (the model follows the
+       merge cycle by cycle)
