@@ -24,6 +24,10 @@
 #define RESYNC_SKIP      5
 #define WAIT_DELAY       21
 #define EXPECT_MARGIN    64   /* feedback latency and more, for zqm_expected_frame */
+#define RECORD_REACH     25   /* a record reaches the assembler by acceptance + 25 */
+#define KEPT_BEYOND      64   /* kept rounds past the end of the newest handover */
+#define ABANDONED_MAX    4096
+#define LEFT_MAX         256  /* items that left the queue, kept for rounds_in_flight */
 #define HELD_MAX         64
 #define SWAP_LOG_MAX     8192
 #define SWAP_READS_MAX   256
@@ -111,6 +115,8 @@ static struct {
     int oor_armed;
     uint16_t oor_round;
     uint64_t last_cycle;
+    uint64_t abandoned[ABANDONED_MAX];  /* records of abandoned rounds, by acceptance cycle */
+    int abandoned_count;
 
     /* output side */
     item_t *items;
@@ -118,6 +124,9 @@ static struct {
     int item_tail;
     int item_cap;
     uint16_t next_emit;
+    uint64_t left_cycle[LEFT_MAX];  /* items that left the queue, by the cycle seen */
+    long long left_rounds[LEFT_MAX];
+    int left_next;
     int8_t prev_value[512];
     uint8_t prev_erased[512];
     uint64_t beats[160];
@@ -343,8 +352,14 @@ static item_t *item_front(void)
 
 static void item_pop(void)
 {
-    if (m.items[m.item_head].type == ITEM_ROUND)
-        free(m.items[m.item_head].rd);
+    item_t *it = &m.items[m.item_head];
+    if (it->type != ITEM_EPOCH) {
+        m.left_cycle[m.left_next] = m.now_valid ? m.now : m.last_cycle;
+        m.left_rounds[m.left_next] = it->type == ITEM_ROUND ? 1 : diff16(it->last, it->first) + 1;
+        m.left_next = (m.left_next + 1) % LEFT_MAX;
+    }
+    if (it->type == ITEM_ROUND)
+        free(it->rd);
     m.item_head++;
 }
 
@@ -1601,6 +1616,25 @@ static int scenarios(uint64_t t, int ch, uint16_t round, int final_bit, scenario
     return n;
 }
 
+/* Rounds from the head of the queue to the newest opened, skipped ranges included, and those
+   of the items seen to leave from cycle since on. The model takes points at their feedback
+   records, after the frames of that time, so these rounds may still have been in the block. */
+static long long rounds_in_flight(uint64_t since)
+{
+    long long n = 0;
+    for (int k = 0; k < LEFT_MAX; k++)
+        if (m.left_rounds[k] && m.left_cycle[k] >= since)
+            n += m.left_rounds[k];
+    for (int k = m.item_head; k < m.item_tail; k++) {
+        const item_t *it = &m.items[k];
+        if (it->type == ITEM_ROUND)
+            n++;
+        else if (it->type == ITEM_SKIP)
+            n += diff16(it->last, it->first) + 1;
+    }
+    return n;
+}
+
 static void resync(uint64_t t, uint16_t last)
 {
     /* held rounds handed over by t + RESYNC_BASE stay, the later ones are abandoned */
@@ -1642,8 +1676,20 @@ static void resync(uint64_t t, uint16_t last)
         log_event(ZQM_CNT_TIMEOUT, rd->hand_lo, rd->hand_hi, 0, rd->count - rd->arrived_count);
     }
 
+    /* records of abandoned rounds that may still be on their way */
+    int kept = 0;
+    for (int n = 0; n < m.abandoned_count; n++)
+        if (m.abandoned[n] + RECORD_REACH >= t)
+            m.abandoned[kept++] = m.abandoned[n];
+    m.abandoned_count = kept;
+    for (int k = maybe; k < m.held_count; k++)
+        for (int ch = 0; ch < ZQM_CHANNELS; ch++)
+            if (m.held[k]->arrived[ch] && m.held[k]->arrival_time[ch] + RECORD_REACH >= t &&
+                m.abandoned_count < ABANDONED_MAX)
+                m.abandoned[m.abandoned_count++] = m.held[k]->arrival_time[ch];
+
     /* abandoned rounds leave the item queue; their records reach the slots ahead of the
-       delayed skip, so none of them is discarded */
+       delayed skip */
     int abandon = m.held_count - maybe;
     for (int k = 0; k < abandon; k++) {
         m.item_tail--;
@@ -1652,6 +1698,17 @@ static void resync(uint64_t t, uint16_t last)
 
     item_t skip = {ITEM_SKIP, first_skip, last, 0, t + RESYNC_SKIP + WAIT_DELAY};
     item_push(skip);
+
+    /* With 2^16 or more rounds in flight the kept range no longer holds every abandoned
+       round, so a record still on its way may be discarded. The queue counts rounds the
+       block may already have emitted, which only widens the bound. */
+    if (rounds_in_flight(t > RECORD_REACH ? t - RECORD_REACH : 0) + KEPT_BEYOND >= 65536) {
+        for (int n = 0; n < m.abandoned_count; n++) {
+            m.cnt_hi[ZQM_CNT_DISCARDED]++;
+            log_event(ZQM_CNT_DISCARDED, m.abandoned[n], m.abandoned[n], 0, 1);
+        }
+        m.abandoned_count = 0;
+    }
     long long skipped = diff16(last, first_skip) + 1;
     m.cnt_lo[ZQM_CNT_SKIPPED_ROUNDS] += skipped;
     m.cnt_hi[ZQM_CNT_SKIPPED_ROUNDS] += skipped + maybe;
@@ -1939,6 +1996,7 @@ void zqm_restart(void)
     m.next_open = m.round_start;
     m.newest_valid = 0;
     m.oor_armed = 0;
+    m.abandoned_count = 0;
     if (m.pending)
         swap_complete(m.req_accept + 1, NEVER);
     m.req_valid = 0;
