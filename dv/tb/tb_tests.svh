@@ -672,6 +672,8 @@
       "swap_effect": test_swap_effect();
       "counter_statuses": test_counter_statuses();
       "stat_skipped_timing": test_stat_skipped_timing();
+      "resync_span": test_resync_span();
+      "resync_span_random": test_resync_span_random();
       default: run_stats_test(name);
     endcase
   endtask

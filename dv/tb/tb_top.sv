@@ -454,6 +454,7 @@ module tb;
   `include "tb_tests_wide.svh"
   `include "tb_tests_drain.svh"
   `include "tb_tests_counters.svh"
+  `include "tb_tests_resync.svh"
 
   initial begin
     longint unsigned limit;
