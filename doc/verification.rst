@@ -135,6 +135,7 @@ test                     rule
 ``adc_drain_busy``       not drained while OVERRUN records are still to reach the lanes
 ``adc_restart_swap``     a restart clears the highest round and the pending far entries
 ``adc_pending_writes``   refused shadow writes change neither bank nor the PARAM staging words
+``adc_swap_old_bank``    a trigger accepted before a swap takes effect keeps its bank past R_swap
 =======================  =========================================================================
 
 Cover points

@@ -320,6 +320,7 @@
   `include "tb_adc_tests_limits.svh"
   `include "tb_adc_tests_wide.svh"
   `include "tb_adc_tests_directed.svh"
+  `include "tb_adc_tests_bank.svh"
 
   task automatic run_test(input string name);
     env_keep_log = 1;
@@ -359,6 +360,7 @@
       "adc_drain_busy": test_adc_drain_busy();
       "adc_restart_swap": test_adc_restart_swap();
       "adc_pending_writes": test_adc_pending_writes();
+      "adc_swap_old_bank": test_adc_swap_old_bank();
       default: env_fail($sformatf("unknown test %s", name));
     endcase
   endtask
