@@ -137,6 +137,7 @@ test                     rule
 ``adc_pending_writes``   refused shadow writes change neither bank nor the PARAM staging words
 ``adc_merge_flood``      no record is lost in the merge when OVERRUN records flood one lane
 ``adc_merge_frames``     OVERRUN records held back for the merge still complete their rounds
+``adc_swap_old_bank``    a trigger accepted before a swap takes effect keeps its bank past R_swap
 =======================  =========================================================================
 
 Cover points

@@ -321,6 +321,7 @@
   `include "tb_adc_tests_wide.svh"
   `include "tb_adc_tests_directed.svh"
   `include "tb_adc_tests_merge.svh"
+  `include "tb_adc_tests_bank.svh"
 
   task automatic run_test(input string name);
     env_keep_log = 1;
@@ -362,6 +363,7 @@
       "adc_pending_writes": test_adc_pending_writes();
       "adc_merge_flood": test_adc_merge_flood(1'b0);
       "adc_merge_frames": test_adc_merge_flood(1'b1);
+      "adc_swap_old_bank": test_adc_swap_old_bank();
       default: env_fail($sformatf("unknown test %s", name));
     endcase
   endtask
