@@ -11,16 +11,20 @@ Features not built
 None. Every feature of the requirements is built and tested at the top
 level of its build.
 
-One data loss is open: in the ADC build a lane's merge FIFO overflows when
-OVERRUN records flood that lane while the other lanes carry window bursts, so
-records are lost, and a round that loses a record of its frame never leaves
-(see `Failing tests`_). The one before it, a record of a round already handed over
-discarded by the round buffer once 2^16 or more rounds are in flight, is
-fixed (see `Failures found and fixed`_). Every other test passes in the
-simulator. In Verilator every test passed in the full ``make coverage`` run
-on the release RTL, which held 138 tests, and every directed test added after
-it passes, ``adc_ready_writes`` since a fix of the testbench (see `Failures
-found and fixed`_). The two merge tests were not run in Verilator.
+No data loss or hang is known to be open. The last one, records lost in a
+lane's merge FIFO of the ADC build under a flood of OVERRUN records, is fixed
+(see `Failures found and fixed`_). Every test passes in the simulator. In
+Verilator every test passed in the full ``make coverage`` run on the RTL
+before the merge and kernel repairs, which held 138 tests, and the tests
+added since pass there too where they were run (see `Coverage`_).
+
+One weakness was found by reading the IQ build's round buffer and is not
+tested. IQ records carry no resynchronisation generation. If two or more
+resynchronisations within about 20 cycles skip a multiple of 2^16 rounds in
+all, a record of a round abandoned by the first can meet a new round of the
+same number in the same slot, and the round buffer cannot tell them apart.
+The input that does this jumps the round number by half its range twice in
+a few points.
 
 Sign-off
 --------
