@@ -51,13 +51,17 @@ of the configuration struct picks its lane section.
   phase-coherent NCOs with a quarter-wave table and interpolation, 32 complex
   mixes per clock (128 in the block), boxcar decimation (D 4 to 64) and
   complex kernels of 1 to 256 taps in two banks of SRAM, with output shift to
-  16-bit I and Q.
+  16-bit I and Q. The kernel SRAMs keep their taps through a reset, even one
+  that cuts a firmware write.
 - ADC build integration: bank, range verdict and highest round decided at
   trigger acceptance for four triggers per cycle, a trigger expander that
   tags one tone per clock with window entries ahead of OVERRUN entries,
   window records joined with the kernel filter's output at window end, four
   lanes with both parameter banks in flops, a round-robin merge, and records
   that carry a generation so that late records never land in a reused slot.
+  OVERRUN records wait for room in their lane's merge FIFO and for credit at
+  the expander, so no queue on the record path can overflow and the trigger
+  ready carries the backpressure.
   Feedback leaves 35 to 42 cycles after the window's last sample.
 - Two- or three-state Gaussian mixtures per channel, max-star LLRs with a
   correction table, per-channel LLR scale and a leakage flag.
