@@ -201,6 +201,8 @@ pnr-equiv:
 
 # gate level: one top-level test and a reset from unknown values on each
 # build's synthesized netlist, with the platform's cell models
+# ZQ_NETLIST takes out the testbench's reads inside the core, which a
+# flattened netlist does not keep.
 GATE_CELLS = $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) $(ASAP7)/verilog/stdcell/empty.v
 GATE_TIMEOUT ?= 7200
 
@@ -208,7 +210,7 @@ GATE_TIMEOUT ?= 7200
 define gate_run
 	[[ -f $(2) ]] || { echo "gate: no netlist $(2), run synthesis first" >&2; exit 1; }
 	mkdir -p $(B)/gate
-	{ scripts/flist.sh $(3) | awk '!/\/rtl\/zq_[a-z0-9_]+\.sv$$/ || /_pkg\.sv$$/'; \
+	{ echo +define+ZQ_NETLIST; scripts/flist.sh $(3) | awk '!/\/rtl\/zq_[a-z0-9_]+\.sv$$/ || /_pkg\.sv$$/'; \
 	  printf '%s\n' $(abspath $(GATE_CELLS) $(2)); } > $(B)/gate/$(1)_test.f
 	{ scripts/flist.sh $(3) | grep -E '/rtl/zq_[a-z0-9_]*pkg\.sv$$'; scripts/flist.sh $(MACROS_F); \
 	  printf '%s\n' $(abspath $(GATE_CELLS) $(2) dv/gate/tb_gate_reset.sv dv/gate/tb_gate_$(1)_reset.sv); } > $(B)/gate/$(1)_reset.f

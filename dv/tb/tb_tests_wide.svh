@@ -30,9 +30,14 @@
   endfunction
 
   function automatic void wide_expect_waiting(input logic [15:0] head, input string when);
+`ifdef ZQ_NETLIST
+    // The next round to emit is read inside the core, which a netlist does not keep.
+    fail($sformatf("next round to emit %s is not readable in a netlist", when));
+`else
     if (dut.u_core.emit_round != head)
       fail($sformatf("next round to emit %0d %s, expected %0d waiting at the head",
                      dut.u_core.emit_round, when, head));
+`endif
   endfunction
 
   // The gap frames between the frames of rounds earlier and later name the skipped ranges

@@ -6,6 +6,16 @@
   // past W, which wraps the kept range, and the records of R that reach the
   // assembler after that must still complete it. Round R + 32769 follows, and
   // the decoder returns.
+  // The next round to emit is read inside the core, which a netlist does not keep.
+  function automatic logic [15:0] wide_emit_round();
+`ifdef ZQ_NETLIST
+    env_fail("test: the next round to emit is not readable in a netlist");
+    return '0;
+`else
+    return dut.u_core.emit_round;
+`endif
+  endfunction
+
   task automatic wide_far_pair(input int f, input int round);
     /* verilator no_inline_task */
     window_after(f, 0, 8'hff, round, 1'b0, $urandom_range(2, 0));
@@ -35,9 +45,9 @@
     env_wait_accepted(-1);
     wait_cycles(600);
     head = first + fill;
-    if (dut.u_core.emit_round != 16'(head))
+    if (wide_emit_round() != 16'(head))
       env_fail($sformatf("test: next round to emit %0d, expected %0d waiting at the head",
-                         dut.u_core.emit_round, 16'(head)));
+                         wide_emit_round(), 16'(head)));
 
     // a range of 2^15 rounds, round R, and 2^15 rounds more while its window runs
     wide_far_pair(1, head + 32768);
@@ -54,9 +64,9 @@
     send_round(newest, 1'b0);
     env_wait_accepted(-1);
     wait_cycles(600);
-    if (dut.u_core.emit_round != 16'(head))
+    if (wide_emit_round() != 16'(head))
       env_fail($sformatf("test: next round to emit %0d after the last handover, expected %0d",
-                         dut.u_core.emit_round, 16'(head)));
+                         wide_emit_round(), 16'(head)));
 
     // the case needs records of R after the second skip report
     last_record = 0;
