@@ -131,12 +131,15 @@ listed in `tools/README.rst`.
 ## Measured results
 
 Every figure below was measured on the release RTL unless its row says
-otherwise. After the round buffer's owner rule, the synthesis, layout,
-equivalence and gate-level runs of everything that holds the round buffer
-(both builds, the reduced IQ build and the assembler) were made again. The
-feedline and the ADC build's other units hold none of it, so their earlier
-runs stand. Since then the RTL has changed only inside its simulation-only
-sections (assertions and their registers), which synthesis does not read.
+otherwise. The last changes to synthesized logic were the lane merge's
+OVERRUN hold (record join, trigger expander, lane merge and their wiring in
+the core and the ADC top) and the kernel tap store's reset at clock edges.
+After them every synthesis, equivalence and gate-level target was run again,
+and the layouts of the reduced IQ build, the reduced feedline, the trigger
+expander, the record join and the lane merge. The trigger select, the
+parameter flops, the ADC register file, the lane and the assembler hold none
+of the changed modules, so their layouts stand. Rows marked "before the
+repairs" were measured on the RTL before those two changes.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -147,26 +150,26 @@ sections (assertions and their registers), which synthesis does not read.
 | LLR error against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB | worst 0.56 LSB, no miss, in 4 runs of 100,032 shots (2 and 3 states, condition numbers 1 to 100) | `make test` |
 | the same LLRs checked independently with SciPy | at most 1 LSB | worst 0.56 LSB, no miss | `make test` |
 | hard decision against LLR sign | always agrees | agrees on every record | `make test` |
-| ADC build LLRs against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB, 100,000 shots per seed | worst 0.540 LSB, no miss, in four runs of 102,400 classified records (2 and 3 states, two seeds each), of which 34% to 42% are under 15 nat | `make accuracy-adc` |
+| ADC build LLRs against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB, 100,000 shots per seed | before the repairs, which leave the lanes' datapath as it was: worst 0.540 LSB, no miss, in four runs of 102,400 classified records (2 and 3 states, two seeds each), of which 34% to 42% are under 15 nat | `make accuracy-adc` |
 | calibration statistics (moments, histogram bins, capture) against the model | exact | exact at the end of every IQ top-level test and of the ADC statistics and model tests | `make test` |
-| unit and top-level tests | all pass | 151 passed, 0 failed, with the model self-tests | `make test` |
+| unit and top-level tests | all pass | 159 passed, 0 failed, after the model self-tests | `make test` |
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
-| random top-level settings over 40 seeds, simulator | all pass | on the release tree all eight settings over seeds 1 to 20 (160 runs), no failure, and seeds 21 to 40 not run; on earlier trees seeds 1 to 40 (320 runs) gave 5 failures, two faults of the reference model (seeds 30 and 14, and seeds 38 and 40 pass with the second fix) and one assertion too strict (seed 26), all fixed, with seeds 14, 26 and 30 kept as fixed lines | `make sweep` |
-| random top-level settings, Verilator | all pass | on the release tree all eight settings over seeds 1 to 3 and 35 to 40 (72 runs), no failure; seeds 4 to 34 ran only with the ADC model before it kept the timer interval open, with 2 failures of that model's earliest timer expiry, which pass with the present model | `make sweep` |
-| mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 66 rows, 3 removed as their lines are gone: 57 killed, 4 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
+| random top-level settings over 40 seeds, simulator | all pass | before the repairs, all eight settings over seeds 1 to 20 (160 runs), no failure, and seeds 21 to 40 not run; on earlier trees seeds 1 to 40 (320 runs) gave 5 failures, two faults of the reference model (seeds 30 and 14, and seeds 38 and 40 pass with the second fix) and one assertion too strict (seed 26), all fixed, with seeds 14, 26 and 30 kept as fixed lines | `make sweep` |
+| random top-level settings, Verilator | all pass | before the repairs, all eight settings over seeds 1 to 3 and 35 to 40 (72 runs), no failure; seeds 4 to 34 ran only with the ADC model before it kept the timer interval open, with 2 failures of that model's earliest timer expiry, which pass with the present model | `make sweep` |
+| mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 67 rows, 4 removed as their lines are gone: 57 killed, 4 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
 | formal proofs, bounded depths stated | proved at small sizes | 16 tasks pass: round order and drops unbounded, frame checks and head bound to 43 cycles, no round named before its handover to 27; the round buffer at 4 slots of 2 words, its slot rules and the ADC build's rule that a record of a slot's owner is written unbounded, its write, arrival and abandoned-record rules to 12 cycles (ADC) and 7 (IQ), with any number of rounds in flight; the swap unbounded in both builds; every cover of the five cover tasks reached | `make formal` |
 | frame checks and head bound unbounded, round buffer rules one cycle deeper | proved | frame proof passes in 561 s, on the round queue as it is now; round buffer tasks pass at 13 cycles (ADC) and 8 (IQ), on the present RTL | `make formal-long` |
-| line and branch coverage, IQ build | 90% each | 99.2% of lines, 98.3% of branches, over the whole test list with all 138 tests passing; 99.1% and 98.0% over the CI list of 81 tests | `make coverage`, `make coverage-ci` |
+| line and branch coverage, IQ build | 90% each | before the repairs, 99.2% of lines, 98.3% of branches, over the whole test list with all 138 tests passing; 99.1% and 98.0% over the CI list of 81 tests | `make coverage`, `make coverage-ci` |
 | line and branch coverage, ADC build | 90% each | 99.4% of lines, 98.7% of branches, the same run; 99.3% and 98.4% over the CI list | `make coverage`, `make coverage-ci` |
 | line and branch coverage, whole of rtl/ | 90% each | 99.4% of lines, 98.7% of branches, the same run; 99.3% and 98.4% over the CI list | `make coverage`, `make coverage-ci` |
 | cover points of the test plan | every one reached | IQ 40 of 40, ADC 75 of 75, in both runs | `make coverage`, `make coverage-ci` |
 | IQ build setup slack at 600 MHz, slow corner | no negative slack | +23.9 ps with an ideal clock, +135 ps by the layout estimate | `make synth` |
 | IQ build cells, registers, area | none set | 165,772 cells, 40,529 registers, 75,211.1 um2 | `make synth` |
-| ADC build setup slack, the same corner | no negative slack | +62.6 ps with an ideal clock, +187 ps by the layout estimate | `make synth-adc` |
-| ADC build cells, registers, area | none set | 1,475,387 cells, 238,548 registers, 264,942.4 um2 | `make synth-adc` |
-| feedline setup slack, the same corner | no negative slack | +43.4 ps with an ideal clock, +138 ps by the layout estimate | `make synth-fe` |
-| feedline cells, registers, area | none set | 254,260 cells, 29,887 registers, 39,402.0 um2 | `make synth-fe` |
+| ADC build setup slack, the same corner | no negative slack | +27.7 ps with an ideal clock, +165 ps by the layout estimate | `make synth-adc` |
+| ADC build cells, registers, area | none set | 1,454,830 cells, 233,101 registers, 262,112.3 um2 | `make synth-adc` |
+| feedline setup slack, the same corner | no negative slack | +23.5 ps with an ideal clock, +133 ps by the layout estimate | `make synth-fe` |
+| feedline cells, registers, area | none set | 254,282 cells, 29,896 registers, 39,402.9 um2 | `make synth-fe` |
 | synthesized netlists equal to the RTL | proved | every unit of both builds proved (exit 0), the ADC build cut into 9 units and the IQ build into its top and the reset synchronizer's cell; each build's list run as one target | `make equiv-iq`, `make equiv-adc` |
 | synthesized IQ netlist | one top-level test passes; every control output known after reset | `top_smoke` passes (328 records, 40 frames); all 8 control outputs known 64 cycles after reset from unknown values | `make gate-iq` |
 | synthesized ADC netlist | the same | `adc_smoke` passes (512 records, 20 frames); all 14 control outputs known | `make gate-adc` |
@@ -188,15 +191,21 @@ and the routed netlist against the synthesized one.
 | unit (`make pnr-unit PNR_UNIT=...`) | cells | macros | setup WC / BC | hold WC / BC | router | equal to RTL |
 |---|---|---|---|---|---|---|
 | `zq_iq_top_reduced` (IQ build, 32 channels) | 226,663 | 111 | +263.1 / +756.1 ps | +42.0 / +15.5 ps | 0 violations, 0 unrouted | proved |
-| `zq_adc_feedline_reduced` (one feedline, first tone) | 40,396 | 2 | +317.9 / +624.8 ps | +48.0 / +18.5 ps | 0, 0 | proved |
+| `zq_adc_feedline_reduced` (one feedline, first tone) | 40,549 | 2 | +311.9 / +624.6 ps | +54.0 / +19.8 ps | 0, 0 | proved |
 | `zq_trig_select` | 1,718 | 0 | +139.9 / +415.5 ps | +61.9 / +44.6 ps | 0, 0 | proved |
-| `zq_trig_expander` | 17,104 | 0 | +190.7 / +439.7 ps | +31.8 / +33.3 ps | 0, 0 | proved |
-| `zq_record_join` | 23,700 | 0 | +533.8 / +603.8 ps | +34.4 / +33.9 ps | 0, 0 | proved |
+| `zq_trig_expander` | 16,957 | 0 | +190.6 / +438.8 ps | +30.7 / +32.4 ps | 0, 0 | proved |
+| `zq_record_join` | 18,073 | 0 | +551.4 / +611.5 ps | +34.2 / +33.7 ps | 0, 0 | proved |
 | `zq_param_flops` | 30,692 | 0 | +714.5 / +965.8 ps | +37.2 / +35.0 ps | 0, 0 | proved |
-| `zq_lane_merge` | 26,002 | 20 | +483.0 / +597.5 ps | +46.8 / +26.2 ps | 0, 0 | proved |
+| `zq_lane_merge` | 24,944 | 20 | +416.4 / +592.8 ps | +45.1 / +27.8 ps | 0, 0 | proved |
 | `zq_regfile_adc` | 14,703 | 0 | +239.9 / +464.7 ps | +50.7 / +29.7 ps | 0, 0 | proved |
 | `zq_lane` | 44,976 | 0 | +179.0 / +540.2 ps | +43.8 / +18.2 ps | 0, 0 | proved |
 | `zq_detector_assembler` | 45,010 | 70 | +286.3 / +502.3 ps | +48.0 / +13.2 ps | 0, 0 | proved |
+
+The reduced feedline's sign-off report traces every input pin of both kernel
+SRAM macros back through logic to the flops that drive it (1,142 flops), and
+none of them has an asynchronous clear or preset, so a reset cannot move a
+kernel macro's write pins inside a cycle. The report fails a layout that has
+one.
 
 The reset synchronizer's cell is kept whole by synthesis and proved as a unit
 of its own, and it is a black box in the check of every part that holds it.
