@@ -70,42 +70,49 @@ Sign-off
   NUM_CORES=2`` (the lane and the assembler with one core each), by ``make
   pnr-unit PNR_UNIT=UNIT``. Every unit routed every net with no router
   violation, met setup and hold at both corners, and was proved equal to its
-  RTL in both steps (exit 0). The reduced IQ build and the assembler ran on
-  the round buffer with its owner rule, the reduced feedline after the kernel
-  tone's tap copies were merged, and the other units, which hold neither,
-  before both. Slacks are in ps and check times in seconds.
+  RTL in both steps (exit 0). The reduced IQ build, the reduced feedline, the
+  trigger expander, the record join and the lane merge ran on the release
+  RTL, after the OVERRUN hold of the merge and the kernel tap store's reset
+  at clock edges, on a machine of 8 cores that other jobs shared, so their
+  flow times are loaded figures. The trigger select, the parameter flops,
+  the ADC register file, the lane and the assembler hold none of the modules
+  that those changes touched, and their runs were made before them. Slacks
+  are in ps and check times in seconds.
 
   ============================  ========  ======  ======  ======  =====  =====  =====  =====  =====
   unit                          routed    macros  setup   setup   hold   hold   check  check  flow
                                 cells             WC      BC      WC     BC     1 (s)  2 (s)  (min)
   ============================  ========  ======  ======  ======  =====  =====  =====  =====  =====
-  ``zq_iq_top_reduced``         226,663   111     +263.1  +756.1  +42.0  +15.5  501    28     22.9
-  ``zq_adc_feedline_reduced``   40,396    2       +317.9  +624.8  +48.0  +18.5  219    6      3.0
+  ``zq_iq_top_reduced``         226,663   111     +263.1  +756.1  +42.0  +15.5  246    11     8.3
+  ``zq_adc_feedline_reduced``   40,549    2       +311.9  +624.6  +54.0  +19.8  144    3      1.7
   ``zq_trig_select``            1,718     0       +139.9  +415.5  +61.9  +44.6  8      2      1.4
-  ``zq_trig_expander``          17,104    0       +190.7  +439.7  +31.8  +33.3  9      2      1.9
-  ``zq_record_join``            23,700    0       +533.8  +603.8  +34.4  +33.9  24     6      2.3
+  ``zq_trig_expander``          16,957    0       +190.6  +438.8  +30.7  +32.4  6      2      1.0
+  ``zq_record_join``            18,073    0       +551.4  +611.5  +34.2  +33.7  9      1      1.3
   ``zq_param_flops``            30,692    0       +714.5  +965.8  +37.2  +35.0  39     12     4.4
-  ``zq_lane_merge``             26,002    20      +483.0  +597.5  +46.8  +26.2  9      3      3.2
+  ``zq_lane_merge``             24,944    20      +416.4  +592.8  +45.1  +27.8  4      1      1.2
   ``zq_regfile_adc``            14,703    0       +239.9  +464.7  +50.7  +29.7  8      3      1.9
   ``zq_lane``                   44,976    0       +179.0  +540.2  +43.8  +18.2  103    8      4.6
   ``zq_detector_assembler``     45,010    70      +286.3  +502.3  +48.0  +13.2  28     6      10.4
   ============================  ========  ======  ======  ======  =====  =====  =====  =====  =====
 
   The synthesized netlists of the reduced IQ build and the reduced feedline
-  have 203,012 and 101,803 cells, and the IQ build's synchronizer cell took
-  2 s against its RTL. The IQ flow on two cores reached the GDS, whose merge
-  took 61 s. Before repair after clock-tree synthesis, the reduced IQ build's
+  have 203,012 and 101,836 cells, and the IQ build's synchronizer cell took
+  under a second against its RTL. The reduced feedline's sign-off report
+  traced every input pin of its two kernel SRAM macros to 1,142 driving
+  flops, none with an asynchronous clear or preset; the same check failed
+  the netlist of the RTL before the repair, with 5 cleared drivers a macro. Before repair after clock-tree synthesis, the reduced IQ build's
   worst path was -122.9 ps, at the round buffer's write enables, and repair
   brought it to +232 ps. The first step of the reduced IQ build, the reduced
   feedline and the assembler lets an unknown value of the RTL take any
   value, because the reference holds unknown values, which were not traced
   to their lines.
-* ``make equiv-iq NPROC=1`` proved the IQ build (``zq_iq_top``, 165,738
-  cells, 143 boxes with the synchronizer cell) in 237 s after 89 s of
-  synthesis, and the synchronizer cell in 1 s, both exit 0. The top's check
+* ``make equiv-iq NPROC=2`` proved the IQ build (``zq_iq_top``, 165,738
+  cells, 143 boxes with the synchronizer cell) in 93 s after 41 s of
+  synthesis, and the synchronizer cell in 1 s, both exit 0, on the release
+  RTL. The top's check
   also takes unknown values of the RTL as any value.
 * ``make equiv-adc NPROC=2`` proved every unit of the ADC build's list as one
-  target in 19.8 minutes (exit 0 for each). The netlists proved are those of
+  target in 7.7 minutes (exit 0 for each), on the release RTL. The netlists proved are those of
   the units, not the flat netlist of ``make synth-adc``, and each unit's
   check takes the others as boxes compared at their pins only. The ADC top's
   part and the feedline take unknown values of the RTL as any value.
@@ -113,15 +120,15 @@ Sign-off
   ======================  =======  ===============  ===========
   unit                    cells    synthesis (s)    check (s)
   ======================  =======  ===============  ===========
-  ``zq_adc_top``          107,445  57               115
-  ``zq_adc_feedline``     254,260  127              657
-  ``zq_trig_select``      1,444    1                13
-  ``zq_trig_expander``    14,831   7                20
-  ``zq_record_join``      20,489   8                28
-  ``zq_param_flops``      26,978   9                29
-  ``zq_lane``             40,723   15               77
-  ``zq_lane_merge``       9,975    4                13
-  ``zq_sync_cell``        5        0                4
+  ``zq_adc_top``          107,312  21               52
+  ``zq_adc_feedline``     254,282  59               236
+  ``zq_trig_select``      1,444    1                5
+  ``zq_trig_expander``    14,917   3                8
+  ``zq_record_join``      15,723   3                11
+  ``zq_param_flops``      26,978   4                11
+  ``zq_lane``             40,723   6                33
+  ``zq_lane_merge``       9,914    2                4
+  ``zq_sync_cell``        5        0                1
   ======================  =======  ===============  ===========
 
 * The netlists that the equivalence targets synthesize are not the sign-off
@@ -138,16 +145,21 @@ Sign-off
   of 256 bits from the held rounds' masks by the low bits of the window
   base, so its margin depends on how synthesis spreads that select's
   fan-out.
-* ``make gate-iq`` passes on the netlist of ``make synth NPROC=2`` (165,772
-  cells, +23.9 ps with an ideal clock): ``top_smoke`` runs on it with the
+* ``make gate-iq`` passes on the netlist of ``make synth NPROC=2`` of the
+  release RTL (165,772 cells, +23.9 ps with an ideal clock): ``top_smoke`` runs on it with the
   cell models (328 records, 40 frames, 113,271 cycles, no error), and the
   shared reset harness leaves all 8 control outputs known within the 64
   cycles checked after a reset from unknown values.
-* ``make gate-adc`` passes on the netlist of ``make synth-adc NPROC=1``
-  (1,475,387 cells): ``adc_smoke`` runs on it with the cell models (512
-  records, 20 frames, 10,689 cycles, no error), and the shared reset harness
-  leaves all 14 control outputs known within the 64 cycles checked after a
-  reset from unknown values. The run took 4.1 minutes on a loaded machine.
+* ``make gate-adc`` passes on the netlist of ``make synth-adc NPROC=2`` of
+  the release RTL (1,454,830 cells): ``adc_smoke`` runs on it with the cell
+  models (512 records, 20 frames, 10,753 cycles, no error), and the shared
+  reset harness leaves all 14 control outputs known within the 64 cycles
+  checked after a reset from unknown values. The run took 1.5 minutes. The
+  gate-level file lists define ``ZQ_NETLIST``, which takes out the
+  testbench's two reads of the core's next round to emit (used only by the
+  wide resynchronisation tests), because the flattened netlist does not keep
+  that name. ``make synth-adc`` took 8.3 GB and was killed for memory once
+  while the layouts and equivalence checks ran beside it.
   Both gate-level targets run with the cell models' timing paths off, so
   they check function and reset, not timing.
 * CI runs lint, elab, the tests, the mutants, the mutant proofs, ``make
