@@ -840,6 +840,12 @@ Mutants
   build's part of the file. With m066, ``make mutants`` in a clean-clone run
   of ``.ci/run`` gives 57 killed, 4 proved equivalent and 2 waived over the
   63 active rows.
+* m050 left the table because its line is gone (the record join's lane
+  occupancy count added a second line of the same text), and m067 was drawn
+  for the record join in its place (seed 67, one control row). Run with the
+  trigger path and lane shares (``make mutants MUTANTS_ARGS="-u adclanes
+  trigpath" JOBS=2``), ``join_1`` kills m067 and every other row of those
+  shares keeps its outcome, m048, m049 and m051 at their moved lines.
 
 Weaknesses
 ----------
