@@ -850,6 +850,23 @@ Mutants
 Weaknesses
 ----------
 
+* The specification's "Counter timing" gives every register read the state
+  of cycle ``R + 2``. ``CAPTURE_STATUS`` is now specified and tested at
+  ``R + 3``, and reading the RTL the other statistics registers take the
+  same later path, which no test measures and the specification does not
+  yet say.
+* The "Round buffer" section allows records of abandoned rounds to be
+  discarded while 2^16 or more rounds are in flight, without defining which
+  rounds count from which cycle. The IQ model therefore bounds
+  ``CNT_DISCARDED`` from above only in those runs.
+* The ADC model takes a queue-full drop behind a stalled decoder from a
+  record's feedback cycle with a 48-cycle allowance. An OVERRUN record held
+  for room in the merge can leave the merge about 128 cycles after its
+  feedback cycle, so ``CNT_DISCARDED`` could fall outside the model's range
+  in a test that joins a stalled decoder to an OVERRUN flood. No test does.
+* The merge flood tests (``adc_merge_flood``, ``adc_merge_frames``) were run
+  in the simulator only, not in Verilator.
+
 * The ADC model's summary line on swap completion ("seen up to N cycles
   after the rule allows it") can print a figure left from an earlier swap
   when the completion is resolved through the timer interval. It is a
