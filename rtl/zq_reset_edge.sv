@@ -32,8 +32,18 @@ module zq_reset_edge (
     input_history_q <= {input_history_q[0], rst_ni};
   end
 
+  // A random start state fills the history and the synchronizer with unrelated values, so the
+  // check waits until both have taken two edges since the reset was seen.
+  logic [1:0] seen_history_q;
+
+  initial seen_history_q = 2'b00;
+
+  always @(posedge clk_i) begin
+    seen_history_q <= {seen_history_q[0], reset_seen};
+  end
+
   a_two_edges_late :
-  assert property (@(posedge clk_i) reset_seen && !$isunknown(
+  assert property (@(posedge clk_i) seen_history_q[1] && !$isunknown(
       input_history_q
   ) |-> rst_no == input_history_q[1])
   else $error("zq_reset_edge: output is not the input reset of two edges before");
