@@ -6,13 +6,14 @@
   // past W, which wraps the kept range, and the records of R that reach the
   // assembler after that must still complete it. Round R + 32769 follows, and
   // the decoder returns.
-  // The next round to emit is read inside the core, which a netlist does not keep.
-  function automatic logic [15:0] wide_emit_round();
+  function automatic void wide_expect_waiting(input int head, input string when);
 `ifdef ZQ_NETLIST
-    env_fail("test: the next round to emit is not readable in a netlist");
-    return '0;
+    // The next round to emit is read inside the core, which a netlist does not keep.
+    env_fail($sformatf("test: next round to emit %s is not readable in a netlist", when));
 `else
-    return dut.u_core.emit_round;
+    if (dut.u_core.emit_round != 16'(head))
+      env_fail($sformatf("test: next round to emit %0d %s, expected %0d waiting at the head",
+                         dut.u_core.emit_round, when, 16'(head)));
 `endif
   endfunction
 
@@ -45,9 +46,7 @@
     env_wait_accepted(-1);
     wait_cycles(600);
     head = first + fill;
-    if (wide_emit_round() != 16'(head))
-      env_fail($sformatf("test: next round to emit %0d, expected %0d waiting at the head",
-                         wide_emit_round(), 16'(head)));
+    wide_expect_waiting(head, "behind the stalled decoder");
 
     // a range of 2^15 rounds, round R, and 2^15 rounds more while its window runs
     wide_far_pair(1, head + 32768);
@@ -64,9 +63,7 @@
     send_round(newest, 1'b0);
     env_wait_accepted(-1);
     wait_cycles(600);
-    if (wide_emit_round() != 16'(head))
-      env_fail($sformatf("test: next round to emit %0d after the last handover, expected %0d",
-                         wide_emit_round(), 16'(head)));
+    wide_expect_waiting(head, "after the last handover");
 
     // the case needs records of R after the second skip report
     last_record = 0;
