@@ -661,18 +661,22 @@ module zq_round_buffer #(
 
     // SKIPPED RANGES
     // A skip abandons the rounds the tagger held, at most Held from the first of its range, at
-    // consecutive slots from its own. Their records can come after later skips that cover any
-    // number of rounds, so a record is matched against each skip itself. Such records reach the
-    // buffer before their skip range waits, 21 cycles after its report, and tokens come at most
-    // one a cycle, so the latest 32 skips cover every record still on its way.
+    // consecutive slots from its own. The tagger reports a skip once every record of those
+    // rounds has entered the lane, so they reach the buffer within one lane latency of the
+    // report. Each skip is kept for that window, and a record that reaches its round's slot
+    // inside the window of the skip that abandoned the round is a record of the abandoned
+    // round, whatever round now holds the slot. Round numbers alone cannot tell: skips that add
+    // up to a multiple of 2^16 bring an abandoned round's number back at its own slot within a
+    // few cycles. A record of a new round never lies in the range of the skip that started it,
+    // and a second resynchronisation needs two more entries, so a record of a new round reaches
+    // the buffer after the window of every earlier skip.
     localparam int unsigned Held = Cfg.held_rounds;
-    localparam int unsigned SkipsKept = 32;
+    localparam int unsigned SkipWindow = ZqLaneLatency;
 
-    logic [SkipsKept-1:0] skip_valid_q;
-    zq_round_t skip_first_q[SkipsKept];
-    zq_round_t skip_count_q[SkipsKept];  // rounds it can have abandoned
-    logic [SlotW-1:0] skip_slot_q[SkipsKept];
-    logic [$clog2(SkipsKept)-1:0] skip_next_q;
+    logic [SkipWindow-1:0] skip_valid_q;
+    zq_round_t skip_first_q[SkipWindow];
+    zq_round_t skip_count_q[SkipWindow];  // rounds it can have abandoned
+    logic [SlotW-1:0] skip_slot_q[SkipWindow];
     zq_round_t token_span;
     zq_round_t token_count;
 
@@ -691,20 +695,21 @@ module zq_round_buffer #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         skip_valid_q <= '0;
-        skip_next_q  <= '0;
       end else if (restart_i) begin
         skip_valid_q <= '0;
-      end else if (token_skip) begin
-        skip_valid_q[skip_next_q] <= 1'b1;
-        skip_next_q <= skip_next_q + 1'b1;
+      end else begin
+        skip_valid_q <= {skip_valid_q[SkipWindow-2:0], token_skip};
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (token_skip) begin
-        skip_first_q[skip_next_q] <= token_round_q;
-        skip_count_q[skip_next_q] <= token_count;
-        skip_slot_q[skip_next_q]  <= token_slot_q;
+      skip_first_q[0] <= token_round_q;
+      skip_count_q[0] <= token_count;
+      skip_slot_q[0]  <= token_slot_q;
+      for (int unsigned k = 1; k < SkipWindow; k++) begin
+        skip_first_q[k] <= skip_first_q[k-1];
+        skip_count_q[k] <= skip_count_q[k-1];
+        skip_slot_q[k]  <= skip_slot_q[k-1];
       end
     end
 
@@ -721,8 +726,9 @@ module zq_round_buffer #(
     end
 
     logic [Slots-1:0] holder;
+    logic record_match;
     logic record_own;
-    logic record_skipped;
+    logic record_abandoned;
     logic record_takes;
     logic record_clash;
     logic mask_own;
@@ -733,27 +739,27 @@ module zq_round_buffer #(
     assign mask_own = live_q[mask_slot_q] && tag_q[mask_slot_q] == token_round_q;
     assign mask_clash = mask_write && holder[mask_slot_q] && !mask_own;
     assign mask_fresh = mask_write && mask_slot_q == record_slot_q && !mask_own;
-    assign record_own = (mask_write && mask_slot_q == record_slot_q) ? token_round_q ==
+    assign record_match = (mask_write && mask_slot_q == record_slot_q) ? token_round_q ==
       record_round_q : live_q[record_slot_q] && tag_q[record_slot_q] == record_round_q;
+    assign record_own = record_match && !record_abandoned;
 
-    // abandoned by this cycle's skip or a kept one
+    // abandoned by this cycle's skip or one inside its window
     always_comb begin
-      record_skipped = token_skip &&
+      record_abandoned = token_skip &&
           abandoned_by(token_round_q, token_count, token_slot_q, record_round_q, record_slot_q);
-      for (int unsigned k = 0; k < SkipsKept; k++) begin
+      for (int unsigned k = 0; k < SkipWindow; k++) begin
         if (skip_valid_q[k] && abandoned_by(
                 skip_first_q[k], skip_count_q[k], skip_slot_q[k], record_round_q, record_slot_q
             )) begin
-          record_skipped = 1'b1;
+          record_abandoned = 1'b1;
         end
       end
-      record_skipped = record_skipped && !record_own;
     end
 
-    assign record_takes = write && !record_own && !record_skipped;
-    assign record_clash = write && !record_own && (record_skipped ?
+    assign record_takes = write && !record_own && !record_abandoned;
+    assign record_clash = write && (record_abandoned ?
       holder[record_slot_q] && count_q[record_slot_q] != '0 :
-      holder[record_slot_q] || (mask_write && mask_slot_q == record_slot_q));
+      !record_own && (holder[record_slot_q] || (mask_write && mask_slot_q == record_slot_q)));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -898,17 +904,19 @@ module zq_round_buffer #(
 
     // RECORDS OF THE OWNER
     // A record of its slot's owner is written in its check cycle, however many rounds are in
-    // flight.
+    // flight. A record of an abandoned round is written while it lies within the kept rounds.
+    // Outside them it is meant to be discarded, but it can carry the number of the round that
+    // now owns its slot, which the data path keeps, so either outcome passes here.
     logic owner_dropped;
 
-    assign owner_dropped = arrival_own && !(write && write_slot == record_slot_q &&
-        write_position == record_position_q);
+    assign owner_dropped = (record_abandoned ? record_valid_q && !stale : arrival_own) &&
+        !(write && write_slot == record_slot_q && write_position == record_position_q);
 
     a_owner_written :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !owner_dropped)
     else
       $error(
-          "zq_round_buffer: record of round %0d discarded, although its round owns slot %0d",
+          "zq_round_buffer: record of round %0d discarded, although it must be written to slot %0d",
           $sampled(
               record_round_q
           ),
