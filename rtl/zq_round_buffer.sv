@@ -662,14 +662,14 @@ module zq_round_buffer #(
     // SKIPPED RANGES
     // A skip abandons the rounds the tagger held, at most Held from the first of its range, at
     // consecutive slots from its own. The tagger reports a skip once every record of those
-    // rounds has entered the lane, so they reach the buffer within one lane latency of the
-    // report. Each skip is kept for that window, and a record that reaches its round's slot
-    // inside the window of the skip that abandoned the round is a record of the abandoned
-    // round, whatever round now holds the slot. Round numbers alone cannot tell: skips that add
-    // up to a multiple of 2^16 bring an abandoned round's number back at its own slot within a
-    // few cycles. A record of a new round never lies in the range of the skip that started it,
-    // and a second resynchronisation needs two more entries, so a record of a new round reaches
-    // the buffer after the window of every earlier skip.
+    // rounds has entered the lane, so the last of them reach the buffer within one lane latency
+    // after the report. Records that come before the report take their slot by the tag, and the
+    // skip releases it. A record that reaches its round's slot inside the window of the skip
+    // that abandoned the round belongs to that round, whatever round now holds the slot,
+    // because skips that add up to a multiple of 2^16 bring the number back at the same slot a
+    // few cycles later. A new round never lies in the range of the skip that started it, and a
+    // further resynchronisation takes two more entries, so a record of a new round arrives
+    // after the window of every earlier skip.
     localparam int unsigned Held = Cfg.held_rounds;
     localparam int unsigned SkipWindow = ZqLaneLatency;
 
