@@ -100,6 +100,7 @@ package tb_zq_assembler_pkg;
     bit fit_gap;
     int span_case;     // directed span of 2^16 rounds or more when nonzero, see generate_span
     bit resync_chain;  // directed run of three resyncs, see generate_resync_chain
+    int wrap_case;     // directed skips of 2^16 rounds in all when nonzero, see generate_resync_wrap
   } phase_t;
 
   function automatic phase_t phase_default();
@@ -135,6 +136,7 @@ package tb_zq_assembler_pkg;
     p.fit_gap = 1'b0;
     p.span_case = 0;
     p.resync_chain = 1'b0;
+    p.wrap_case = 0;
     return p;
   endfunction
 
@@ -872,6 +874,112 @@ package tb_zq_assembler_pkg;
     span_token(t - 1 + ChainReportLag, ZqCloseRound, 0, s + 36597, s + 36597, 1'b0, mask);
     push_idle(ZqLaneLatency + 8);
     return s + 36598;
+  endfunction
+
+  // SKIPS OF 2^16 ROUNDS IN ALL
+  // Same timing as the chain above. Rounds start to start + 2 arrive whole in slots 0 to 2, then
+  // records of round start + 3 in slot 3 are abandoned by resyncs whose skips add up to 2^16
+  // rounds, all at slot 3. The new round start + 3 takes slot 3 with the number of the abandoned
+  // round, and the records of the abandoned round reach slot 3 after its handover and before its
+  // own records. Round start + 4 follows in slot 4. The gap frame erases every stored value
+  // ahead of round start + 3, so only the detectors of round start + 4 show what it measured.
+  //   1: two checks, a record of position 1 abandoned, skips of 21846, 21846 and 21844 rounds
+  //   2: two checks, the abandoned record in the cycle before the first pair, two skips of 2^15
+  //      rounds with back-to-back pairs, the new round from the cycle after the second pair
+  //   3: three checks, records of positions 1 and 2 abandoned, skips as in 1
+  //   4: as 3, the new round without position 2, closed by its timer
+  localparam int unsigned WrapSlot = 3;
+
+  // A timeout this short puts the new round's handover ahead of the abandoned records in case 4,
+  // as its completion does in the other cases. The timer expires at the earliest the rules allow.
+  localparam int unsigned WrapTimeout = 8;
+
+  int wrap_token_at = -1;  // cycle of the latest handover or skip report
+
+  // Handover of a round closed in cycle closed, one cycle after the previous token at the least
+  function automatic void wrap_handover(int closed, int slot, int r, logic [Positions-1:0] mask);
+    int at;
+    at = closed + ChainReportLag;
+    if (at <= wrap_token_at) at = wrap_token_at + 1;
+    span_token(at, ZqCloseRound, slot, r, r, 1'b0, mask);
+    wrap_token_at = at;
+  endfunction
+
+  // Points of one round at the given positions, one a cycle from cycle t; returns the mask.
+  function automatic logic [Positions-1:0] wrap_round(ref int t, input int r, input int slot,
+                                                      input int positions[$]);
+    logic [Positions-1:0] mask;
+    mask = '0;
+    round_kind[round_key(gen, r)] = 0;
+    foreach (positions[i]) begin
+      chain_point(t++, r, slot, positions[i], ZqStNormal, 1'b1);
+      mask[positions[i]] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // Two OUT_OF_RANGE points of round last, and the skip from first that they report
+  function automatic void wrap_pair(ref int t, input int first, input int last,
+                                    input int first_position, input int second_position);
+    chain_point(t++, last, WrapSlot, first_position, ZqStOutOfRange, 1'b0);
+    chain_point(t++, last, WrapSlot, second_position, ZqStOutOfRange, 1'b0);
+    if (t - 1 + ChainReportLag <= wrap_token_at) begin
+      $fatal(1, "resync wrap: skip report in cycle %0d, after a token in cycle %0d",
+             t - 1 + ChainReportLag, wrap_token_at);
+    end
+    span_skip(t - 1 + ChainReportLag, WrapSlot, first, last);
+    wrap_token_at = t - 1 + ChainReportLag;
+  endfunction
+
+  function automatic int generate_resync_wrap(phase_t ph);
+    int s, t, count, opened;
+    int whole[$];
+    logic [Positions-1:0] mask;
+    count = ph.wrap_case <= 2 ? 2 : 3;
+    if (ph.check_count != count) begin
+      $fatal(1, "resync wrap: case %0d needs %0d checks", ph.wrap_case, count);
+    end
+    start_events(ph);
+    ready_at = 0;
+    wrap_token_at = -1;
+    s = ph.start;
+    t = 0;
+    for (int c = 0; c < count; c++) whole.push_back(c);
+
+    // Rounds 0 to 2 whole
+    for (int r = 0; r < 3; r++) begin
+      mask = wrap_round(t, s + r, r, whole);
+      wrap_handover(t - 1, r, s + r, mask);
+    end
+
+    // Abandoned records of round 3
+    for (int c = 1; c < count; c++) chain_point(t++, s + 3, WrapSlot, c, ZqStNormal, 1'b0);
+
+    // Resynchronisations
+    if (ph.wrap_case == 2) begin
+      wrap_pair(t, s + 3, s + 32770, 0, 1);
+      wrap_pair(t, s + 32771, s + 65538, 1, 0);
+    end else begin
+      wrap_pair(t, s + 3, s + 21848, 0, 1);
+      wrap_pair(t, s + 21849, s + 43694, 1, 0);
+      wrap_pair(t, s + 43695, s + 65538, 0, count - 1);
+    end
+
+    // New round 3, then round 4
+    opened = t;
+    if (ph.wrap_case == 4) begin
+      mask = wrap_round(t, s + 65539, WrapSlot, '{0, 1});
+      wrap_handover(opened + WrapTimeout - 1, WrapSlot, s + 65539, mask);
+    end else begin
+      mask = wrap_round(t, s + 65539, WrapSlot, whole);
+      wrap_handover(t - 1, WrapSlot, s + 65539, mask);
+    end
+    mask = wrap_round(t, s + 65540, WrapSlot + 1, whole);
+    wrap_handover(t - 1, WrapSlot + 1, s + 65540, mask);
+
+    push_idle(ZqLaneLatency + 8);
+    if (ph.tready_mode == 3) ready_at = close_ev.size();
+    return s + 65541;
   endfunction
 
   int errors = 0;

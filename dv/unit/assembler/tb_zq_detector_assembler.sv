@@ -225,6 +225,8 @@ module tb_zq_detector_assembler;
       last_round = generate_span(ph);
     end else if (ph.resync_chain) begin
       last_round = generate_resync_chain(ph);
+    end else if (ph.wrap_case != 0) begin
+      last_round = generate_resync_wrap(ph);
     end else begin
       last_round = generate_phase(ph);
     end
@@ -359,6 +361,67 @@ module tb_zq_detector_assembler;
     if (want_discards != 0) fail("resync chain: records expected to be discarded");
   endtask
 
+  // Skips of 2^16 rounds in all, after which a new round takes the number and slot of a round
+  // abandoned a few cycles before. Every case runs with the output ready, then again behind an
+  // output FIFO filled by the previous phase and a stalled decoder, which becomes ready once
+  // every record has reached the assembler. +wrap_case=N runs case N alone.
+  task automatic run_resync_wrap();
+    phase_t ph;
+    automatic int end_round = 0;
+    automatic bit first = 1'b1;
+    automatic string names[4] = '{
+        "three resyncs skipping 2^16 rounds",
+        "two skips of 2^15 rounds, tightest timing",
+        "three resyncs skipping 2^16 rounds, two abandoned records",
+        "three resyncs skipping 2^16 rounds, abandoned record hidden by the mask"
+    };
+    int only, fillers, frames_before, skipped_before, dropped_before;
+    if (!$value$plusargs("wrap_case=%d", only)) only = 0;
+
+    for (int stalled = 0; stalled < 2; stalled++) begin
+      for (int i = 1; i <= 4; i++) begin
+        string name;
+        if (only != 0 && i != only) continue;
+        name = stalled ? {names[i-1], ", output stalled"} : names[i-1];
+        frames_before = seen_frames;
+        skipped_before = seen_skipped;
+        dropped_before = seen_dropped;
+        fillers = 0;
+
+        if (stalled) begin
+          // one-beat frames fill the output FIFO and stay there across the restart
+          ph = phase_default();
+          ph.check_count = 2;
+          ph.miss_pct = 0;
+          ph.rounds = OutBeats;
+          ph.start = 3000;
+          ph.tready_mode = 3;
+          ph.drain = 1'b0;
+          run_phase("wrap, output filled", ph, first, end_round);
+          first = 1'b0;
+          fillers = OutBeats;
+        end
+
+        ph = phase_default();
+        ph.check_count = i <= 2 ? 2 : 3;
+        ph.miss_pct = 0;
+        ph.rounds = 5;
+        ph.wrap_case = i;
+        ph.start = stalled ? 40000 : 0;
+        ph.tready_mode = stalled ? 3 : 0;
+        run_phase(name, ph, first, end_round);
+        first = 1'b0;
+        if (seen_frames - frames_before != fillers + 5 || seen_skipped - skipped_before != 65536 ||
+            seen_dropped != dropped_before) begin
+          fail($sformatf("%s: %0d frames, %0d rounds skipped, %0d dropped", name,
+                         seen_frames - frames_before, seen_skipped - skipped_before,
+                         seen_dropped - dropped_before));
+        end
+      end
+    end
+    if (want_discards != 0) fail("resync wrap: records expected to be discarded");
+  endtask
+
   initial begin
     phase_t ph;
     automatic int end_round = 0;
@@ -370,9 +433,10 @@ module tb_zq_detector_assembler;
     after_reset = 1'b1;
 
     if (!$value$plusargs("test=%s", test)) test = "all";
-    if (test == "span" || test == "resync_chain") begin
+    if (test inside {"span", "resync_chain", "resync_wrap"}) begin
       if (test == "span") run_spans();
-      else run_resync_chain();
+      else if (test == "resync_chain") run_resync_chain();
+      else run_resync_wrap();
       $display("tb_zq_detector_assembler: %0d passed, %0d failed",
                checks > errors ? checks - errors : 0, errors);
       if (errors != 0) $fatal(1, "tb_zq_detector_assembler: %0d errors", errors);
