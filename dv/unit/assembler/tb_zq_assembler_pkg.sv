@@ -879,7 +879,7 @@ package tb_zq_assembler_pkg;
   // SKIPS OF 2^16 ROUNDS IN ALL
   // Same timing as the chain above. Rounds start to start + 2 arrive whole in slots 0 to 2, then
   // records of round start + 3 in slot 3 are abandoned by resyncs whose skips add up to 2^16
-  // rounds, all at slot 3. The new round start + 3 takes slot 3 with the number of the abandoned
+  // rounds (2^17 in case 5), all at slot 3. The new round start + 3 takes slot 3 with the number of the abandoned
   // round, and the records of the abandoned round reach slot 3 after its handover and before its
   // own records. Round start + 4 follows in slot 4. The gap frame erases every stored value
   // ahead of round start + 3, so only the detectors of round start + 4 show what it measured.
@@ -888,6 +888,8 @@ package tb_zq_assembler_pkg;
   //      rounds with back-to-back pairs, the new round from the cycle after the second pair
   //   3: three checks, records of positions 1 and 2 abandoned, skips as in 1
   //   4: as 3, the new round without position 2, closed by its timer
+  //   5: as 2 with four skips of 2^15 rounds, the third of which starts at the number and slot
+  //      of the abandoned round
   localparam int unsigned WrapSlot = 3;
 
   // A timeout this short puts the new round's handover ahead of the abandoned records in case 4,
@@ -932,10 +934,10 @@ package tb_zq_assembler_pkg;
   endfunction
 
   function automatic int generate_resync_wrap(phase_t ph);
-    int s, t, count, opened;
+    int s, t, count, opened, skips, next;
     int whole[$];
     logic [Positions-1:0] mask;
-    count = ph.wrap_case <= 2 ? 2 : 3;
+    count = ph.wrap_case inside {3, 4} ? 3 : 2;
     if (ph.check_count != count) begin
       $fatal(1, "resync wrap: case %0d needs %0d checks", ph.wrap_case, count);
     end
@@ -956,30 +958,35 @@ package tb_zq_assembler_pkg;
     for (int c = 1; c < count; c++) chain_point(t++, s + 3, WrapSlot, c, ZqStNormal, 1'b0);
 
     // Resynchronisations
-    if (ph.wrap_case == 2) begin
-      wrap_pair(t, s + 3, s + 32770, 0, 1);
-      wrap_pair(t, s + 32771, s + 65538, 1, 0);
+    next = s + 3;
+    if (ph.wrap_case inside {2, 5}) begin
+      skips = ph.wrap_case == 2 ? 2 : 4;
+      for (int k = 0; k < skips; k++) begin
+        wrap_pair(t, next, next + 32767, k % 2, 1 - k % 2);
+        next += 32768;
+      end
     end else begin
-      wrap_pair(t, s + 3, s + 21848, 0, 1);
+      wrap_pair(t, next, s + 21848, 0, 1);
       wrap_pair(t, s + 21849, s + 43694, 1, 0);
       wrap_pair(t, s + 43695, s + 65538, 0, count - 1);
+      next = s + 65539;
     end
 
     // New round 3, then round 4
     opened = t;
     if (ph.wrap_case == 4) begin
-      mask = wrap_round(t, s + 65539, WrapSlot, '{0, 1});
-      wrap_handover(opened + WrapTimeout - 1, WrapSlot, s + 65539, mask);
+      mask = wrap_round(t, next, WrapSlot, '{0, 1});
+      wrap_handover(opened + WrapTimeout - 1, WrapSlot, next, mask);
     end else begin
-      mask = wrap_round(t, s + 65539, WrapSlot, whole);
-      wrap_handover(t - 1, WrapSlot, s + 65539, mask);
+      mask = wrap_round(t, next, WrapSlot, whole);
+      wrap_handover(t - 1, WrapSlot, next, mask);
     end
-    mask = wrap_round(t, s + 65540, WrapSlot + 1, whole);
-    wrap_handover(t - 1, WrapSlot + 1, s + 65540, mask);
+    mask = wrap_round(t, next + 1, WrapSlot + 1, whole);
+    wrap_handover(t - 1, WrapSlot + 1, next + 1, mask);
 
     push_idle(ZqLaneLatency + 8);
     if (ph.tready_mode == 3) ready_at = close_ev.size();
-    return s + 65541;
+    return next + 2;
   endfunction
 
   int errors = 0;

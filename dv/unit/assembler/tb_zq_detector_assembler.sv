@@ -365,23 +365,26 @@ module tb_zq_detector_assembler;
   // abandoned a few cycles before. Every case runs with the output ready, then again behind an
   // output FIFO filled by the previous phase and a stalled decoder, which becomes ready once
   // every record has reached the assembler. +wrap_case=N runs case N alone.
+  // Four ranges of 2^15 rounds merge behind the stalled output into one gap frame, whose count
+  // saturates and cannot tell 2^17 rounds from 2^16, so case 5 runs with the output ready only.
   task automatic run_resync_wrap();
     phase_t ph;
     automatic int end_round = 0;
     automatic bit first = 1'b1;
-    automatic string names[4] = '{
+    automatic string names[5] = '{
         "three resyncs skipping 2^16 rounds",
         "two skips of 2^15 rounds, tightest timing",
         "three resyncs skipping 2^16 rounds, two abandoned records",
-        "three resyncs skipping 2^16 rounds, abandoned record hidden by the mask"
+        "three resyncs skipping 2^16 rounds, abandoned record hidden by the mask",
+        "four skips of 2^15 rounds, tightest timing"
     };
     int only, fillers, frames_before, skipped_before, dropped_before;
     if (!$value$plusargs("wrap_case=%d", only)) only = 0;
 
     for (int stalled = 0; stalled < 2; stalled++) begin
-      for (int i = 1; i <= 4; i++) begin
+      for (int i = 1; i <= 5; i++) begin
         string name;
-        if (only != 0 && i != only) continue;
+        if ((only != 0 && i != only) || (stalled && i == 5)) continue;
         name = stalled ? {names[i-1], ", output stalled"} : names[i-1];
         frames_before = seen_frames;
         skipped_before = seen_skipped;
@@ -403,7 +406,7 @@ module tb_zq_detector_assembler;
         end
 
         ph = phase_default();
-        ph.check_count = i <= 2 ? 2 : 3;
+        ph.check_count = i inside {3, 4} ? 3 : 2;
         ph.miss_pct = 0;
         ph.rounds = 5;
         ph.wrap_case = i;
@@ -411,7 +414,8 @@ module tb_zq_detector_assembler;
         ph.tready_mode = stalled ? 3 : 0;
         run_phase(name, ph, first, end_round);
         first = 1'b0;
-        if (seen_frames - frames_before != fillers + 5 || seen_skipped - skipped_before != 65536 ||
+        if (seen_frames - frames_before != fillers + 5 ||
+            seen_skipped - skipped_before != (i == 5 ? 131072 : 65536) ||
             seen_dropped != dropped_before) begin
           fail($sformatf("%s: %0d frames, %0d rounds skipped, %0d dropped", name,
                          seen_frames - frames_before, seen_skipped - skipped_before,
