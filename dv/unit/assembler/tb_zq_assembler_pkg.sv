@@ -890,6 +890,8 @@ package tb_zq_assembler_pkg;
   //   4: as 3, the new round without position 2, closed by its timer
   //   5: as 2 with four skips of 2^15 rounds, the third of which starts at the number and slot
   //      of the abandoned round
+  //   6: as 1 with a record of position 0 of round start + 4 in slot 4 abandoned too, so that
+  //      two rounds come back at their slots, and round start + 5 follows them
   localparam int unsigned WrapSlot = 3;
 
   // A timeout this short puts the new round's handover ahead of the abandoned records in case 4,
@@ -954,8 +956,9 @@ package tb_zq_assembler_pkg;
       wrap_handover(t - 1, r, s + r, mask);
     end
 
-    // Abandoned records of round 3
+    // Abandoned records
     for (int c = 1; c < count; c++) chain_point(t++, s + 3, WrapSlot, c, ZqStNormal, 1'b0);
+    if (ph.wrap_case == 6) chain_point(t++, s + 4, WrapSlot + 1, 0, ZqStNormal, 1'b0);
 
     // Resynchronisations
     next = s + 3;
@@ -972,7 +975,7 @@ package tb_zq_assembler_pkg;
       next = s + 65539;
     end
 
-    // New round 3, then round 4
+    // New round 3, then round 4 and in case 6 round 5
     opened = t;
     if (ph.wrap_case == 4) begin
       mask = wrap_round(t, next, WrapSlot, '{0, 1});
@@ -981,12 +984,14 @@ package tb_zq_assembler_pkg;
       mask = wrap_round(t, next, WrapSlot, whole);
       wrap_handover(t - 1, WrapSlot, next, mask);
     end
-    mask = wrap_round(t, next + 1, WrapSlot + 1, whole);
-    wrap_handover(t - 1, WrapSlot + 1, next + 1, mask);
+    for (int r = 1; r < (ph.wrap_case == 6 ? 3 : 2); r++) begin
+      mask = wrap_round(t, next + r, WrapSlot + r, whole);
+      wrap_handover(t - 1, WrapSlot + r, next + r, mask);
+    end
 
     push_idle(ZqLaneLatency + 8);
     if (ph.tready_mode == 3) ready_at = close_ev.size();
-    return next + 2;
+    return ph.wrap_case == 6 ? next + 3 : next + 2;
   endfunction
 
   int errors = 0;

@@ -371,18 +371,19 @@ module tb_zq_detector_assembler;
     phase_t ph;
     automatic int end_round = 0;
     automatic bit first = 1'b1;
-    automatic string names[5] = '{
+    automatic string names[6] = '{
         "three resyncs skipping 2^16 rounds",
         "two skips of 2^15 rounds, tightest timing",
         "three resyncs skipping 2^16 rounds, two abandoned records",
         "three resyncs skipping 2^16 rounds, abandoned record hidden by the mask",
-        "four skips of 2^15 rounds, tightest timing"
+        "four skips of 2^15 rounds, tightest timing",
+        "three resyncs skipping 2^16 rounds, two abandoned rounds"
     };
     int only, fillers, frames_before, skipped_before, dropped_before;
     if (!$value$plusargs("wrap_case=%d", only)) only = 0;
 
     for (int stalled = 0; stalled < 2; stalled++) begin
-      for (int i = 1; i <= 5; i++) begin
+      for (int i = 1; i <= 6; i++) begin
         string name;
         if ((only != 0 && i != only) || (stalled && i == 5)) continue;
         name = stalled ? {names[i-1], ", output stalled"} : names[i-1];
@@ -408,13 +409,13 @@ module tb_zq_detector_assembler;
         ph = phase_default();
         ph.check_count = i inside {3, 4} ? 3 : 2;
         ph.miss_pct = 0;
-        ph.rounds = 5;
+        ph.rounds = i == 6 ? 6 : 5;
         ph.wrap_case = i;
         ph.start = stalled ? 40000 : 0;
         ph.tready_mode = stalled ? 3 : 0;
         run_phase(name, ph, first, end_round);
         first = 1'b0;
-        if (seen_frames - frames_before != fillers + 5 ||
+        if (seen_frames - frames_before != fillers + ph.rounds ||
             seen_skipped - skipped_before != (i == 5 ? 131072 : 65536) ||
             seen_dropped != dropped_before) begin
           fail($sformatf("%s: %0d frames, %0d rounds skipped, %0d dropped", name,
