@@ -100,7 +100,7 @@ package tb_zq_assembler_pkg;
     bit fit_gap;
     int span_case;     // directed span of 2^16 rounds or more when nonzero, see generate_span
     bit resync_chain;  // directed run of three resyncs, see generate_resync_chain
-    int wrap_case;     // directed skips of 2^16 rounds in all when nonzero, see generate_resync_wrap
+    int wrap_case;     // directed skips adding up to 2^16 rounds, see generate_resync_wrap
   } phase_t;
 
   function automatic phase_t phase_default();
@@ -879,10 +879,11 @@ package tb_zq_assembler_pkg;
   // SKIPS OF 2^16 ROUNDS IN ALL
   // Same timing as the chain above. Rounds start to start + 2 arrive whole in slots 0 to 2, then
   // records of round start + 3 in slot 3 are abandoned by resyncs whose skips add up to 2^16
-  // rounds (2^17 in case 5), all at slot 3. The new round start + 3 takes slot 3 with the number of the abandoned
-  // round, and the records of the abandoned round reach slot 3 after its handover and before its
-  // own records. Round start + 4 follows in slot 4. The gap frame erases every stored value
-  // ahead of round start + 3, so only the detectors of round start + 4 show what it measured.
+  // rounds (2^17 in case 5), all at slot 3. The new round start + 3 takes slot 3 with the number
+  // of the abandoned round, and the abandoned records reach slot 3 after the new round's handover
+  // and before its own records. Round start + 4 follows in slot 4. The gap frame erases every
+  // stored value ahead of round start + 3, so only the detectors of round start + 4 show what it
+  // measured.
   //   1: two checks, a record of position 1 abandoned, skips of 21846, 21846 and 21844 rounds
   //   2: two checks, the abandoned record in the cycle before the first pair, two skips of 2^15
   //      rounds with back-to-back pairs, the new round from the cycle after the second pair
