@@ -95,6 +95,18 @@ package tb_adc_pkg;
     input int i,
     input int q
   );
+  import "DPI-C" function int zqm_detector_entry(
+    input int cur_value,
+    input int cur_erased,
+    input int cur_leak,
+    input int prev_value,
+    input int prev_erased
+  );
+  import "DPI-C" function int zqm_measurement_entry(
+    input int value,
+    input int erased,
+    input int leak
+  );
   import "DPI-C" function int zqm_accuracy_summary();
   import "DPI-C" function void zqm_accuracy_reset();
 
