@@ -319,6 +319,7 @@
   `include "tb_adc_tests_swap_effect.svh"
   `include "tb_adc_tests_limits.svh"
   `include "tb_adc_tests_wide.svh"
+  `include "tb_adc_tests_wrap.svh"
   `include "tb_adc_tests_directed.svh"
   `include "tb_adc_tests_merge.svh"
   `include "tb_adc_tests_bank.svh"
@@ -355,6 +356,7 @@
       "adc_depth_16": test_adc_depth_16();
       "adc_swap_mid_round": test_adc_swap_mid_round();
       "adc_wide_resync": test_adc_wide_resync();
+      "adc_resync_wrap": test_adc_resync_wrap();
       "adc_ready_writes": test_adc_ready_writes();
       "adc_restart_order": test_adc_restart_order();
       "adc_stray_count": test_adc_stray_count();
