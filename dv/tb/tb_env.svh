@@ -62,6 +62,7 @@
     erase_prev();
     round_recs.delete();
     expected_shot = 0;
+    far_pending = 0;
     ts_known = 0;
     bank_of_round.delete();
     fb_log.delete();
@@ -308,6 +309,7 @@
   task automatic on_restart();
     /* verilator no_inline_task */
     expected_shot = 0;
+    far_pending = 0;
     if (frame_beat != 0) fail("restart with a frame partly received");
     if (frames_before_restart > 0) return;
     next_round = cfg_round_start;

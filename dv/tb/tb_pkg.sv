@@ -98,6 +98,7 @@ package tb_pkg;
   // NORMAL RECORDS OF ONE ROUND, AS MEASUREMENT ENTRIES BY FRAME POSITION
   class tb_round_recs;
     logic [15:0] entry[int];
+    int unsigned generation;  // resynchronisations seen before its records
   endclass
 
   // FEEDBACK RECORD WITH ITS POINT

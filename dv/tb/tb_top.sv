@@ -111,6 +111,12 @@ module tb;
   bit prev_erased[Channels];
   tb_round_recs round_recs[int];
 
+  // resynchronisations, from the statuses
+  int unsigned resync_generation = 0;  // resynchronisations seen, never reset
+  int unsigned frame_generation = 0;   // generation of the newest frame's records
+  bit far_pending = 0;                 // an OUT_OF_RANGE entry waits for its partner
+  logic [15:0] far_round;
+
   // firmware tallies since reset or counter clear
   longint unsigned refused_min = 0;  // refusals the spec counts
   longint unsigned refused_max = 0;  // plus refusals it may count
@@ -212,6 +218,7 @@ module tb;
                         "on bank %0d"}, where, record.status, record.bank, record.round,
                        bank_of_round[int'(record.round)]));
     end
+    note_resync(record);
     if (record.status == ZqStNormal) note_measurement(record, point);
 
     // tallies and hooks
@@ -235,13 +242,34 @@ module tb;
                           int'(record.llr), int'(record.hard)));
   endfunction
 
+  // The pairing rule of the IQ build, applied to the statuses in tagging order.
+  function automatic void note_resync(input zq_feedback_t record);
+    if (record.status == ZqStUnmapped) return;
+    if (record.status != ZqStOutOfRange) begin
+      far_pending = 0;
+    end else if (far_pending && 16'(record.round - far_round) <= 16'd1) begin
+      resync_generation++;
+      far_pending = 0;
+    end else begin
+      far_pending = 1;
+      far_round = record.round;
+    end
+  endfunction
+
   // Each NORMAL record is kept as its measurement entry, for the frame check.
+  // A NORMAL record accepted after a resynchronisation belongs to a round that
+  // opened after it, so records of an earlier generation under the same round
+  // number are of a round that has left or was abandoned, and are dropped.
   function automatic void note_measurement(input zq_feedback_t record, input zq_point_t point);
     int position;
     tb_round_recs recs;
     position = position_of(int'(point.channel));
+    if (round_recs.exists(int'(record.round)) &&
+        round_recs[int'(record.round)].generation != resync_generation)
+      round_recs.delete(int'(record.round));
     if (!round_recs.exists(int'(record.round))) begin
       recs = new();
+      recs.generation = resync_generation;
       round_recs[int'(record.round)] = recs;
     end
     recs = round_recs[int'(record.round)];
@@ -351,7 +379,9 @@ module tb;
   endfunction
 
   // A range of 2^15 rounds or more covers every round number still held, apart from the rounds
-  // opened after it.
+  // opened after it. Records of a later generation than the newest frame's are kept, because
+  // they can be of a round opened after a resynchronisation under a number that the range also
+  // names. Those of an abandoned round give way to the next round of the same number.
   function automatic void forget_rounds(input logic [15:0] first, input logic [15:0] last,
                                         input int span);
     int keys[$];
@@ -359,6 +389,8 @@ module tb;
     foreach (round_recs[key]) keys.push_back(key);
     foreach (bank_of_round[key]) keys.push_back(key);
     foreach (keys[k]) begin
+      if (round_recs.exists(keys[k]) && round_recs[keys[k]].generation > frame_generation)
+        continue;
       ahead = round_diff(16'(keys[k]), last);
       if (span >= 32768 ? !(ahead > 0 && ahead <= 64) :
           round_diff(16'(keys[k]), first) >= 0 && round_diff(16'(keys[k]), first) < span) begin
@@ -374,8 +406,12 @@ module tb;
     tb_round_recs recs;
     int expected;
     int measurement;
-    if (round_recs.exists(int'(frame.round))) recs = round_recs[int'(frame.round)];
-    else recs = new();
+    if (round_recs.exists(int'(frame.round))) begin
+      recs = round_recs[int'(frame.round)];
+      if (recs.generation > frame_generation) frame_generation = recs.generation;
+    end else begin
+      recs = new();
+    end
     if (frame.entries.size() != frame.count) return;
     for (int i = 0; i < frame.count; i++) begin
       measurement = recs.entry.exists(i) ? int'(recs.entry[i]) : 32'h100;  // timeout erasure
