@@ -674,6 +674,7 @@
       "stat_skipped_timing": test_stat_skipped_timing();
       "resync_span": test_resync_span();
       "resync_span_random": test_resync_span_random();
+      "resync_wrap": test_resync_wrap();
       default: run_stats_test(name);
     endcase
   endtask

@@ -253,3 +253,181 @@
     int trials = int'(plusarg_or("trials", 6));
     for (int k = 0; k < trials; k++) resync_span_trial(k % 2 == 0);
   endtask
+
+  // RESYNCHRONISATIONS THAT ADD UP TO 2^16 ROUNDS
+  // A new window starts in the slot of its first skipped round, so after
+  // skips of 2^16 rounds in all the new round 3 has the number and the slot of
+  // the round 3 that the first skip abandoned. A record of the abandoned round
+  // 3, accepted just before the first pair, reaches that slot after the new
+  // round 3 has been handed over and before the new round's own records. It
+  // is written there and must stay hidden behind the new round's arrival mask,
+  // and it is neither counted nor discarded. Each trial starts from reset with
+  // ROUND_START 0, TIMEOUT 300 and DEPTH 16, and sends one point per clock.
+  typedef enum {
+    WrapPlain,         // three skips, decoder ready
+    WrapOneLate,       // a LATE point between the abandoned record and the first pair
+    WrapTwoLate,
+    WrapThreeChecks,
+    WrapTwoAbandoned,  // round 4 abandoned too, and the new round 4 without channel A
+    WrapNeverReady,    // decoder not ready until 600 cycles after the last point
+    WrapLongStall,     // decoder low for 1,000 cycles from the first point
+    WrapShortStall,    // decoder low for 40 cycles, so it returns in the middle
+    WrapTight          // two skips of 32,768 rounds, the pairs back to back
+  } wrap_case_e;
+
+  function automatic void wrap_points(ref span_point_t plan[$], input int round,
+                                      input int checks[$], input zq_status_e status = ZqStNormal);
+    foreach (checks[i]) plan.push_back(span_point(checks[i], round, status));
+  endfunction
+
+  function automatic void wrap_skip(input int first, input int last);
+    wide_range_t range;
+    range.first = 16'(first);
+    range.last = 16'(last);
+    range.rounds = int'(16'(range.last - range.first)) + 1;
+    wide_skips.push_back(range);
+  endfunction
+
+  // One record for each point, on consecutive clocks, with the planned round and status.
+  function automatic void wrap_check_plan(input span_point_t plan[$]);
+    if (fb_log.size() != plan.size())
+      fail($sformatf("%0d records, %0d points sent", fb_log.size(), plan.size()));
+    foreach (fb_log[k]) begin
+      if (k >= plan.size()) break;
+      if (k > 0 && fb_log[k].accepted != fb_log[0].accepted + 64'(k))
+        fail($sformatf("point %0d accepted in cycle %0d, not on the clock after point %0d", k,
+                       fb_log[k].accepted, k - 1));
+      if (fb_log[k].record.round != plan[k].round || fb_log[k].record.status != plan[k].status)
+        fail($sformatf("point %0d: round %0d status %0d, expected round %0d status %0d", k,
+                       fb_log[k].record.round, fb_log[k].record.status, plan[k].round,
+                       plan[k].status));
+    end
+  endfunction
+
+  task automatic resync_wrap_trial(input wrap_case_e mode);
+    /* verilator no_inline_task */
+    span_point_t plan[$];
+    logic [63:0] points[$];
+    int all[$];
+    int lates, pairs, frames_expected;
+    logic [15:0] last_round;
+    tb_frame frame;
+
+    reset_block();
+    bring_up(mode == WrapThreeChecks ? 3 : 2, 0, 300, 16, 16'd0, 64'($urandom), 2, 0.0);
+    for (int i = 0; i < check_count; i++) all.push_back(i);
+    u_source.gap_percent = 0;
+    wide_skips.delete();
+    fb_log.delete();
+    keep_fb_log = 1;
+
+    // rounds 0 to 2 whole, then one record of round 3
+    for (int r = 0; r <= 2; r++) wrap_points(plan, r, all);
+    wrap_points(plan, 3, '{check_count - 1});
+    if (mode == WrapTwoAbandoned) wrap_points(plan, 4, '{0});
+    lates = (mode == WrapOneLate) ? 1 : (mode == WrapTwoLate) ? 2 : 0;
+    for (int k = 0; k < lates; k++) plan.push_back(span_point(k, 1 - k, ZqStLate));
+
+    // the pairs
+    if (mode == WrapTight) begin
+      // each second entry 32,767 rounds past the window base
+      wrap_points(plan, 32769, '{0}, ZqStOutOfRange);
+      wrap_points(plan, 32770, '{1}, ZqStOutOfRange);
+      wrap_skip(3, 32770);
+      wrap_points(plan, 2, '{1, 0}, ZqStOutOfRange);
+      wrap_skip(32771, 2);
+    end else begin
+      wrap_points(plan, 21848, '{0, 1}, ZqStOutOfRange);
+      wrap_skip(3, 21848);
+      wrap_points(plan, 43694, '{1, 0}, ZqStOutOfRange);
+      wrap_skip(21849, 43694);
+      wrap_points(plan, 2, '{0, 1}, ZqStOutOfRange);
+      wrap_skip(43695, 2);
+    end
+    pairs = wide_skips.size();
+
+    // the new rounds
+    wrap_points(plan, 3, all);
+    if (mode == WrapTwoAbandoned) begin
+      wrap_points(plan, 4, '{1});
+      wrap_points(plan, 5, all);
+    end else begin
+      wrap_points(plan, 4, all);
+    end
+    last_round = (mode == WrapTwoAbandoned) ? 16'd5 : 16'd4;
+
+    // decoder
+    case (mode)
+      WrapNeverReady: u_sink.set_mode(SinkNever);
+      WrapLongStall, WrapShortStall: begin
+        u_sink.stall_cycles = (mode == WrapLongStall) ? 1000 : 40;
+        u_sink.run_high = 1'b1;
+        u_sink.set_mode(SinkStall);
+      end
+      default: u_sink.set_mode(SinkAlways);
+    endcase
+
+    foreach (plan[k]) points.push_back(shot_point(check_channel[plan[k].check], 16'(plan[k].round),
+                                                  1'b0));
+    push_points(points);
+    if (mode == WrapNeverReady) begin
+      u_source.wait_idle();
+      wait_cycles(600);
+      if (frames.size() != 0) fail($sformatf("%0d frames past a decoder never ready", frames.size()));
+      u_sink.set_mode(SinkAlways);
+    end
+    finish_run();
+
+    wrap_check_plan(plan);
+
+    // rounds 0 to 2, the skipped ranges, then the new rounds with round 3 erased
+    wide_expect_gaps(16'd2, 16'd3);
+    if (wide_skips.size() != 0)
+      fail($sformatf("%0d skipped ranges named by no gap frame", wide_skips.size()));
+    frames_expected = int'(last_round) + 1;
+    if (frames.size() != frames_expected + gap_frame_tally || gap_frame_tally == 0 ||
+        gap_frame_tally > pairs)
+      fail($sformatf("%0d frames of which %0d gap frames, expected %0d frames and 1 to %0d gaps",
+                     frames.size(), gap_frame_tally, frames_expected, pairs));
+    for (int r = 0; r <= int'(last_round); r++) begin
+      frame = frame_of(16'(r));
+      if (frame == null) fail($sformatf("no frame for round %0d", r));
+      else if (frame.kind != ZqFrameDetector)
+        fail($sformatf("round %0d left as kind %0d", r, frame.kind));
+    end
+    expect_all_erased(16'd3, "first frame after the gap frames");
+
+    // The new round 4 has no record of channel A, so the abandoned one must not show.
+    if (mode == WrapTwoAbandoned) begin
+      frame = frame_of(16'd4);
+      if (frame != null && frame.entries.size() != 0 && frame.entries[0] != 16'h0100)
+        fail($sformatf("round 4 detector 0 is 0x%04h, expected a timeout erasure",
+                       frame.entries[0]));
+    end
+
+    span_counter(ZqCntResync, pairs);
+    span_counter(ZqCntSkippedRounds, 65536);
+    span_counter(ZqCntOutOfRange, 2 * pairs);
+    span_counter(ZqCntLate, lates);
+    span_counter(ZqCntDuplicate, 0);
+    span_counter(ZqCntUnmapped, 0);
+    span_counter(ZqCntExtra, 0);
+    span_counter(ZqCntTimeout, (mode == WrapTwoAbandoned) ? 1 : 0);
+    span_counter(ZqCntFrames, frames_expected);
+    span_counter(ZqCntGapFrames, gap_frame_tally);
+    span_counter(ZqCntDroppedRounds, 0);
+    span_counter(ZqCntDiscarded, 0);
+    keep_fb_log = 0;
+    $display("resync wrap %s: %0d checks, %0d frames, %0d gap frames", mode.name(), check_count,
+             frame_tally, gap_frame_tally);
+  endtask
+
+  // +wrap_case=N runs the Nth trial alone.
+  task automatic test_resync_wrap();
+    /* verilator no_inline_task */
+    int only = -1;
+    void'($value$plusargs("wrap_case=%d", only));
+    for (int m = WrapPlain; m <= WrapTight; m++)
+      if (only < 0 || only == m) resync_wrap_trial(wrap_case_e'(m));
+  endtask
+
