@@ -675,6 +675,7 @@
       "resync_span": test_resync_span();
       "resync_span_random": test_resync_span_random();
       "resync_wrap": test_resync_wrap();
+      "resync_wrap_random": test_resync_wrap_random();
       default: run_stats_test(name);
     endcase
   endtask

@@ -164,16 +164,17 @@
     end
   endfunction
 
-  // Jumps of 40 to 32,000 rounds that add up to total.
-  function automatic void span_jumps(input int resyncs, input int total, ref int jumps[$]);
+  // Jumps of shortest to longest rounds that add up to total.
+  function automatic void span_jumps(input int resyncs, input int total, ref int jumps[$],
+                                     input int shortest = 40, input int longest = 32000);
     int left, lowest, highest;
     left = total;
     jumps.delete();
     for (int k = 0; k < resyncs - 1; k++) begin
-      lowest = left - 32000 * (resyncs - 1 - k);
-      highest = left - 40 * (resyncs - 1 - k);
-      if (lowest < 40) lowest = 40;
-      if (highest > 32000) highest = 32000;
+      lowest = left - longest * (resyncs - 1 - k);
+      highest = left - shortest * (resyncs - 1 - k);
+      if (lowest < shortest) lowest = shortest;
+      if (highest > longest) highest = longest;
       jumps.push_back($urandom_range(highest, lowest));
       left -= jumps[$];
     end
@@ -431,3 +432,204 @@
       if (only < 0 || only == m) resync_wrap_trial(wrap_case_e'(m));
   endtask
 
+  // RANDOM CHAINS THAT ADD UP TO 2^16 ROUNDS
+  // Whole rounds alternate with chains of two to four resynchronisations whose
+  // jumps add up to exactly 2^16 rounds, or to 2^17 in four jumps of 32,768.
+  // Every round that a pair abandons is left short of its expected set, so the
+  // window base at each pair is known and each chain ends on the number and
+  // the slot of the first round it abandoned. Records of the abandoned rounds
+  // come as late as they can before their pair, and the new window's first
+  // records right after it, with LATE, DUPLICATE and UNMAPPED points between.
+  // Points flow at one per clock into a ready or bursty decoder. Every status
+  // is planned, and the counters follow from what was sent. Records of
+  // abandoned rounds that reach the round buffer while 2^16 or more rounds are
+  // in flight may be discarded, which the model bounds.
+  typedef struct {
+    logic [63:0] data;
+    zq_status_e status;
+  } wrap_point_t;
+
+  int wrap_pairs;
+  longint wrap_skipped;
+  int wrap_whole;
+
+  function automatic wrap_point_t wrap_point(input logic [63:0] data, input zq_status_e status);
+    wrap_point_t point;
+    point.data = data;
+    point.status = status;
+    return point;
+  endfunction
+
+  function automatic void wrap_whole_rounds(ref wrap_point_t plan[$], inout logic [15:0] base,
+                                            input int count);
+    logic [63:0] batch[$];
+    for (int r = 0; r < count; r++) begin
+      batch.delete();
+      round_points(base, $urandom_range(9, 0) == 0, batch);
+      foreach (batch[k]) plan.push_back(wrap_point(batch[k], ZqStNormal));
+      base++;
+      wrap_whole++;
+    end
+  endfunction
+
+  // Points ahead of a pair: some checks of up to three rounds from base on, and strays before
+  // or after them. The last whole round must be handed over by the cycle in which the pair is
+  // measured, so after whole rounds at least one point comes ahead of the pair.
+  function automatic void wrap_before_pair(ref wrap_point_t plan[$], input logic [15:0] base,
+                                           input int unmapped, input bit after_whole);
+    wrap_point_t held[$];
+    wrap_point_t ahead[$];
+    wrap_point_t behind[$];
+    wrap_point_t stray;
+    int checks[$];
+
+    // Rounds the pair abandons, none of them whole, the first one last. Its
+    // slot is the one that the round after the chain takes.
+    if (check_count > 1)
+      for (int r = 2; r >= 0; r--) begin
+        if ($urandom_range(2, 0) == 0) continue;
+        checks.delete();
+        for (int i = 0; i < check_count; i++) checks.push_back(i);
+        checks.shuffle();
+        repeat ($urandom_range((check_count > 4) ? 3 : check_count - 1, 1))
+          held.push_back(wrap_point(shot_point(check_channel[checks.pop_front()], base + 16'(r),
+                                               1'b0), ZqStNormal));
+      end
+
+    // strays, a DUPLICATE only after the record it repeats
+    repeat ($urandom_range(2, 0)) begin
+      case ($urandom_range(2, 0))
+        0: stray = wrap_point(span_check_point(base - 16'($urandom_range(40, 3))), ZqStLate);
+        1: begin
+          if (held.size() == 0) continue;
+          stray = held[$urandom_range(held.size() - 1, 0)];
+          stray = wrap_point(shot_point(int'(stray.data[39:32]), stray.data[55:40], 1'b0),
+                             ZqStDuplicate);
+        end
+        default: begin
+          if (unmapped < 0) continue;
+          stray = wrap_point(shot_point(unmapped, 16'($urandom), 1'($urandom)), ZqStUnmapped);
+        end
+      endcase
+      if (stray.status != ZqStDuplicate && $urandom_range(1, 0) == 0) ahead.push_back(stray);
+      else behind.push_back(stray);
+    end
+    if (after_whole && held.size() + ahead.size() + behind.size() == 0)
+      ahead.push_back(wrap_point(span_check_point(base - 16'($urandom_range(40, 3))), ZqStLate));
+
+    foreach (ahead[k]) plan.push_back(ahead[k]);
+    foreach (held[k]) plan.push_back(held[k]);
+    foreach (behind[k]) plan.push_back(behind[k]);
+  endfunction
+
+  function automatic void wrap_chain(ref wrap_point_t plan[$], inout logic [15:0] base,
+                                     input int unmapped, input bit after_whole);
+    int jumps[$];
+    int total;
+    logic [15:0] far;
+    total = ($urandom_range(4, 0) == 0) ? 131072 : 65536;
+    span_jumps((total > 65536) ? 4 : $urandom_range(4, 2), total, jumps, 34, 32768);
+    foreach (jumps[k]) begin
+      wrap_before_pair(plan, base, unmapped, after_whole && k == 0);
+      far = base + 16'(jumps[k] - 1);
+      plan.push_back(wrap_point(span_check_point(far - 16'($urandom_range(1, 0))),
+                                ZqStOutOfRange));
+      if (unmapped >= 0 && $urandom_range(3, 0) == 0)
+        plan.push_back(wrap_point(shot_point(unmapped, 16'($urandom), 1'($urandom)),
+                                  ZqStUnmapped));
+      plan.push_back(wrap_point(span_check_point(far), ZqStOutOfRange));
+      base = far + 16'd1;
+      wrap_pairs++;
+      wrap_skipped += longint'(jumps[k]);
+    end
+  endfunction
+
+  task automatic resync_wrap_random_trial();
+    /* verilator no_inline_task */
+    wrap_point_t plan[$];
+    logic [63:0] points[$];
+    longint tally[8];
+    logic [15:0] start, base;
+    logic [31:0] dropped, discarded;
+    int unmapped, whole;
+    bit bursty;
+    string decoder;
+
+    reset_block();
+    start = 16'($urandom);
+    bring_up($urandom_range(12, 1), $urandom_range(2, 0), $urandom_range(600, 300),
+             $urandom_range(16, 1), start, 64'($urandom), 0, 0.0);
+    unmapped = unmapped_channel();
+    u_source.gap_percent = 0;
+    bursty = 1'($urandom_range(1, 0));
+    if (bursty) begin
+      u_sink.max_on = $urandom_range(64, 4);
+      u_sink.max_off = $urandom_range(300, 4);
+      u_sink.set_mode(SinkBursts);
+      decoder = "bursty";
+    end else begin
+      u_sink.set_mode(SinkAlways);
+      decoder = "ready";
+    end
+    wrap_pairs = 0;
+    wrap_skipped = 0;
+    wrap_whole = 0;
+    fb_log.delete();
+    keep_fb_log = 1;
+
+    // whole rounds open the next window at once after each chain
+    base = start;
+    whole = $urandom_range(3, 0);
+    repeat ($urandom_range(3, 1)) begin
+      wrap_whole_rounds(plan, base, whole);
+      wrap_chain(plan, base, unmapped, whole > 0);
+      whole = $urandom_range(3, 1);
+    end
+    wrap_whole_rounds(plan, base, whole);
+    foreach (plan[k]) points.push_back(plan[k].data);
+    push_points(points);
+    finish_run();
+
+    // one record a clock, each with its planned status
+    foreach (tally[s]) tally[s] = 0;
+    foreach (plan[k]) tally[plan[k].status]++;
+    if (fb_log.size() != plan.size())
+      fail($sformatf("%0d records, %0d points sent", fb_log.size(), plan.size()));
+    foreach (fb_log[k]) begin
+      if (k >= plan.size()) break;
+      if (k > 0 && fb_log[k].accepted != fb_log[0].accepted + 64'(k))
+        fail($sformatf("point %0d accepted in cycle %0d, not on the clock after point %0d", k,
+                       fb_log[k].accepted, k - 1));
+      if (fb_log[k].record.status != plan[k].status)
+        fail($sformatf("point %0d (channel %0d round %0d): status %0d, expected %0d", k,
+                       fb_log[k].record.channel, fb_log[k].record.round, fb_log[k].record.status,
+                       plan[k].status));
+    end
+
+    if (next_round != base)
+      fail($sformatf("frames end before round %0d, the last round sent is %0d", next_round,
+                     base - 16'd1));
+    span_counter(ZqCntResync, wrap_pairs);
+    span_counter(ZqCntSkippedRounds, wrap_skipped);
+    span_counter(ZqCntOutOfRange, 2 * wrap_pairs);
+    span_counter(ZqCntLate, tally[ZqStLate]);
+    span_counter(ZqCntDuplicate, tally[ZqStDuplicate]);
+    span_counter(ZqCntUnmapped, tally[ZqStUnmapped]);
+    span_counter(ZqCntExtra, 0);
+    span_counter(ZqCntTimeout, 0);
+    reg_read(ZqRegCounterBase + 4 * ZqCntDroppedRounds, dropped);
+    reg_read(ZqRegCounterBase + 4 * ZqCntDiscarded, discarded);
+    span_counter(ZqCntFrames, wrap_whole - longint'(dropped));
+    if (!bursty && dropped != 0) fail($sformatf("%0d rounds dropped with a ready decoder", dropped));
+    keep_fb_log = 0;
+    $display("%s", $sformatf({"resync wrap: %0d checks, decoder %s, %0d resynchronisations, ",
+                              "%0d rounds skipped, %0d frames, %0d rounds dropped, ",
+                              "%0d records discarded"},
+                             check_count, decoder, wrap_pairs, wrap_skipped,
+                             frame_tally, dropped, discarded));
+  endtask
+
+  task automatic test_resync_wrap_random();
+    int trials = int'(plusarg_or("trials", 6));
+    for (int k = 0; k < trials; k++) resync_wrap_random_trial();
+  endtask
