@@ -286,6 +286,20 @@ module tb_zq_detector_assembler;
              ph.rounds, last_round & 16'hFFFF, phase_dropped, seen_frames, seen_gaps);
   endtask
 
+  // One-beat frames fill the output FIFO behind a stalled decoder and stay there across the
+  // restart that starts the next phase.
+  task automatic fill_output(string name, bit first_after_reset, ref int end_round);
+    phase_t ph;
+    ph = phase_default();
+    ph.check_count = 2;
+    ph.miss_pct = 0;
+    ph.rounds = OutBeats;
+    ph.start = 3000;
+    ph.tready_mode = 3;
+    ph.drain = 1'b0;
+    run_phase(name, ph, first_after_reset, end_round);
+  endtask
+
   // Spans of 2^16 rounds and more from the next round to emit, after a phase that fills the
   // slots they use with other values.
   task automatic run_spans();
@@ -308,17 +322,7 @@ module tb_zq_detector_assembler;
     run_phase("span, slots filled", ph, 1'b1, end_round);
 
     for (int i = 1; i <= 4; i++) begin
-      if (i == 4) begin
-        // one-beat frames fill the output FIFO and stay there across the restart
-        ph = phase_default();
-        ph.check_count = 2;
-        ph.miss_pct = 0;
-        ph.rounds = OutBeats;
-        ph.start = 3000;
-        ph.tready_mode = 3;
-        ph.drain = 1'b0;
-        run_phase("span, output filled", ph, 1'b0, end_round);
-      end
+      if (i == 4) fill_output("span, output filled", 1'b0, end_round);
       ph = phase_default();
       ph.check_count = 6;
       ph.data_count = 4;
@@ -393,15 +397,7 @@ module tb_zq_detector_assembler;
         fillers = 0;
 
         if (stalled) begin
-          // one-beat frames fill the output FIFO and stay there across the restart
-          ph = phase_default();
-          ph.check_count = 2;
-          ph.miss_pct = 0;
-          ph.rounds = OutBeats;
-          ph.start = 3000;
-          ph.tready_mode = 3;
-          ph.drain = 1'b0;
-          run_phase("wrap, output filled", ph, first, end_round);
+          fill_output("wrap, output filled", first, end_round);
           first = 1'b0;
           fillers = OutBeats;
         end
