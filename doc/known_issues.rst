@@ -18,14 +18,6 @@ Verilator every test passed in the full ``make coverage`` run on the RTL
 before the merge and kernel repairs, which held 138 tests, and the tests
 added since pass there too where they were run (see `Coverage`_).
 
-One weakness was found by reading the IQ build's round buffer and is not
-tested. IQ records carry no resynchronisation generation. If two or more
-resynchronisations within about 20 cycles skip a multiple of 2^16 rounds in
-all, a record of a round abandoned by the first can meet a new round of the
-same number in the same slot, and the round buffer cannot tell them apart.
-The input that does this jumps the round number by half its range twice in
-a few points.
-
 Sign-off
 --------
 
@@ -327,6 +319,21 @@ the two that name it first:
   (``assembler_resync_chain``), and the ADC tagger's bank check for a
   trigger accepted before a swap request took effect (``tagger_adc_swap``).
   Both tests failed on the former checks and pass now.
+* The IQ round buffer's slot checks stopped legal traffic when
+  resynchronisations whose skips add up to a multiple of 2^16 rounds brought
+  an abandoned round's number back at its own slot. A late record of the
+  abandoned round was counted for the new round (``a_start_count``), or was
+  taken for a live round and clashed with the slot's holder
+  (``a_record_slot``). The data and the counters were right. The checks now
+  tell a record of an abandoned round by its arrival within one lane
+  latency of the skip that abandoned it. ``top_resync_wrap``,
+  ``top_resync_wrap_random`` and ``assembler_resync_wrap`` failed on the
+  former checks in both simulators and pass now. ``adc_resync_wrap`` puts
+  the same kind of chain through the ADC build, whose checks match records
+  by generation, and passed before and after. The IQ top-level testbench
+  had kept records by round number alone, so the abandoned round's records
+  and the new round's mixed, and it now keeps them with the number of
+  resynchronisations before them.
 
 * ``adc_ready_writes`` passed in the simulator and did not finish in
   Verilator, where the ``SWAP`` write of its second trial waited for its
@@ -869,7 +876,20 @@ Weaknesses
 * The "Round buffer" section allows records of abandoned rounds to be
   discarded while 2^16 or more rounds are in flight, without defining which
   rounds count from which cycle. The IQ model therefore bounds
-  ``CNT_DISCARDED`` from above only in those runs.
+  ``CNT_DISCARDED`` from above only in those runs. Such a record can also
+  carry the number of the round that now owns its slot, when the skips since
+  its round add up to a multiple of 2^16. The IQ build's data path matches a
+  record to its slot's owner by round number, so it keeps that record and
+  does not count it, where the section would have it discarded. The entry is
+  written before any record of the owner, which overwrites it, and the
+  owner's mask hides it where the owner has no record, so the frame is
+  right. No test reaches this case.
+* The assembler testbench's case placed by the chip's timing
+  (``assembler_resync_chain``) delivers a point's record 22 cycles after the
+  point's acceptance, where the chip takes 23, so it does not reach the
+  chip's exact timing of a record against a skip report. The random skips of
+  ``assembler`` send the last record of an abandoned round in the last cycle
+  of the round buffer checks' window, 3 cycles later than the chip can.
 * The ADC model takes a queue-full drop behind a stalled decoder from a
   record's feedback cycle with a 48-cycle allowance. An OVERRUN record held
   for room in the merge can leave the merge about 128 cycles after its
@@ -886,12 +906,20 @@ Weaknesses
   block is enabled is not checked to stay out of ``CNT_REFUSED``, and no
   test resets the block in the middle of an AXI4-Lite transaction.
 * The IQ top-level testbench keeps the records of each round by its 16-bit
-  number until the round's frame leaves, and after a gap frame of 2^15 rounds
-  or more it keeps only the 64 rounds after the gap. A top-level test can
+  number and the number of resynchronisations before them, until the round's
+  frame leaves, and after a gap frame of 2^15 rounds or more it keeps only
+  the 64 rounds after the gap and the rounds opened since the newest frame's
+  resynchronisation. A top-level test can
   therefore not hand over a round whose number is still held by a round in
   the output FIFO, which a span of exactly 2^16 rounds behind a waiting head
   needs. ``top_wide_resync`` keeps its final round clear of those numbers,
   and the exact trace runs in the assembler's testbenches only.
+* The ADC model matches the rounds and ranges of a gap frame to its queue by
+  16-bit serial differences, so it cannot take a gap frame whose merged range
+  spans 2^15 rounds or more. ``adc_resync_wrap`` therefore runs its chains of
+  skips with the decoder ready, and the stalled-decoder case of a chain that
+  adds up to 2^16 rounds runs at the IQ top and in the assembler's
+  testbench only.
 
 * No top-level test of the IQ build restarts with a swap pending. A restart
   needs a drained block, and there every round below ``R_swap`` has been

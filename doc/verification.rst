@@ -685,7 +685,11 @@ itself, in the model it shares with the ADC harness. Its rules:
 
 The slot rules are asserted in the round buffer (``a_record_slot``,
 ``a_mask_slot``, ``a_leave_queued`` and ``a_start_count``) and the token
-order in the tagger's handover. Like the ADC harness, it keeps arrival bits,
+order in the tagger's handover. There a record of an abandoned round is told
+by its time, not its number: it reaches its round's slot within one lane
+latency of the skip that abandoned the round. Skips that add up to a
+multiple of 2^16 rounds bring the number back at the same slot, and a new
+round of that number then comes after the window. Like the ADC harness, it keeps arrival bits,
 set here only by records of the slot's own round, and counts the rounds in
 flight.
 
@@ -985,7 +989,10 @@ Concurrent assertions in the RTL
        ``a_start_count`` (round buffer, IQ build)
    * - a record of the round that owns its slot is written, never discarded
      - ``a_owner_written`` (round buffer, both builds). The ADC build
-       excepts a round that leaves in the record's check cycle. It and
+       excepts a round that leaves in the record's check cycle. In the IQ
+       build a record of an abandoned round is never taken for one of the
+       owner, and it must be written while it lies within the kept rounds.
+       It and
        ``a_put_owner`` take each slot's owner from a record of their own,
        built from the handover, leave, restart and record ports as the
        specification states the rule (Detector frames, Round buffer, and
