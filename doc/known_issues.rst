@@ -155,18 +155,16 @@ Sign-off
   Both gate-level targets run with the cell models' timing paths off, so
   they check function and reset, not timing.
 * CI runs lint, elab, the tests, the mutants, the mutant proofs, ``make
-  formal`` and, last, ``make coverage-ci``. The last clean-clone run of ``.ci/run``
-  with an empty HOME, on the release RTL with 84 coverage tests, took 5,240
-  CPU s in 22 minutes. Every step passed up to ``make coverage-ci``, which
-  failed on two points: ``feedline_random_init`` fired the new reset cell's
-  two-edge check from the random start state of the check's own history,
-  and the ADC status cover point EXTRA was not reached, because the OVERRUN
-  timing of the listed ADC tests changed. The check now waits two edges
-  after the reset is seen, and ``adc_random_1`` joined the CI list (its
-  EXTRA records reach the point). Both mends were run alone in Verilator
-  (``feedline_random_init`` and ``kernel_reset_write`` pass, and
-  ``adc_random_1`` passes and reaches EXTRA), and ``.ci/run`` was not run
-  again after them. The run described next is the one before the repairs. A clean-clone run of ``.ci/run``
+  formal`` and, last, ``make coverage-ci``. The last clean-clone run of
+  ``.ci/run`` with an empty HOME, on the present RTL with 86 coverage tests,
+  passed every step and took 5,357 CPU s in 19 minutes on 8 cores with
+  nothing else running. The run before it, on the release RTL with 84
+  coverage tests, took 5,240 CPU s and failed ``make coverage-ci`` on two
+  points, both mended since: ``feedline_random_init`` fired the reset cell's
+  two-edge check from the random start state of the check's own history, and
+  the ADC status cover point EXTRA was not reached, which ``adc_random_1`` in
+  the CI list now reaches. The run described next is the one before the
+  repairs. A clean-clone run of ``.ci/run``
   with an empty HOME, on the release tree with the per-bench levels of the
   coverage benches (see Coverage below) and 81 tests in ``make
   coverage-ci``, passed every step and reported 9,335 CPU s in 39 minutes

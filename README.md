@@ -120,17 +120,14 @@ not in CI. On the release RTL it took 86 minutes with three jobs
 (`JOBS=3`) on a shared machine of 8 cores, every bench built from scratch.
 `make coverage-ci` runs every unit test and a shorter list of top-level
 tests (`dv/tests/coverage_ci.list`) with the same thresholds. The
-last clean-clone run of `bash .ci/run` with an empty HOME took 5,240 CPU s
-(22 minutes on a shared machine of 8 cores). Lint, elab, `make test` (159
-passed), the mutants, their proofs and `make formal` passed. `make
-coverage-ci` reached 99.1% of lines and 98.0% of branches in the IQ build and
-99.3% and 98.5% in the ADC build and the whole of `rtl/`, but failed on two
-points, both mended after it: a simulation check of the new reset cell fired
-on a random start state in `feedline_random_init`, and the ADC status cover
-point EXTRA was not reached, which `adc_random_1` now reaches. The two mends
-were run alone in Verilator, and `.ci/run` was not run again after them. Verilator and the other EDA tools come with the
-machine. The tools behind each step, their versions and their options are
-listed in `tools/README.rst`.
+last clean-clone run of `bash .ci/run` with an empty HOME, on the present RTL,
+took 5,357 CPU s (19 minutes on a machine of 8 cores with nothing else
+running) and passed every step: lint, elab, `make test` (163 passed), the
+mutants, their proofs, `make formal` and `make coverage-ci` (86 tests, 99.1%
+of lines and 98.0% of branches in the IQ build, 99.3% and 98.4% in the ADC
+build, 99.3% and 98.5% in the whole of `rtl/`, every cover point reached).
+Verilator and the other EDA tools come with the machine. The tools behind
+each step, their versions and their options are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -143,7 +140,10 @@ and the layouts of the reduced IQ build, the reduced feedline, the trigger
 expander, the record join and the lane merge. The trigger select, the
 parameter flops, the ADC register file, the lane and the assembler hold none
 of the changed modules, so their layouts stand. Rows marked "before the
-repairs" were measured on the RTL before those two changes.
+repairs" were measured on the RTL before those two changes. The round
+buffer's slot checks changed since, in its simulation-only section, which
+synthesis does not read, so the synthesis, layout, equivalence and
+gate-level figures stand and were not run again.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -156,7 +156,7 @@ repairs" were measured on the RTL before those two changes.
 | hard decision against LLR sign | always agrees | agrees on every record | `make test` |
 | ADC build LLRs against the double-precision model, where its magnitude is under 15 nat | at most 1 LSB, 100,000 shots per seed | before the repairs, which leave the lanes' datapath as it was: worst 0.540 LSB, no miss, in four runs of 102,400 classified records (2 and 3 states, two seeds each), of which 34% to 42% are under 15 nat | `make accuracy-adc` |
 | calibration statistics (moments, histogram bins, capture) against the model | exact | exact at the end of every IQ top-level test and of the ADC statistics and model tests | `make test` |
-| unit and top-level tests | all pass | 159 passed, 0 failed, after the model self-tests | `make test` |
+| unit and top-level tests | all pass | 163 passed, 0 failed, after the model self-tests | `make test` |
 | feedline results (every I and Q of every window) against the bit-exact model | exact | exact in every feedline test | `make test` |
 | NCO spurs, FFT of the feedline's LO read through the mixer | at least 84 dB below the tone | worst spur 97 to 99 dB below, ten FREQ values including 2^32/3 and 2^32/8 | `make test` |
 | random top-level settings over 40 seeds, simulator | all pass | before the repairs, all eight settings over seeds 1 to 20 (160 runs), no failure, and seeds 21 to 40 not run; on earlier trees seeds 1 to 40 (320 runs) gave 5 failures, two faults of the reference model (seeds 30 and 14, and seeds 38 and 40 pass with the second fix) and one assertion too strict (seed 26), all fixed, with seeds 14, 26 and 30 kept as fixed lines | `make sweep` |
@@ -164,10 +164,10 @@ repairs" were measured on the RTL before those two changes.
 | mutants, one-line faults across the units (deliberate test bugs in copies) | every one killed or proved equivalent, at most two waived | 67 rows, 4 removed as their lines are gone: 57 killed, 4 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
 | formal proofs, bounded depths stated | proved at small sizes | 16 tasks pass: round order and drops unbounded, frame checks and head bound to 43 cycles, no round named before its handover to 27; the round buffer at 4 slots of 2 words, its slot rules and the ADC build's rule that a record of a slot's owner is written unbounded, its write, arrival and abandoned-record rules to 12 cycles (ADC) and 7 (IQ), with any number of rounds in flight; the swap unbounded in both builds; every cover of the five cover tasks reached | `make formal` |
 | frame checks and head bound unbounded, round buffer rules one cycle deeper | proved | frame proof passes in 561 s, on the round queue as it is now; round buffer tasks pass at 13 cycles (ADC) and 8 (IQ), on the present RTL | `make formal-long` |
-| line and branch coverage, IQ build | 90% each | before the repairs, 99.2% of lines, 98.3% of branches, over the whole test list with all 138 tests passing; 99.1% and 98.0% over the CI list of 84 tests on the release RTL | `make coverage`, `make coverage-ci` |
-| line and branch coverage, ADC build | 90% each | 99.4% of lines, 98.7% of branches, the same run; 99.3% and 98.5% over the CI list | `make coverage`, `make coverage-ci` |
+| line and branch coverage, IQ build | 90% each | before the repairs, 99.2% of lines, 98.3% of branches, over the whole test list with all 138 tests passing; 99.1% and 98.0% over the CI list of 86 tests on the present RTL | `make coverage`, `make coverage-ci` |
+| line and branch coverage, ADC build | 90% each | 99.4% of lines, 98.7% of branches, the same run; 99.3% and 98.4% over the CI list | `make coverage`, `make coverage-ci` |
 | line and branch coverage, whole of rtl/ | 90% each | 99.4% of lines, 98.7% of branches, the same run; 99.3% and 98.5% over the CI list | `make coverage`, `make coverage-ci` |
-| cover points of the test plan | every one reached | IQ 40 of 40, ADC 75 of 75 in the full run before the repairs; in the last CI run on the release RTL IQ 40 of 40 and ADC 74 of 75 (EXTRA, now reached by `adc_random_1` in the CI list, run alone) | `make coverage`, `make coverage-ci` |
+| cover points of the test plan | every one reached | IQ 40 of 40, ADC 75 of 75 in the full run before the repairs, and the same in the last CI run on the present RTL | `make coverage`, `make coverage-ci` |
 | IQ build setup slack at 600 MHz, slow corner | no negative slack | +23.9 ps with an ideal clock, +135 ps by the layout estimate | `make synth` |
 | IQ build cells, registers, area | none set | 165,772 cells, 40,529 registers, 75,211.1 um2 | `make synth` |
 | ADC build setup slack, the same corner | no negative slack | +27.7 ps with an ideal clock, +165 ps by the layout estimate | `make synth-adc` |
