@@ -39,6 +39,22 @@
     return gaps;
   endfunction
 
+  // One record for each point, on consecutive clocks, with the planned round and status.
+  function automatic void span_check_plan(input span_point_t plan[$]);
+    if (fb_log.size() != plan.size())
+      fail($sformatf("%0d records, %0d points sent", fb_log.size(), plan.size()));
+    foreach (fb_log[k]) begin
+      if (k >= plan.size()) break;
+      if (k > 0 && fb_log[k].accepted != fb_log[0].accepted + 64'(k))
+        fail($sformatf("point %0d accepted in cycle %0d, not on the clock after point %0d", k,
+                       fb_log[k].accepted, k - 1));
+      if (fb_log[k].record.round != plan[k].round || fb_log[k].record.status != plan[k].status)
+        fail($sformatf("point %0d: round %0d status %0d, expected round %0d status %0d", k,
+                       fb_log[k].record.round, fb_log[k].record.status, plan[k].round,
+                       plan[k].status));
+    end
+  endfunction
+
   task automatic span_counter(input int index, input longint expected);
     /* verilator no_inline_task */
     logic [31:0] value;
@@ -94,18 +110,7 @@
     finish_run();
 
     // one point per clock, each with the status of the rules
-    if (fb_log.size() != plan.size())
-      fail($sformatf("%0d records, %0d points sent", fb_log.size(), plan.size()));
-    foreach (fb_log[k]) begin
-      if (k >= plan.size()) break;
-      if (k > 0 && fb_log[k].accepted != fb_log[0].accepted + 64'(k))
-        fail($sformatf("point %0d accepted in cycle %0d, not on the clock after point %0d", k,
-                       fb_log[k].accepted, k - 1));
-      if (fb_log[k].record.round != plan[k].round || fb_log[k].record.status != plan[k].status)
-        fail($sformatf("point %0d: round %0d status %0d, expected round %0d status %0d", k,
-                       fb_log[k].record.round, fb_log[k].record.status, plan[k].round,
-                       plan[k].status));
-    end
+    span_check_plan(plan);
 
     // rounds 0 to 36596 inside gap frames, then round 36597 with every detector erased
     gaps = span_gap_frames(16'd0, 16'd36596);
@@ -289,22 +294,6 @@
     wide_skips.push_back(range);
   endfunction
 
-  // One record for each point, on consecutive clocks, with the planned round and status.
-  function automatic void wrap_check_plan(input span_point_t plan[$]);
-    if (fb_log.size() != plan.size())
-      fail($sformatf("%0d records, %0d points sent", fb_log.size(), plan.size()));
-    foreach (fb_log[k]) begin
-      if (k >= plan.size()) break;
-      if (k > 0 && fb_log[k].accepted != fb_log[0].accepted + 64'(k))
-        fail($sformatf("point %0d accepted in cycle %0d, not on the clock after point %0d", k,
-                       fb_log[k].accepted, k - 1));
-      if (fb_log[k].record.round != plan[k].round || fb_log[k].record.status != plan[k].status)
-        fail($sformatf("point %0d: round %0d status %0d, expected round %0d status %0d", k,
-                       fb_log[k].record.round, fb_log[k].record.status, plan[k].round,
-                       plan[k].status));
-    end
-  endfunction
-
   task automatic resync_wrap_trial(input wrap_case_e mode);
     /* verilator no_inline_task */
     span_point_t plan[$];
@@ -379,7 +368,7 @@
     end
     finish_run();
 
-    wrap_check_plan(plan);
+    span_check_plan(plan);
 
     // rounds 0 to 2, the skipped ranges, then the new rounds with round 3 erased
     wide_expect_gaps(16'd2, 16'd3);
