@@ -517,12 +517,14 @@ always kept, so a record of a round that has not been emitted is kept
 however far the round number has moved. Records of abandoned rounds are
 written and then hidden, as above, and are not counted. While 2^16 or more
 rounds are in flight, such a record can instead lie outside the range, and it
-is then discarded and counted. The queue of waiting rounds and
-skipped ranges holds 32 entries. When repeated resynchronisations fill 31 of
-them behind a stalled decoder, the oldest waiting round is dropped as under
-the DEPTH rule. The IQ build drops only waiting rounds, whose counted records
-have all reached their slot, so no record of a dropped round is still on its
-way (the boundary of `Frames in the ADC build`_ cannot arise).
+is then discarded and counted, unless it carries the number of the round that
+owns its slot, when it is written and hidden and not counted. The queue of
+waiting rounds and skipped ranges holds 32 entries. When repeated
+resynchronisations fill 31 of them behind a stalled decoder, the oldest
+waiting round is dropped as under the DEPTH rule. The IQ build drops only
+waiting rounds, whose counted records have all reached their slot, so no
+record of a dropped round is still on its way (the boundary of `Frames in the
+ADC build`_ cannot arise).
 
 A gap frame names its range by its first and last round and also carries
 the number of rounds in it, because several long resynchronisations behind a

@@ -874,14 +874,9 @@ Weaknesses
 * The "Round buffer" section allows records of abandoned rounds to be
   discarded while 2^16 or more rounds are in flight, without defining which
   rounds count from which cycle. The IQ model therefore bounds
-  ``CNT_DISCARDED`` from above only in those runs. Such a record can also
-  carry the number of the round that now owns its slot, when the skips since
-  its round add up to a multiple of 2^16. The IQ build's data path matches a
-  record to its slot's owner by round number, so it keeps that record and
-  does not count it, where the section would have it discarded. The entry is
-  written before any record of the owner, which overwrites it, and the
-  owner's mask hides it where the owner has no record, so the frame is
-  right. No test reaches this case.
+  ``CNT_DISCARDED`` from above only in those runs. No test reaches a record
+  that lies outside the range and carries the number of the round that owns
+  its slot, which the section has written and hidden and not counted.
 * The assembler testbench's case placed by the chip's timing
   (``assembler_resync_chain``) delivers a point's record 22 cycles after the
   point's acceptance, where the chip takes 23, so it does not reach the

@@ -905,8 +905,8 @@ module zq_round_buffer #(
     // RECORDS OF THE OWNER
     // A record of its slot's owner is written in its check cycle, however many rounds are in
     // flight. A record of an abandoned round is written while it lies within the kept rounds.
-    // Outside them it is meant to be discarded, but it can carry the number of the round that
-    // now owns its slot, which the data path keeps, so either outcome passes here.
+    // Outside them it is discarded, unless it carries the number of the round that now owns its
+    // slot, when it is written. Outside them either outcome passes here.
     logic owner_dropped;
 
     assign owner_dropped = (record_abandoned ? record_valid_q && !stale : arrival_own) &&
