@@ -39,15 +39,21 @@
     return gaps;
   endfunction
 
-  // One record for each point, on consecutive clocks, with the planned round and status.
-  function automatic void span_check_plan(input span_point_t plan[$]);
-    if (fb_log.size() != plan.size())
-      fail($sformatf("%0d records, %0d points sent", fb_log.size(), plan.size()));
-    foreach (fb_log[k]) begin
-      if (k >= plan.size()) break;
-      if (k > 0 && fb_log[k].accepted != fb_log[0].accepted + 64'(k))
+  // One record for each of the points sent, accepted on consecutive clocks.
+  function automatic void span_check_clocks(input int points);
+    if (fb_log.size() != points)
+      fail($sformatf("%0d records, %0d points sent", fb_log.size(), points));
+    foreach (fb_log[k])
+      if (k > 0 && k < points && fb_log[k].accepted != fb_log[0].accepted + 64'(k))
         fail($sformatf("point %0d accepted in cycle %0d, not on the clock after point %0d", k,
                        fb_log[k].accepted, k - 1));
+  endfunction
+
+  // One record for each point, on consecutive clocks, with the planned round and status.
+  function automatic void span_check_plan(input span_point_t plan[$]);
+    span_check_clocks(plan.size());
+    foreach (fb_log[k]) begin
+      if (k >= plan.size()) break;
       if (fb_log[k].record.round != plan[k].round || fb_log[k].record.status != plan[k].status)
         fail($sformatf("point %0d: round %0d status %0d, expected round %0d status %0d", k,
                        fb_log[k].record.round, fb_log[k].record.status, plan[k].round,
@@ -286,14 +292,6 @@
     foreach (checks[i]) plan.push_back(span_point(checks[i], round, status));
   endfunction
 
-  function automatic void wrap_skip(input int first, input int last);
-    wide_range_t range;
-    range.first = 16'(first);
-    range.last = 16'(last);
-    range.rounds = int'(16'(range.last - range.first)) + 1;
-    wide_skips.push_back(range);
-  endfunction
-
   task automatic resync_wrap_trial(input wrap_case_e mode);
     /* verilator no_inline_task */
     span_point_t plan[$];
@@ -323,16 +321,16 @@
       // each second entry 32,767 rounds past the window base
       wrap_points(plan, 32769, '{0}, ZqStOutOfRange);
       wrap_points(plan, 32770, '{1}, ZqStOutOfRange);
-      wrap_skip(3, 32770);
+      wide_skip(16'd3, 16'd32770);
       wrap_points(plan, 2, '{1, 0}, ZqStOutOfRange);
-      wrap_skip(32771, 2);
+      wide_skip(16'd32771, 16'd2);
     end else begin
       wrap_points(plan, 21848, '{0, 1}, ZqStOutOfRange);
-      wrap_skip(3, 21848);
+      wide_skip(16'd3, 16'd21848);
       wrap_points(plan, 43694, '{1, 0}, ZqStOutOfRange);
-      wrap_skip(21849, 43694);
+      wide_skip(16'd21849, 16'd43694);
       wrap_points(plan, 2, '{0, 1}, ZqStOutOfRange);
-      wrap_skip(43695, 2);
+      wide_skip(16'd43695, 16'd2);
     end
     pairs = wide_skips.size();
 
@@ -582,13 +580,9 @@
     // one record a clock, each with its planned status
     foreach (tally[s]) tally[s] = 0;
     foreach (plan[k]) tally[plan[k].status]++;
-    if (fb_log.size() != plan.size())
-      fail($sformatf("%0d records, %0d points sent", fb_log.size(), plan.size()));
+    span_check_clocks(plan.size());
     foreach (fb_log[k]) begin
       if (k >= plan.size()) break;
-      if (k > 0 && fb_log[k].accepted != fb_log[0].accepted + 64'(k))
-        fail($sformatf("point %0d accepted in cycle %0d, not on the clock after point %0d", k,
-                       fb_log[k].accepted, k - 1));
       if (fb_log[k].record.status != plan[k].status)
         fail($sformatf("point %0d (channel %0d round %0d): status %0d, expected %0d", k,
                        fb_log[k].record.channel, fb_log[k].record.round, fb_log[k].record.status,

@@ -16,16 +16,21 @@
   wide_range_t wide_skips[$];
   int wide_resyncs;
 
+  // The skipped range from first to last, expected in the gap frames.
+  function automatic void wide_skip(input logic [15:0] first, input logic [15:0] last);
+    wide_range_t range;
+    range.first = first;
+    range.last = last;
+    range.rounds = int'(16'(last - first)) + 1;
+    wide_skips.push_back(range);
+  endfunction
+
   // Two entries for round far on consecutive cycles, queued behind the points before them.
   function automatic void wide_pair(ref logic [63:0] points[$], input logic [15:0] base,
                                     input logic [15:0] far);
-    wide_range_t range;
     points.push_back(shot_point(check_channel[0], far, 1'b0));
     points.push_back(shot_point(check_channel[1], far, 1'b0));
-    range.first = base;
-    range.last = far;
-    range.rounds = int'(16'(far - base)) + 1;
-    wide_skips.push_back(range);
+    wide_skip(base, far);
     wide_resyncs++;
   endfunction
 
