@@ -826,14 +826,29 @@ package tb_zq_assembler_pkg;
     };
   endfunction
 
+  // Points of one round at the given positions, one a cycle from cycle t; returns the mask.
+  function automatic logic [Positions-1:0] chain_round(ref int t, input int r, input int slot,
+                                                       input int positions[$]);
+    logic [Positions-1:0] mask;
+    mask = '0;
+    round_kind[round_key(gen, r)] = 0;
+    foreach (positions[i]) begin
+      chain_point(t++, r, slot, positions[i], ZqStNormal, 1'b1);
+      mask[positions[i]] = 1'b1;
+    end
+    return mask;
+  endfunction
+
   function automatic int generate_resync_chain(phase_t ph);
     int s, t;
+    int all[$];
     logic [Positions-1:0] mask;
     if (ph.check_count != ChainChecks) $fatal(1, "resync chain: needs %0d checks", ChainChecks);
     start_events(ph);
     ready_at = 0;
     s = ph.start;
     t = 0;
+    for (int c = 0; c < ChainChecks; c++) all.push_back(c);
 
     // Rounds 5 to 9 in full, which opens rounds 0 to 4 empty, and two checks of round 10
     for (int r = 5; r <= 9; r++) begin
@@ -865,12 +880,7 @@ package tb_zq_assembler_pkg;
     span_skip(t - 1 + ChainReportLag, 0, s + 17210, s + 36596);
 
     // Round 36597 complete, handed over from its last check
-    round_kind[round_key(gen, s+36597)] = 0;
-    mask = '0;
-    for (int c = 0; c < ChainChecks; c++) begin
-      chain_point(t++, s + 36597, 0, c, ZqStNormal, 1'b1);
-      mask[c] = 1'b1;
-    end
+    mask = chain_round(t, s + 36597, 0, all);
     span_token(t - 1 + ChainReportLag, ZqCloseRound, 0, s + 36597, s + 36597, 1'b0, mask);
     push_idle(ZqLaneLatency + 8);
     return s + 36598;
@@ -910,19 +920,6 @@ package tb_zq_assembler_pkg;
     wrap_token_at = at;
   endfunction
 
-  // Points of one round at the given positions, one a cycle from cycle t; returns the mask.
-  function automatic logic [Positions-1:0] wrap_round(ref int t, input int r, input int slot,
-                                                      input int positions[$]);
-    logic [Positions-1:0] mask;
-    mask = '0;
-    round_kind[round_key(gen, r)] = 0;
-    foreach (positions[i]) begin
-      chain_point(t++, r, slot, positions[i], ZqStNormal, 1'b1);
-      mask[positions[i]] = 1'b1;
-    end
-    return mask;
-  endfunction
-
   // Two OUT_OF_RANGE points of round last, and the skip from first that they report
   function automatic void wrap_pair(ref int t, input int first, input int last,
                                     input int first_position, input int second_position);
@@ -953,7 +950,7 @@ package tb_zq_assembler_pkg;
 
     // Rounds 0 to 2 whole
     for (int r = 0; r < 3; r++) begin
-      mask = wrap_round(t, s + r, r, whole);
+      mask = chain_round(t, s + r, r, whole);
       wrap_handover(t - 1, r, s + r, mask);
     end
 
@@ -979,14 +976,14 @@ package tb_zq_assembler_pkg;
     // New round 3, then round 4 and in case 6 round 5
     opened = t;
     if (ph.wrap_case == 4) begin
-      mask = wrap_round(t, next, WrapSlot, '{0, 1});
+      mask = chain_round(t, next, WrapSlot, '{0, 1});
       wrap_handover(opened + WrapTimeout - 1, WrapSlot, next, mask);
     end else begin
-      mask = wrap_round(t, next, WrapSlot, whole);
+      mask = chain_round(t, next, WrapSlot, whole);
       wrap_handover(t - 1, WrapSlot, next, mask);
     end
     for (int r = 1; r < (ph.wrap_case == 6 ? 3 : 2); r++) begin
-      mask = wrap_round(t, next + r, WrapSlot + r, whole);
+      mask = chain_round(t, next + r, WrapSlot + r, whole);
       wrap_handover(t - 1, WrapSlot + r, next + r, mask);
     end
 
