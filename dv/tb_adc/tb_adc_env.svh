@@ -158,6 +158,13 @@
       frame_cur.count = int'(header.count);
       frame_cur.last = header.kind == ZqFrameGap ? tdata[47:32] : header.round;
       frame_cur.rounds = header.kind == ZqFrameGap ? int'(tdata[63:48]) : 1;
+      frame_cur.entries.delete();
+      if (header.kind != ZqFrameGap) begin
+        frame_cur.entries.push_back(tdata[47:32]);
+        frame_cur.entries.push_back(tdata[63:48]);
+      end
+    end else begin
+      for (int k = 0; k < 4; k++) frame_cur.entries.push_back(tdata[16*k+:16]);
     end
     frame_beat++;
     if (tlast || frame_cur.kind == ZqFrameGap) begin

@@ -51,6 +51,7 @@ package tb_adc_pkg;
     int rounds;
     int count;
     longint unsigned cycle;
+    logic [15:0] entries[$];  // a detector frame's entries, padding included
   } env_frame_entry_t;
 
   // a feedback record on its way through the merge

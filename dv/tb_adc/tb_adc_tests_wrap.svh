@@ -49,25 +49,6 @@
   zq_counter_e wrap_zero_counters[6] = '{ZqCntDuplicate, ZqCntLate, ZqCntOutOfRange, ZqCntExtra,
                                          ZqCntTimeout, ZqCntDroppedRounds};
 
-  // FRAMES AS THE DECODER TAKES THEM
-  bit wrap_watch = 0;
-  int wrap_beat = 0;
-  bit wrap_gap;
-  int wrap_first[$];  // first entry of each frame
-  logic [15:0] wrap_entries[$];
-
-  function automatic void wrap_on_beat(input logic [63:0] tdata, input bit tlast);
-    if (wrap_beat == 0) begin
-      wrap_gap = tdata[1:0] == 2'(ZqFrameGap);
-      wrap_first.push_back(wrap_entries.size());
-      wrap_entries.push_back(tdata[47:32]);
-      wrap_entries.push_back(tdata[63:48]);
-    end else begin
-      for (int k = 0; k < 4; k++) wrap_entries.push_back(tdata[16*k+:16]);
-    end
-    wrap_beat = (tlast || wrap_gap) ? 0 : wrap_beat + 1;
-  endfunction
-
   // SKIP SIZES
   // Each skip lies between 34 and 32,768 rounds, so both triggers of a pair
   // are far whether the first names the pair's round or the one before.
@@ -270,10 +251,6 @@
     test_f = wrap_test_f;
     env_set_tready(SinkAlways);
     wrap_trigs.delete();
-    wrap_first.delete();
-    wrap_entries.delete();
-    wrap_beat = 0;
-    wrap_watch = 1'b1;
     feedlines = running ? 4'hf : 1 << test_f;
     full = tone_mask(test_f, 1'b0);
     a = int'(cur.round_start) + 3;
@@ -414,7 +391,6 @@
     // Gap frames follow round a - 1 and name the skipped ranges in order, a
     // frame taking one range or several merged, with its count saturated.
     expect_round_order(16'(a - 3), 16'(a + 3));
-    expect_equal($sformatf("%s: frames captured", name), wrap_first.size(), env_frame_log.size());
     index = 3;
     gaps = 0;
     while (index < env_frame_log.size() && env_frame_log[index].kind == ZqFrameGap) begin
@@ -479,13 +455,13 @@
           continue;
         end
         want = wrap_detector(meas_new[p], 16'h100);
-        if (wrap_entries[wrap_first[index]+p] != want)
+        if (env_frame_log[index].entries[p] != want)
           env_fail($sformatf("test: %s: round %0d entry %0d is 0x%04h, expected 0x%04h", name,
-                             wrap_number(a), p, wrap_entries[wrap_first[index]+p], want));
+                             wrap_number(a), p, env_frame_log[index].entries[p], want));
         want = wrap_detector(meas_next[p], meas_new[p]);
-        if (wrap_entries[wrap_first[index+1]+p] != want)
+        if (env_frame_log[index+1].entries[p] != want)
           env_fail($sformatf("test: %s: round %0d entry %0d is 0x%04h, expected 0x%04h", name,
-                             wrap_number(a + 1), p, wrap_entries[wrap_first[index+1]+p], want));
+                             wrap_number(a + 1), p, env_frame_log[index+1].entries[p], want));
       end
       differ = 0;
       checked = 0;

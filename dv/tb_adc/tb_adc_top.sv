@@ -149,7 +149,6 @@ module tb_adc;
       if (det_req.tvalid && det_rsp.tready) begin
         on_beat(cycle, det_req.tdata, det_req.tlast);
         if (limits_watch) limits_on_beat(det_req.tdata, det_req.tlast);
-        if (wrap_watch) wrap_on_beat(det_req.tdata, det_req.tlast);
       end
       for (int f = 0; f < ZqFeedlines; f++)
         if (trig_valid[f] && trig_ready[f] && !may_accept)
