@@ -157,7 +157,7 @@ Sign-off
 * CI runs lint, elab, the tests, the mutants, the mutant proofs, ``make
   formal`` and, last, ``make coverage-ci``. The last clean-clone run of
   ``.ci/run`` with an empty HOME, on the present RTL with 86 coverage tests,
-  passed every step and took 5,357 CPU s in 19 minutes on 8 cores with
+  passed every step and took 5,927 CPU s in 21 minutes on 8 cores with
   nothing else running. The run before it, on the release RTL with 84
   coverage tests, took 5,240 CPU s and failed ``make coverage-ci`` on two
   points, both mended since: ``feedline_random_init`` fired the reset cell's

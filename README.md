@@ -121,7 +121,7 @@ not in CI. On the release RTL it took 86 minutes with three jobs
 `make coverage-ci` runs every unit test and a shorter list of top-level
 tests (`dv/tests/coverage_ci.list`) with the same thresholds. The
 last clean-clone run of `bash .ci/run` with an empty HOME, on the present RTL,
-took 5,357 CPU s (19 minutes on a machine of 8 cores with nothing else
+took 5,927 CPU s (21 minutes on a machine of 8 cores with nothing else
 running) and passed every step: lint, elab, `make test` (163 passed), the
 mutants, their proofs, `make formal` and `make coverage-ci` (86 tests, 99.1%
 of lines and 98.0% of branches in the IQ build, 99.3% and 98.4% in the ADC
